@@ -1,0 +1,988 @@
+Gambrel-EQ interface specification
+==================================
+
+Gambrel-EQ is the receive equalizer between the AFE and the demapper of a VDSL2
+receiver. AFE samples enter on a real-time stream, pass the time-domain
+equalizer (TEQ), lose their cyclic extension in the framer and leave for the
+FFT engine. The FFT engine returns tones, which the frequency-domain equalizer
+(FEQ) scales and rotates one tap per tone and sends to the demapper with their
+slicer decision error. Firmware programs the block over APB4.
+
+This document gives everything that can be seen at the ports and registers. It
+is the reference for the C model and the tests. The unit documents explain how
+the units reach this behaviour.
+
+Builds
+------
+
+One RTL source serves both builds. The core ``gmb_eq_core`` takes the build
+parameters, and two thin tops fix them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - CPE (``gmb_eq_cpe``)
+     - Line card (``gmb_eq_lc``)
+   * - Lines
+     - 1
+     - 4
+   * - Largest FFT size N
+     - 16,384
+     - 8,192
+   * - Tones per line
+     - up to 8,192
+     - up to 4,096
+   * - AFE beat
+     - two consecutive samples
+     - one sample, line in TID
+   * - Sample rate per line at the largest N
+     - 70.656 MS/s
+     - 35.328 MS/s
+   * - TEQ multipliers
+     - 8
+     - 16
+
+Every line runs any FFT size N = 2^L with L from 9 to the build's largest. The
+sample rate scales with N, so the rates above are the most the logic carries.
+
+Clock and reset
+---------------
+
+The block runs on one clock, ``clk``, at 388.608 MHz. There is one
+asynchronous active-low reset, ``rst_n``. Its release is synchronized inside the
+block by two flops, so the logic leaves reset on the second rising edge of
+``clk`` after ``rst_n`` rises. While the logic is in reset every port refuses
+transfers: ``s_afe_tready``, ``s_fft_tready`` and ``pready`` are low and every
+``tvalid`` output, ``irq`` and ``vcxo_update`` are low. An APB transfer started
+during reset completes after reset ends.
+
+Global reset clears every register to its reset value, empties every buffer and
+FIFO, and sets the generation, epoch and sequence number of every line to zero.
+RAM contents (reference symbol, FEQ coefficients and bit loading) are not
+cleared and must be loaded by firmware before use.
+
+Each line also has a soft reset (``CMD.SOFT_RESET``), described under
+`Soft reset`_.
+
+Ports
+-----
+
+All streams follow AXI4-Stream. A transfer happens on a rising edge with
+``tvalid`` and ``tready`` both high. Once ``tvalid`` is asserted the payload
+holds until the transfer.
+
+.. list-table:: Core ports (``gmb_eq_core``)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``paddr``
+     - in
+     - 21
+     - APB address (bytes)
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB response
+   * - ``s_afe_tvalid``, ``s_afe_tready``
+     - in, out
+     - 1
+     - AFE sample stream
+   * - ``s_afe_tdata``
+     - in
+     - 32
+     - sample 0 in [15:0], sample 1 in [31:16], two's complement
+   * - ``s_afe_tid``
+     - in
+     - 2
+     - line
+   * - ``m_fft_tvalid``, ``m_fft_tready``
+     - out, in
+     - 1
+     - samples to the FFT engine
+   * - ``m_fft_tdata``
+     - out
+     - 48
+     - sample 2j in [23:0], sample 2j+1 in [47:24]
+   * - ``m_fft_tid``
+     - out
+     - 2
+     - line
+   * - ``m_fft_tuser``
+     - out
+     - 26
+     - log2 N in [4:0], symbol tag in [25:5]
+   * - ``m_fft_tlast``
+     - out
+     - 1
+     - last beat of a symbol
+   * - ``s_fft_tvalid``, ``s_fft_tready``
+     - in, out
+     - 1
+     - tones from the FFT engine
+   * - ``s_fft_tdata``
+     - in
+     - 64
+     - real part in [31:0], imaginary part in [63:32]
+   * - ``s_fft_tid``
+     - in
+     - 2
+     - line
+   * - ``s_fft_tuser``
+     - in
+     - 21
+     - echoed symbol tag
+   * - ``s_fft_tlast``
+     - in
+     - 1
+     - last tone of a symbol
+   * - ``m_dmp_tvalid``, ``m_dmp_tready``
+     - out, in
+     - 1
+     - equalized tones to the demapper
+   * - ``m_dmp_tdata``
+     - out
+     - 72
+     - Z real [19:0], Z imaginary [39:20], E real [55:40], E imaginary [71:56]
+   * - ``m_dmp_tid``
+     - out
+     - 2
+     - line
+   * - ``m_dmp_tuser``
+     - out
+     - 18
+     - bit loading [3:0], error flag [4], tone index [17:5]
+   * - ``m_dmp_tlast``
+     - out
+     - 1
+     - last tone of a symbol
+   * - ``vcxo_word``
+     - out
+     - 16 per line
+     - VCXO control word, two's complement, 0 is nominal
+   * - ``vcxo_update``
+     - out
+     - 1 per line
+     - one-cycle strobe when the word changes
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+The CPE top drops ``s_afe_tid`` (line 0). The line-card top narrows
+``s_afe_tdata`` to 16 bits, which is sample 0. All other ports are the core's.
+``vcxo_word`` is packed with line l in bits [16l+15:16l].
+
+AFE stream
+~~~~~~~~~~
+
+The AFE port is real time. ``s_afe_tready`` is high whenever the block is out of
+reset and its input FIFO has room, and at the contracted rate the FIFO never
+fills. The contracted rate is one beat per line per 11 cycles at the nominal
+sample rate plus 200 ppm. In the CPE a beat carries two consecutive samples of
+line 0, the earlier in [15:0]. In the line card a beat carries one sample of
+line ``s_afe_tid``. A beat for a line that is not enabled, or for a line number
+the build does not have, is accepted and discarded. A full input FIFO sets the
+global ``AFE_OVERRUN`` status bit.
+
+FFT out stream
+~~~~~~~~~~~~~~
+
+Each symbol goes out as N/2 beats of two samples in time order, the earlier
+sample in [23:0], with ``m_fft_tlast`` on the last beat. ``m_fft_tid`` and
+``m_fft_tuser`` hold for the whole symbol. The symbol tag is:
+
+.. list-table:: Symbol tag (21 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:0]
+     - ``seq``
+     - sequence number (data symbol) or reference count (reference symbol)
+   * - [19:16]
+     - ``gen``
+     - generation of the line when the symbol was taken
+   * - [20]
+     - ``ref_sym``
+     - 1 for a reference symbol
+
+Symbols of all lines leave in commit order, and a symbol once started is sent
+to its end with no beat of another symbol in between. The stream may pause
+(``m_fft_tvalid`` low) inside a symbol.
+
+FFT return stream
+~~~~~~~~~~~~~~~~~
+
+The FFT engine returns each symbol as N/2 tones k = 0 .. N/2-1 in natural
+order, one tone per beat, with ``s_fft_tlast`` on the last, the line in
+``s_fft_tid`` and the symbol's tag echoed in ``s_fft_tuser``. It returns symbols
+in the order it received them. Tones are signed 32-bit integers in any scaling
+that the FEQ coefficients absorb. The FEQ copes with a faulty return stream as
+described under `FEQ framing`_.
+
+Demapper stream
+~~~~~~~~~~~~~~~
+
+For every tone of every data symbol that the FEQ accepts, one beat goes to the
+demapper in tone order with ``m_dmp_tlast`` on the last tone, the line in
+``m_dmp_tid``, the tone index and bit loading in ``m_dmp_tuser``. Z is the
+equalized tone and E the slicer error, both on the constellation's odd-integer
+grid with 10 fraction bits. Reference symbols are never sent to the demapper.
+
+Framer
+------
+
+Symbol timing
+~~~~~~~~~~~~~
+
+The framer's timing stage counts the accepted samples of each enabled line in
+symbol periods. A period is P = D + N samples: D discarded samples followed by
+the N kept samples. Normally D = CE, the line's cyclic extension. At the first
+sample of a period the timing stage applies, in this order:
+
+#. the frame configuration (``FRAME.LOG2N``, ``FRAME.CE``) written since the
+   last period start,
+#. a pending symbol offset o: D = CE + o for this period only,
+#. a pending slip: D = D + 1, or a pending stuff: D = D - 1 if D > 0, else the
+   stuff is refused and D is unchanged,
+#. a pending TEQ bank switch: the line's active bank flips.
+
+Each of these is an event of the period and is reported in every sample tag of
+the period. An offset or a bank switch increments the line's TEQ epoch (4 bits,
+wrapping). Every period increments the line's sequence number (16 bits,
+wrapping), whether its symbol is kept or dropped. The first period after the
+line is enabled or soft-reset has sequence number one higher than the last, and
+the first one after global reset has number 0.
+
+So a slip makes the line's symbol window start one sample later for good, a
+stuff one sample earlier, and an offset o starts it o samples later. A request
+made through ``CMD`` or ``OFFSET`` applies at the first period start that the
+timing stage reaches after the APB write completes. The input FIFO can hold
+samples accepted up to 32 cycles earlier, so a period start accepted at the AFE
+port within 32 cycles before the write completes may or may not see it. Outside
+that window the outcome is fixed.
+
+Each input sample belongs to exactly one period and is kept at most once. A
+line that is disabled discards its samples. Enabling it starts a new period at
+the next sample.
+
+Buffer and admission
+~~~~~~~~~~~~~~~~~~~~
+
+Kept TEQ outputs are written into the line's region of the framer buffer,
+2 x N_max samples of 24 bits, where N_max is the build's largest N. A symbol is
+admitted at its first kept sample only if its line's region has room for all N
+samples and the line has fewer than four committed symbols waiting to be sent,
+counting reference symbols. Otherwise the whole symbol is dropped, nothing of
+it is written, and the line's ``SYM_DROP`` event fires. A symbol is committed
+at its last kept sample, and committing puts it at the end of the commit order
+shared by all lines. If a line's open symbol is abandoned (the line is disabled
+and later a new first kept sample arrives, or the line is soft-reset), nothing
+of it is sent, and the abandoned symbol counts as dropped.
+
+The read side sends the committed symbols in commit order. It starts a symbol
+only when the FEQ's descriptor FIFO has a free slot, so a stalled FFT engine
+fills the buffer, and later symbols are dropped whole. When the stall ends, the
+stream resumes at a symbol boundary.
+
+Reference symbol
+~~~~~~~~~~~~~~~~
+
+``CMD.REF_SEND`` puts the line's reference symbol into the commit order as if
+committed at that moment (waiting, if the line has four committed symbols,
+until one has been sent). It consists of the first N samples of the line's
+reference window, where N is the line's current frame size, each 16-bit value
+placed in bits [23:8] of the 24-bit sample with bits [7:0] zero. Its tag has
+``ref_sym`` set and carries the line's reference count, which starts at zero
+after global reset and increments per reference symbol. ``STATUS.REF_PENDING``
+is set from the command until the last beat of the reference symbol has been
+sent.
+
+TEQ filter
+----------
+
+The TEQ filters every accepted sample of an enabled line, kept or not, with 32
+taps:
+
+  acc(n) = sum over i = 0 .. 31 of c_b,i x(n - i)
+
+  y(n) = sat24( (acc(n) + h) >> s ),  h = 2^(s-1) for s > 0, h = 0 for s = 0
+
+where x are the line's 16-bit samples, c_b,i the 18-bit taps of the bank b
+named in the tag of sample n, s is ``TEQ.SHIFT`` and >> is an arithmetic shift.
+The sum is exact. sat24 clamps to [-2^23, 2^23 - 1]. The delay line holds the
+line's previously accepted samples and is zero after global reset and after the
+line's soft reset. Unused taps are zero. The bank in use changes only at the
+first sample of a period.
+
+FEQ
+---
+
+Data path
+~~~~~~~~~
+
+For tone k of a data symbol of line l, with returned tone Y = (yr, yi), the
+FEQ reads the coefficient C = (cr, ci) with right shift e, the tone's bit
+loading b from the line's active loading bank, the gain g = ``GAIN[b]`` and the
+symbol's rotor slope from its timing record. All values are two's complement
+integers and every product is exact.
+
+#. Coefficient: pr = yr cr - yi ci, pi = yr ci + yi cr, then
+   ur = sat24(rs(pr, e)), ui = sat24(rs(pi, e)).
+#. Gain: vr = sat24(rs(ur g, 16)), vi = sat24(rs(ui g, 16)).
+#. Rotor: the phase index is i = ((k x slope + 2^19) >> 20) mod 4096, with
+   k x slope taken modulo 2^32 as unsigned. With
+   c = round(65536 cos(2 pi i / 4096)) and s = round(65536 sin(2 pi i / 4096))
+   (rounded half away from zero), zr = sat20(rs(vr c + vi s, 16)) and
+   zi = sat20(rs(vi c - vr s, 16)).
+#. Slicer: D = slice(Z, b) below.
+#. Error: er = sat16(zr - 1024 dr), ei = sat16(zi - 1024 di). For b = 0,
+   E = 0.
+
+Here rs(x, s) = (x + h) >> s with h as in the TEQ, and satW clamps to the
+W-bit two's complement range. g = 65536 is unity gain. A slope of 0 gives
+c = 65536 and s = 0, so the rotor passes the tone through.
+
+The per-loading gain is applied after the coefficient so that a bit swap that
+changes a tone's constellation takes effect with the swap. Coefficients stay
+independent of the loading.
+
+Slicer
+~~~~~~
+
+The slicer works per axis with the level function
+
+  level(v, L) = clamp(2 floor(v / 2048) + 1, -L, L)
+
+on a 20-bit component v (units of 2^-10), which picks the nearest odd integer
+and rounds an exact even integer up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits b
+     - Decision (dr, di)
+   * - 0
+     - not sliced, D = 0, E = 0
+   * - 1
+     - (1, 1) if zr + zi >= 0, else (-1, -1)
+   * - 3
+     - (level(zr, 3), level(zi, 1))
+   * - even b = 2m
+     - (level(zr, 2^m - 1), level(zi, 2^m - 1))
+   * - odd b = 2m + 1 >= 5
+     - (level(zr, Lc), level(zi, Lc)) with Lc = 3 x 2^(m-1) - 1, then, if
+       both \|dr\| and \|di\| exceed 2^m, the component with the smaller
+       magnitude of Z is replaced by sign x (2^m - 1) (dr on a tie)
+
+For b = 15 the largest level is 191, so Z in 20 bits has room for the
+constellation and the noise around it.
+
+Timing records
+~~~~~~~~~~~~~~
+
+Every admitted data symbol gets one timing record with its line, generation,
+sequence number and rotor slope. While ``CTRL.TRACK`` is clear, the slope is
+``SLOPE`` as it was when the symbol was committed. For a data symbol the FEQ
+takes the line's oldest record, discarding records of an older generation or
+an older sequence number, and waits if the line has none yet. If the oldest is
+newer than the symbol, the symbol uses slope 0, the record stays, and
+``REC_MISSING`` is raised. Reference symbols use no record.
+
+Bit loading swap
+~~~~~~~~~~~~~~~~
+
+Each line has two loading banks. Writing ``LOAD_SWAP`` arms a swap for a target
+sequence number t. The FEQ swaps the line's active loading bank just before the
+first data symbol of that line whose sequence number s satisfies
+(s - t) mod 2^16 < 2^15, disarms, and raises ``LOAD_SWAPPED``. Every tone of a
+symbol therefore uses one bank.
+
+FEQ framing
+~~~~~~~~~~~
+
+Each symbol that the framer starts pushes a descriptor (line, symbol tag, log2
+N, TEQ epoch) into an 8-entry descriptor FIFO in the FEQ. At its first tone a
+returned symbol is matched by line and tag against the FIFO.
+
+* If it matches the oldest descriptor, that descriptor is retired and the
+  symbol is processed.
+* If it matches a later descriptor, every older one is retired and raises
+  ``DESC_SKIPPED`` once each, then the symbol is processed.
+* If it matches none, its tones are discarded up to and including its TLAST,
+  and ``SYM_UNMATCHED`` is raised.
+* A symbol that ends (TLAST) before N/2 tones is closed toward the demapper:
+  its last tone carries ``m_dmp_tlast`` and the error flag, and ``SYM_SHORT``
+  is raised.
+* A symbol still without TLAST at its tone N/2 - 1 is closed there, with
+  ``m_dmp_tlast`` on that tone, and its further tones are discarded up to and
+  including its TLAST. ``SYM_LONG`` is raised.
+* A matched symbol whose generation is older than its line's current one is
+  discarded without a status bit.
+
+A lost TLAST therefore merges two returned symbols into one long symbol, the
+second symbol is lost, and its descriptor is retired as skipped when the next
+one matches. Every later symbol is processed normally.
+
+Soft reset
+----------
+
+Writing 1 to ``CMD.SOFT_RESET`` resets one line in one cycle. Other command
+bits in the same write are ignored. The line's generation increments (4 bits,
+wrapping), and:
+
+* the timing stage starts a new period at the line's next sample and drops
+  its pending slip, stuff, offset and bank switch,
+* the TEQ delay line of the line is cleared,
+* the line's open symbol in the buffer is abandoned, and its committed symbols
+  that have not started toward the FFT engine are never sent,
+* a symbol of the line that has started toward the FFT engine is sent to its
+  end,
+* returned symbols and timing records of the older generation are discarded
+  by the FEQ,
+* a pending reference send and an armed loading swap are cancelled.
+
+Registers, the TEQ banks and the active bank, the loading banks and the active
+loading bank, tables and counters are kept. Other lines are not disturbed.
+
+Register map
+------------
+
+Address decoding
+~~~~~~~~~~~~~~~~
+
+``paddr`` is a byte address of 21 bits. Accesses must be word aligned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``paddr``
+     - Region
+   * - 0x000000 + 0x40000 x l
+     - line l (0 .. 3), 256 KiB each
+   * - 0x100000
+     - global registers
+
+Inside a line region:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Content
+   * - 0x00000
+     - 256 B
+     - line registers
+   * - 0x00400
+     - 32 words
+     - TEQ bank 0, tap i at word i
+   * - 0x00480
+     - 32 words
+     - TEQ bank 1
+   * - 0x00500
+     - 16 words
+     - FEQ gain per bit loading b, at word b
+   * - 0x04000
+     - N_max / 16 words
+     - loading bank 0, tone 8w + j in bits [4j+3:4j] of word w
+   * - 0x06000
+     - N_max / 16 words
+     - loading bank 1
+   * - 0x08000
+     - N_max / 2 words
+     - reference symbol, sample 2w in [15:0] and 2w + 1 in [31:16] of word w
+   * - 0x10000
+     - N_max words
+     - FEQ coefficients, two words per tone
+
+N_max is the build's largest N (16,384 for the CPE, 8,192 for the line card).
+Table words past the build's size, line regions of lines the build does not
+have, and every address not listed return PSLVERR.
+
+APB timing and errors
+~~~~~~~~~~~~~~~~~~~~~
+
+A register access completes in its first access cycle (``pready`` high with
+``penable``). A table access is served by inserting a bubble into the unit that
+owns the table and completes within 20 cycles of its setup phase. ``pslverr``
+is raised, and a write has no effect, for: an unmapped or unaligned address, a
+write with ``pstrb`` other than 4'b1111 to a table or command register, a write
+to a read-only register, a value out of range, and a refused write as listed
+below. Register writes honour ``pstrb`` byte by byte. Reads of write-only
+registers return 0.
+
+Two-word entries
+~~~~~~~~~~~~~~~~
+
+An FEQ coefficient is two words. Word 0 holds the real mantissa cr in [17:0],
+sign-extended to 32 bits. Word 1 holds the imaginary mantissa ci in [17:0],
+sign-extended to bit 23, and the right shift e in [29:24]. Reading word 0 reads
+the whole entry and keeps word 1 in a snapshot register, and reading word 1
+returns the snapshot. Writing word 0 keeps the value in a staging register,
+and writing word 1 writes the whole entry from the staging register and word
+1 at once. There is one snapshot and one staging register for the block, so
+software reads or writes word 0 and then word 1 of the same entry with no other
+two-word access in between. Reading word 1 alone returns the last snapshot.
+
+Line registers
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ENABLE, [1] ADAPT, [2] TRACK
+   * - 0x004
+     - ``CMD``
+     - WO
+     - 0
+     - [0] SOFT_RESET, [1] SLIP, [2] STUFF, [3] BANK_SWITCH, [4] REF_SEND
+   * - 0x008
+     - ``FRAME``
+     - RW
+     - log2 N_max
+     - [4:0] LOG2N, [26:16] CE
+   * - 0x00C
+     - ``OFFSET``
+     - WO
+     - 0
+     - [14:0] one-time extra discard
+   * - 0x010
+     - ``TEQ``
+     - RW
+     - 0
+     - [4:0] SHIFT
+   * - 0x014
+     - ``SLOPE``
+     - RW
+     - 0
+     - [31:0] rotor slope used while TRACK is clear
+   * - 0x018
+     - ``VCXO``
+     - RW
+     - 0
+     - [15:0] VCXO word used while TRACK is clear
+   * - 0x01C
+     - ``LOAD_SWAP``
+     - RW
+     - 0
+     - [15:0] target sequence number, a write arms the swap
+   * - 0x020
+     - ``STATUS``
+     - RO
+     - 0
+     - see below
+   * - 0x024
+     - ``SEQ``
+     - RO
+     - 0
+     - [15:0] sequence number of the current period, [31:16] reference count
+   * - 0x030
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - see `Interrupts`_
+   * - 0x034
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x040
+     - ``DROP_COUNT``
+     - RO
+     - 0
+     - symbols dropped by the buffer
+   * - 0x044
+     - ``SENT_COUNT``
+     - RO
+     - 0
+     - data symbols sent to the FFT engine
+   * - 0x048
+     - ``STUFF_REFUSED_COUNT``
+     - RO
+     - 0
+     - stuffs refused for lack of discarded samples
+
+``FRAME`` accepts LOG2N from 9 to the build's largest and CE from 0 to 1,280,
+and refuses other values. Counters are 32 bits, saturate, and are cleared only
+by global reset.
+
+.. list-table:: ``STATUS``
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 0
+     - ACTIVE_BANK
+     - TEQ bank in use by the timing stage
+   * - 1
+     - BANK_PENDING
+     - a bank switch is requested or has not yet passed the TEQ
+   * - 2
+     - SLIP_PENDING
+     - a slip waits for the next period start
+   * - 3
+     - STUFF_PENDING
+     - a stuff waits for the next period start
+   * - 4
+     - OFFSET_PENDING
+     - an offset waits for the next period start
+   * - 5
+     - FRAME_PENDING
+     - ``FRAME`` differs from the frame in use
+   * - 6
+     - REF_PENDING
+     - a reference symbol waits or is being sent
+   * - 7
+     - LOAD_ARMED
+     - a loading swap is armed
+   * - 8
+     - ACTIVE_LOAD_BANK
+     - loading bank in use by the FEQ
+   * - [19:16]
+     - GEN
+     - generation
+   * - [23:20]
+     - EPOCH
+     - TEQ epoch
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x474D4251
+     - block identifier
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [2:0] lines, [12:8] log2 N_max, [17:16] samples per AFE beat
+   * - 0x008
+     - ``SCRATCH``
+     - RW
+     - 0
+     - [31:0] free for software
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - see `Interrupts`_
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x018
+     - ``IRQ_LINES``
+     - RO
+     - 0
+     - [3:0] line l has an enabled status bit set
+   * - 0x020
+     - ``DESC_SKIPPED_COUNT``
+     - RO
+     - 0
+     - descriptors retired unmatched
+   * - 0x024
+     - ``SYM_UNMATCHED_COUNT``
+     - RO
+     - 0
+     - returned symbols discarded
+   * - 0x028
+     - ``SYM_SHORT_COUNT``
+     - RO
+     - 0
+     - returned symbols closed early
+   * - 0x02C
+     - ``SYM_LONG_COUNT``
+     - RO
+     - 0
+     - returned symbols cut at N/2
+   * - 0x030
+     - ``REC_MISSING_COUNT``
+     - RO
+     - 0
+     - data symbols without a timing record
+   * - 0x034
+     - ``AFE_OVERRUN_COUNT``
+     - RO
+     - 0
+     - cycles with the AFE input FIFO full
+
+Interrupts
+~~~~~~~~~~
+
+``irq`` is high while any status bit is set together with its enable bit, in
+any line or in the global register. A status bit is set by its event and
+cleared by writing 1 to it. If an event and the clearing write meet in one
+cycle, the bit stays set.
+
+.. list-table:: Line ``IRQ_STATUS``
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - SYM_DROP
+     - a symbol was dropped or abandoned
+   * - 1
+     - STUFF_REFUSED
+     - a stuff was refused
+   * - 2
+     - BANK_SWITCHED
+     - a TEQ bank switch took effect
+   * - 3
+     - LOAD_SWAPPED
+     - a loading swap took effect
+   * - 4
+     - FRAME_APPLIED
+     - a new ``FRAME`` took effect
+   * - 5
+     - OFFSET_APPLIED
+     - an offset took effect
+   * - 6
+     - REF_SENT
+     - a reference symbol was sent
+
+.. list-table:: Global ``IRQ_STATUS``
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - AFE_OVERRUN
+     - the AFE input FIFO was full
+   * - 1
+     - DESC_SKIPPED
+     - a descriptor was retired unmatched
+   * - 2
+     - SYM_UNMATCHED
+     - a returned symbol matched no descriptor
+   * - 3
+     - SYM_SHORT
+     - a returned symbol ended early
+   * - 4
+     - SYM_LONG
+     - a returned symbol ran past N/2 tones
+   * - 5
+     - REC_MISSING
+     - a data symbol had no timing record
+
+Meeting requests
+----------------
+
+Where two requests meet on one register, table or line, the outcome is as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ``CMD.SLIP`` or ``CMD.STUFF`` while one is pending, or both in one write
+     - refused with PSLVERR, pending request kept
+   * - ``CMD.BANK_SWITCH`` while BANK_PENDING
+     - refused with PSLVERR
+   * - ``OFFSET`` write while OFFSET_PENDING
+     - refused with PSLVERR
+   * - ``CMD.REF_SEND`` while REF_PENDING
+     - refused with PSLVERR
+   * - ``LOAD_SWAP`` write while LOAD_ARMED
+     - refused with PSLVERR
+   * - ``FRAME`` written twice before a period start
+     - the later value is used
+   * - Slip and bank switch in one period
+     - both apply, all N kept samples use the new bank
+   * - Stuff in a period with D = 0
+     - refused, STUFF_REFUSED raised, ``ev_stuff_refused`` in the tags
+   * - TEQ bank write to the active bank of an enabled line
+     - refused with PSLVERR
+   * - TEQ bank write to either bank while BANK_PENDING
+     - refused with PSLVERR
+   * - Loading write to the active bank of an enabled line
+     - refused with PSLVERR
+   * - Loading write to the inactive bank while LOAD_ARMED
+     - refused with PSLVERR
+   * - FEQ coefficient write while ``CTRL.ADAPT`` is set
+     - refused with PSLVERR
+   * - Reference window write while REF_PENDING
+     - refused with PSLVERR
+   * - APB table access against the unit's own use of the RAM
+     - the unit inserts one bubble, the access completes within 20 cycles,
+       and the datapath result is as if the access happened between two of
+       its own accesses
+   * - FEQ coefficient read while the FEQ reads the same tone
+     - either order, both see a whole entry
+   * - Status event and W1C write to the same bit in one cycle
+     - bit stays set
+   * - ``CMD.SOFT_RESET`` with other command bits
+     - soft reset only
+   * - Soft reset while the line's symbol is being sent
+     - the symbol is sent to its end with the old generation, then discarded
+       by the FEQ
+   * - Soft reset and AFE beat of the line in one cycle
+     - the timing stage counts the beat in the new generation
+   * - ``CTRL.ENABLE`` cleared mid-symbol
+     - the open symbol is abandoned when the line is next enabled or
+       soft-reset
+
+Internal interfaces
+-------------------
+
+The core wires the units as below. All signals are synchronous to ``clk``.
+Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Type
+     - Meaning
+   * - ``afe_tim_valid``, ``afe_tim_line``, ``afe_tim_sample``
+     - input FIFO ``gmb_afe_fifo``
+     - timing ``gmb_frm_timing``
+     - 1, 2, 2 x 16
+     - one beat per cycle at most, no backpressure
+   * - ``tim_teq_valid``, ``tim_teq_beat``
+     - timing
+     - TEQ ``gmb_teq``, correlator
+     - 1, ``gmb_in_beat_t``
+     - tagged beat of an enabled line
+   * - ``teq_buf_valid``, ``teq_buf_beat``
+     - TEQ
+     - buffer ``gmb_frm_buffer``
+     - 1, ``gmb_teq_beat_t``
+     - filtered beat, same tags
+   * - ``teq_ctl_bank_done``
+     - TEQ
+     - control
+     - per line
+     - the first sample of a period with a bank switch left the TEQ
+   * - ``buf_feq_desc_valid``, ``buf_feq_desc``, ``feq_buf_desc_ready``
+     - buffer
+     - FEQ ``gmb_feq``
+     - 1, ``gmb_desc_t``, 1
+     - descriptor push at the start of each symbol
+   * - ``buf_ctl_commit_valid``, ``buf_ctl_commit_line``, ``buf_ctl_commit_tag``
+     - buffer
+     - control
+     - 1, 2, ``gmb_sym_tag_t``
+     - a data symbol was committed
+   * - ``buf_ctl_ref_pending``, ``buf_ctl_ref_count``
+     - buffer
+     - control
+     - per line, 1 and 16
+     - reference symbol pending or being sent, and the line's reference count
+   * - ``rec_feq_valid``, ``rec_feq_rec``
+     - control (later the pilot tracker)
+     - FEQ
+     - 1, ``gmb_timing_rec_t``
+     - timing record write
+   * - ``ctl_line_cfg``
+     - control
+     - all units
+     - ``gmb_line_cfg_t`` per line
+     - register values
+   * - ``ctl_line_cmd``
+     - control
+     - timing, buffer, TEQ, FEQ
+     - ``gmb_line_cmd_t`` per line
+     - command pulses, refused ones never appear
+   * - ``tim_ctl_status``
+     - timing
+     - control, buffer, FEQ
+     - ``gmb_frm_status_t`` per line
+     - pending flags, frame size in use, generation, epoch, sequence
+   * - ``tim_ctl_event``, ``buf_ctl_event``
+     - timing, buffer
+     - control
+     - ``gmb_frm_event_t`` per line
+     - event pulses, each unit drives its own fields and zero in the others
+   * - ``feq_ctl_event``
+     - FEQ
+     - control
+     - ``gmb_feq_event_t``
+     - framing event pulses
+   * - ``feq_ctl_load_swapped``, ``feq_ctl_load_bank``, ``feq_ctl_load_armed``
+     - FEQ
+     - control
+     - per line
+     - loading swap status
+   * - ``afe_ctl_overrun``
+     - input FIFO
+     - control
+     - 1
+     - the input FIFO is full this cycle
+   * - ``ctl_X_tbl_valid``, ``ctl_tbl_req``
+     - control
+     - owner of table X
+     - 1, ``gmb_tbl_req_t``
+     - table access, held until acknowledged
+   * - ``X_ctl_tbl_ack``, ``X_ctl_tbl_rsp``
+     - owner of table X
+     - control
+     - 1, ``gmb_tbl_rsp_t``
+     - one-cycle acknowledge with read data
+
+The tables and their owners are: ``teq`` (TEQ, entry = 32 bank + tap, data
+[17:0]), ``ref`` (buffer, entry = word, data [31:0]), ``fcoef`` (FEQ, entry =
+tone, data [63:0] as word 1 and word 0), ``fload`` (FEQ, entry =
+bank x N_max/16 + word, data [31:0]) and ``fgain`` (FEQ, entry = b, data
+[17:0]). A unit acknowledges within 16 cycles. Control decides every refusal
+before it forwards an access, so units see only accesses they must serve.
