@@ -1,0 +1,41 @@
+# Commands of the team's simulator, synthesis and elaboration tools, included by the Makefile
+
+SIM := poppy
+SYNTH := gatesyn
+
+# Compiled designs are kept by content, so parallel runs of one build share one
+SIM_CACHE := --cache $(BUILD)/sim-cache
+
+TOOL_VERSIONS := gatesyn laypnr poppy eqcheck
+
+# Elaboration check of one build: $(call elab_cmd,TOP,FILE_LIST)
+# The macros are black boxes, declared by their simulation models, which the
+# check trusts and does not judge. There is no clock gate in the design, so
+# no gate module is named.
+elab_cmd = $(SYNTH) lint --top $(1) --rules chip --no-latches \
+	$(foreach macro,$(MACROS),--blackbox $(macro) --ours $(MEM_DIR)/$(macro).sv) \
+	-F $(2)
+
+# Top-level test: $(call sim_top_cmd,BUILD,SEED,ARGUMENTS)
+# The design under test starts from a random two-state state drawn from the
+# seed, and the testbench around it stays four-state.
+sim_top_cmd = $(SIM) sim $(SIM_CACHE) -F $(RTL_LIST_$(1)) -F $(MEM_SIM_LIST) -F $(CHK_LIST) -F $(TB_LIST) \
+	--top $(TB_TOP) $(TB_DEFINES_$(1)) --seed $(2) \
+	--two-state=random:$(2) --two-state-module $(TOP_$(1)) \
+	$(if $(MODEL_LIB),-sv_lib $(MODEL_LIB)) $(3)
+
+# Unit test: $(call sim_unit_cmd,UNIT_LIST,TOP,SEED,MODEL_LIBRARY)
+sim_unit_cmd = $(SIM) sim $(SIM_CACHE) -F $(1) --top $(2) --seed $(3) $(if $(4),-sv_lib $(4))
+
+# Compile only, to tell a build error from a failed test
+sim_elab_top_cmd = $(SIM) elab -F $(RTL_LIST_$(1)) -F $(MEM_SIM_LIST) -F $(CHK_LIST) -F $(TB_LIST) \
+	--top $(TB_TOP) $(TB_DEFINES_$(1))
+sim_elab_unit_cmd = $(SIM) elab -F $(1) --top $(2)
+
+# Synthesis of one build: $(call synth_cmd,TOP,FILE_LIST,OUT_DIR)
+synth_cmd = $(SYNTH) $(ROOT)/tools/gmb_synth.tcl $(1) $(2) $(SDC_FILE) $(3) $(JOBS) $(SYNTH_LIBS)
+
+# Tool versions as they print them, failing on a missing tool
+tool_versions_cmd = for tool in $(TOOL_VERSIONS); do \
+	command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }; \
+	$$tool --version 2>&1 | head -n 1; done
