@@ -1,0 +1,203 @@
+# Gambrel-EQ build and test flow
+# The tools' own commands are in tools/flow.mk.
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD := $(ROOT)/build
+JOBS ?= $(shell nproc)
+
+# Run in parallel with whole outputs unless the caller chose a job count
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+MAKEFLAGS += --output-sync=target
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+# Builds
+BUILDS := cpe lc
+TOP_cpe := gmb_eq_cpe
+TOP_lc := gmb_eq_lc
+RTL_LIST_cpe := $(ROOT)/rtl/gmb_eq_cpe.f
+RTL_LIST_lc := $(ROOT)/rtl/gmb_eq_lc.f
+
+MEM_DIR := $(ROOT)/rtl/mem
+MEM_SIM_LIST := $(MEM_DIR)/mem_sim.f
+MACROS := $(sort $(basename $(notdir $(wildcard $(MEM_DIR)/fakeram*.sv))))
+
+# Testbench
+TB_LIST := $(ROOT)/dv/tb/tb.f
+CHK_LIST := $(ROOT)/dv/chk/chk.f
+TB_TOP ?= tb_top
+TB_DEFINES_cpe ?= -D GMB_BUILD_CPE
+TB_DEFINES_lc ?= -D GMB_BUILD_LC
+TB_PASS_LINE ?= GMB-RESULT PASS
+TEST_TIMEOUT ?= 480
+include $(ROOT)/dv/tests/tests.mk
+
+# Reference model, built once with the project's floating-point flags
+MODEL_SOURCES := $(wildcard $(ROOT)/dv/model/*.c)
+MODEL_HEADERS := $(wildcard $(ROOT)/dv/model/*.h)
+MODEL_CFLAGS := -O2 -std=gnu11 -fPIC -ffp-contract=off -Wall -Wextra
+MODEL_INCLUDES := -I$(ROOT)/dv/model -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
+MODEL_LIB := $(if $(MODEL_SOURCES),$(BUILD)/model/libgmb_model.so)
+
+# Synthesis, ASAP7 slow corner, macros last
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SDC_FILE := $(ROOT)/syn/gmb_eq.sdc
+SYNTH_LIBS := \
+	$(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	$(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
+
+include $(ROOT)/tools/flow.mk
+
+.PHONY: all lint elab test synth mutants pnr clean tool-versions
+all: lint elab test
+
+# Lint
+VERILATOR_LINT := verilator -Wall --lint-only $(ROOT)/lint/verilator.vlt
+SLANG_LINT := slang -q
+
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%:
+	$(VERILATOR_LINT) -F $(RTL_LIST_$*) -F $(MEM_SIM_LIST) --top-module $(TOP_$*)
+
+lint-slang-%:
+	$(SLANG_LINT) -F $(RTL_LIST_$*) -F $(MEM_SIM_LIST) --top $(TOP_$*)
+
+# Elaboration by synthesis: no latch, loop, undriven or multiply driven net
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(call elab_cmd,$(TOP_$*),$(RTL_LIST_$*))
+
+# Reference model library
+$(BUILD)/model/libgmb_model.so: $(MODEL_SOURCES) $(MODEL_HEADERS)
+	@mkdir -p $(@D)
+	gcc $(MODEL_CFLAGS) $(MODEL_INCLUDES) -shared -o $@ $(MODEL_SOURCES) -lm
+
+# Tests
+# Every test leaves a log and a one-word result, so one failure never stops
+# the others. The summary judges them all at the end.
+TEST_DIR := $(BUILD)/test
+test_name = $(word 1,$(subst :, ,$(1)))
+test_seed = $(word 2,$(subst :, ,$(1)))
+comma := ,
+TESTS_cpe := $(TESTS_CPE)
+TESTS_lc := $(TESTS_LC)
+TOP_RESULTS := $(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
+	$(TEST_DIR)/$(build)/$(call test_name,$(entry))-$(call test_seed,$(entry)).result))
+
+# Judge a finished run: $(call judge,LOG,EXIT_STATUS_FILE,RESULT)
+judge = if [[ "$$(cat $(2))" == 0 ]] && grep -q -F -- '$(TB_PASS_LINE)' $(1); then echo passed > $(3); else echo "failed (exit $$(cat $(2)))" > $(3); fi
+
+define top_test_rule
+$(TEST_DIR)/$(1)/$(2)-$(3).result: $(MODEL_LIB) FORCE
+	@mkdir -p $$(@D) && rm -f $$@
+	@cd $$(@D) && timeout $(TEST_TIMEOUT) $$(call sim_top_cmd,$(1),$(3),+TEST=$(2) $$(TB_PLUSARGS_$(2))) \
+		> $(2)-$(3).log 2>&1; echo $$$$? > $(2)-$(3).exit
+	@$$(call judge,$(TEST_DIR)/$(1)/$(2)-$(3).log,$(TEST_DIR)/$(1)/$(2)-$(3).exit,$$@)
+endef
+
+$(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
+	$(eval $(call top_test_rule,$(build),$(call test_name,$(entry)),$(call test_seed,$(entry))))))
+
+# Unit testbenches: dv/unit/NAME/unit.f with top tb_NAME, run in the simulator
+# from unknown values and in Verilator from random values. An optional
+# dv/unit/NAME/unit.mk may set UNIT_SEED_NAME, and UNIT_MODEL_NAME = yes to
+# link the reference model.
+UNITS := $(sort $(notdir $(patsubst %/unit.f,%,$(wildcard $(ROOT)/dv/unit/*/unit.f))))
+-include $(wildcard $(ROOT)/dv/unit/*/unit.mk)
+UNIT_SEED ?= 1
+UNIT_DIR := $(BUILD)/unit
+UNIT_RESULTS := $(foreach unit,$(UNITS),$(UNIT_DIR)/$(unit)/sim.result $(UNIT_DIR)/$(unit)/verilator.result)
+unit_seed = $(or $(UNIT_SEED_$(1)),$(UNIT_SEED))
+unit_model = $(if $(UNIT_MODEL_$(1)),$(MODEL_LIB))
+VERILATOR_SIM := verilator $(ROOT)/lint/verilator.vlt --binary --timing --assert -Wno-fatal \
+	--x-assign unique --x-initial unique -CFLAGS -O1 -j $(JOBS)
+
+define unit_rules
+.PHONY: unit-$(1)
+unit-$(1): $(UNIT_DIR)/$(1)/sim.result $(UNIT_DIR)/$(1)/verilator.result
+	@$(MAKE) --no-print-directory test-summary RESULTS="$$^"
+
+$(UNIT_DIR)/$(1)/sim.result: $(call unit_model,$(1)) FORCE
+	@mkdir -p $$(@D) && rm -f $$@
+	@cd $$(@D) && timeout $(TEST_TIMEOUT) \
+		$$(call sim_unit_cmd,$(ROOT)/dv/unit/$(1)/unit.f,tb_$(1),$(call unit_seed,$(1)),$(call unit_model,$(1))) \
+		> sim.log 2>&1; echo $$$$? > sim.exit
+	@$$(call judge,$(UNIT_DIR)/$(1)/sim.log,$(UNIT_DIR)/$(1)/sim.exit,$$@)
+
+$(UNIT_DIR)/$(1)/verilator.result: $(call unit_model,$(1)) FORCE
+	@mkdir -p $$(@D) && rm -f $$@
+	@cd $$(@D) && { $(VERILATOR_SIM) -Mdir obj -F $(ROOT)/dv/unit/$(1)/unit.f --top-module tb_$(1) \
+		$(if $(call unit_model,$(1)),$(MODEL_LIB) -LDFLAGS -Wl$$(comma)-rpath$$(comma)$(BUILD)/model) \
+		&& timeout $(TEST_TIMEOUT) ./obj/Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+$(call unit_seed,$(1)); \
+		} > verilator.log 2>&1; echo $$$$? > verilator.exit
+	@$$(call judge,$(UNIT_DIR)/$(1)/verilator.log,$(UNIT_DIR)/$(1)/verilator.exit,$$@)
+endef
+
+$(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
+
+# Compile only, for the mutant runs
+sim-elab-unit-%:
+	$(call sim_elab_unit_cmd,$(ROOT)/dv/unit/$*/unit.f,tb_$*)
+
+sim-elab-%:
+	$(call sim_elab_top_cmd,$*)
+
+# Lint and elaboration finish first when they are asked for together with
+# the tests, so the summary stays the last line.
+test: $(UNIT_RESULTS) $(TOP_RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
+	@$(MAKE) --no-print-directory test-summary RESULTS="$(UNIT_RESULTS) $(TOP_RESULTS)" \
+		REQUIRED="$(foreach build,$(BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
+		SUMMARY=$(TEST_DIR)/summary.txt
+
+.PHONY: test-summary
+test-summary:
+	@mkdir -p $(TEST_DIR)
+	@passed=0; failed=0; \
+	for build in $(REQUIRED); do \
+		echo "no top-level tests listed for build $$build"; failed=$$((failed + 1)); \
+	done; \
+	for result in $(RESULTS); do \
+		name=$${result#$(BUILD)/}; name=$${name%.result}; \
+		if [[ -f $$result && "$$(cat $$result)" == passed ]]; then \
+			passed=$$((passed + 1)); echo "PASS $$name"; \
+		else \
+			failed=$$((failed + 1)); echo "FAIL $$name: $$(cat $$result 2>/dev/null || echo 'no result')"; \
+		fi; \
+	done; \
+	echo "$$passed passed, $$failed failed" $(if $(SUMMARY),| tee $(SUMMARY)); \
+	[[ $$failed == 0 ]]
+
+# Synthesis at full size
+SYNTH_DIR := $(BUILD)/synth
+synth: $(addprefix synth-,$(BUILDS))
+
+synth-%:
+	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
+	cd $(SYNTH_DIR)/$* && $(call synth_cmd,$(TOP_$*),$(RTL_LIST_$*),$(SYNTH_DIR)/$*) 2>&1 | tee synth.log
+
+# Deliberate RTL faults, each run on a copy
+mutants:
+	$(ROOT)/scripts/mutants/run.sh
+
+pnr:
+	@echo "layout is run by hand from syn/cpe/config.mk and syn/lc/config.mk"; exit 1
+
+tool-versions:
+	@$(tool_versions_cmd)
+
+clean:
+	rm -rf $(BUILD)
+
+.PHONY: FORCE
+FORCE:

@@ -1,0 +1,6 @@
+`verilator_config
+// Lint waivers, each with its reason
+
+// The synchronizer's last flop drives the asynchronous resets of the design.
+// That is its purpose, and its release is synchronous to clk.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/gmb_reset_sync.sv"

@@ -1,0 +1,8 @@
+// CPE build, paths relative to this list
+pkg/gmb_pkg.sv
+-F common/common.f
+-F frm/frm.f
+-F teq/teq.f
+-F feq/feq.f
+-F ctl/ctl.f
+-F top/top.f
