@@ -1,0 +1,238 @@
+Control unit
+============
+
+The control unit (``gmb_ctl``) is where firmware meets the block. It holds the
+APB4 slave, the per-line and global registers, the table windows, the
+interrupt logic and the source of the timing records. Every refusal listed in
+the interface specification is decided here, before anything reaches a unit,
+so the framer, TEQ and FEQ only ever see commands and table accesses that
+they must carry out.
+
+The unit is split into small modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - ``gmb_ctl_apb``
+     - APB protocol, address decode, response multiplexer
+   * - ``gmb_ctl_line``
+     - one line's registers, commands, pending flags, interrupts, counters
+   * - ``gmb_ctl_global``
+     - ``ID``, ``BUILD``, ``SCRATCH``, global interrupts and counters, ``irq``
+   * - ``gmb_ctl_tbl``
+     - table router with the coefficient snapshot and staging registers
+   * - ``gmb_ctl_rec``
+     - timing record source
+   * - ``gmb_ctl_pending``, ``gmb_ctl_irq``, ``gmb_ctl_counter``
+     - pending flag, W1C status with enable, saturating counter
+
+Decode and wait states
+----------------------
+
+We decode the address in the setup phase and capture the decoded access,
+``pwdata`` and ``pstrb`` in flops. The access phase then works from flops
+only, which keeps the APB inputs off the long paths and gives every response
+output a flop origin. Decoding sorts an access into one of four kinds:
+line register, global register, table, or unmapped. Unaligned addresses,
+lines the build does not have, holes in the map and table words past the
+build's size are all unmapped.
+
+.. list-table:: Access phase length
+   :header-rows: 1
+
+   * - Kind
+     - ``pready``
+   * - register, unmapped
+     - first access cycle
+   * - coefficient word 1 read, word 0 write, refused table write
+     - first access cycle
+   * - other table access
+     - cycle after the owning unit's ack
+
+A table access takes three cycles of our own on top of the unit's ack time.
+For example, with the setup phase in cycle 0, the access is judged and the
+request registered in cycle 1, and ``ctl_X_tbl_valid`` is high from cycle 2. A
+unit that takes its full 16 cycles acks in cycle 18, and ``pready`` is high in
+cycle 19, inside the 20 cycles that the specification allows.
+
+A transfer whose setup phase falls in reset is captured in the first cycle out
+of reset and completes one cycle later than usual. ``pready`` is low for as
+long as reset is asserted.
+
+Register writes and refusals
+----------------------------
+
+A register write takes effect at the end of its access cycle. Byte strobes are
+applied to the old value first, and any range check looks at the merged value.
+``pslverr`` is raised, and the write has no effect, in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Refused when
+     - Inputs used
+   * - ``CMD``
+     - ``pstrb`` not 4'b1111, or (without SOFT_RESET) SLIP and STUFF
+       together, SLIP or STUFF while either is pending, BANK_SWITCH while
+       BANK_PENDING, REF_SEND while REF_PENDING
+     - ``tim_ctl_status``, ``tim_ctl_event``, ``teq_ctl_bank_done``,
+       ``buf_ctl_ref_pending`` and our own flags
+   * - ``OFFSET``
+     - ``pstrb`` not 4'b1111, or OFFSET_PENDING
+     - ``tim_ctl_status.offset_pending`` and our own flag
+   * - ``LOAD_SWAP``
+     - ``pstrb`` not 4'b1111, or LOAD_ARMED
+     - ``feq_ctl_load_armed`` and our own flag
+   * - ``FRAME``
+     - LOG2N outside 9 to log2 N_max, or CE above 1,280
+     - register value only
+   * - read-only registers
+     - always
+     - none
+
+Bits outside a register's fields are ignored on writes and read as zero. In
+particular, ``OFFSET`` takes bits [14:0] and ignores the rest. A soft reset
+is never refused for its content, and the other bits of its write are
+dropped. ``LOAD_SWAP`` reads back the last accepted target.
+
+Pending flags
+~~~~~~~~~~~~~
+
+The units set their own pending flags from our command pulse, which leaves one
+cycle after the accepted write, and show them a cycle or two later still. The
+next APB access can arrive in that gap, so each line keeps flags of its own.
+A flag is set by the accepted command and cleared when the unit's flag
+appears, when the line is soft-reset, or four cycles after the pulse,
+whichever comes first. STATUS and the refusals use the OR of our flag and the
+unit's. The four-cycle limit also covers a unit that applies a command at once
+and never shows it as pending. Units must show a command's pending flag within
+three cycles of the pulse, or have applied it by then.
+
+BANK_PENDING lasts longer than the timing stage's own ``bank_pending``, because
+the samples computed with the old bank are still in the TEQ after the period
+start. We keep two flags. The first runs from the accepted command to the
+timing stage's ``bank_switched`` event and is dropped by a soft reset. The
+second runs from ``bank_switched`` to ``teq_ctl_bank_done`` and is kept through
+a soft reset, because the switching sample is then already in the TEQ
+pipeline. BANK_PENDING is the OR of both and of the timing stage's flag.
+
+Commands and configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ctl_line_cmd`` carries one-cycle pulses from flops. The offset and the swap
+target are valid with their pulses and hold their value in between.
+``ctl_line_cfg`` is wired straight from the register flops, so a new value is
+seen by the units in the cycle after the write.
+
+Table router
+------------
+
+The router serves one access at a time, which is all APB can offer. A table
+write is refused with ``pslverr`` in its first access cycle when:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Refused when
+   * - ``teq``
+     - BANK_PENDING, or the line is enabled and the bank is the active one
+       (``tim_ctl_status.active_bank``)
+   * - ``fload``
+     - the bank is the active one (``feq_ctl_load_bank``) and the line is
+       enabled, or the bank is the inactive one and LOAD_ARMED
+   * - ``fcoef``
+     - ``CTRL.ADAPT`` is set (word 0 and word 1 alike)
+   * - ``ref``
+     - REF_PENDING
+   * - any
+     - ``pstrb`` not 4'b1111
+
+Reads are never refused. A legal access registers ``ctl_tbl_req`` and the one
+``ctl_X_tbl_valid``, and holds both until the unit's ack. The read data is
+formatted into the APB word in the ack cycle: 18-bit values (TEQ taps, FEQ
+gains, FEQ real mantissa) are sign-extended, and the reference and loading
+words are passed as they are.
+
+Two-word coefficient entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A coefficient entry travels to and from the FEQ as one 64-bit word, word 1 in
+[63:32] and word 0 in [31:0]. Reading word 0 reads the entry and keeps word 1
+in the snapshot register, already formatted (imaginary mantissa sign-extended
+to bit 23, shift in [29:24]). Reading word 1 returns the snapshot at once,
+without a table access. Writing word 0 only loads the staging register.
+Writing word 1 sends ``{word 1, staging}`` to the FEQ in one table write. Both
+registers are shared by all lines and are reset to zero.
+
+For example, to set tone 100 of line 2 firmware writes word 0, then word 1.
+The first write completes at once, the second waits for the FEQ. If ADAPT is
+set, both writes are refused and the staging register keeps its old value.
+
+Interrupts and counters
+-----------------------
+
+Each line and the global block have a W1C status register and an enable
+register. A status bit is set by its event and cleared by a write with a one
+in that bit and its byte strobe set. The set wins when an event meets the
+clearing write in one cycle. ``IRQ_LINES`` shows, per line, whether any
+enabled status bit is set, and ``irq`` is a flop holding the OR of all
+enabled status bits, line and global. An event is therefore seen on ``irq``
+two cycles after its pulse.
+
+.. list-table:: Event sources
+   :header-rows: 1
+
+   * - Bit or counter
+     - Source
+   * - SYM_DROP, DROP_COUNT
+     - ``buf_ctl_event.sym_drop``
+   * - SENT_COUNT
+     - ``buf_ctl_event.sym_sent``
+   * - STUFF_REFUSED, STUFF_REFUSED_COUNT
+     - ``tim_ctl_event.stuff_refused``
+   * - BANK_SWITCHED, FRAME_APPLIED, OFFSET_APPLIED
+     - ``tim_ctl_event``
+   * - REF_SENT
+     - ``buf_ctl_event.ref_sent``
+   * - LOAD_SWAPPED
+     - ``feq_ctl_load_swapped``
+   * - global framing bits and counters
+     - ``feq_ctl_event``
+   * - AFE_OVERRUN, AFE_OVERRUN_COUNT
+     - ``afe_ctl_overrun``, counted per cycle
+
+The two framer event vectors of a line are ORed, because each unit drives
+only its own fields. Counters are 32 bits, stop at all ones, and are cleared
+only by global reset.
+
+Timing records and VCXO words
+-----------------------------
+
+For every ``buf_ctl_commit_valid`` of a data symbol we write one record on
+``rec_feq_valid`` in the next cycle, holding the line, the tag's generation
+and sequence number and the line's ``SLOPE`` register as it was in the commit
+cycle. Reference symbols get no record. The slope enters the record source as
+a per-line vector, so another slope source can be selected there without
+touching the record logic.
+
+Each line's ``vcxo_word`` is a flop that follows the ``VCXO`` register while
+``CTRL.TRACK`` is clear, and ``vcxo_update`` is high for one cycle whenever the
+word changes. While TRACK is set the word holds its value. When TRACK is
+cleared it takes the register value again, with a strobe if the value
+differs.
+
+Checker
+-------
+
+``gmb_ctl_chk`` is bound to every instance of ``gmb_ctl``. It checks the APB
+rules (``pready`` and ``pslverr`` only in the access phase, stable signals
+while waiting, register accesses in the first access cycle, every access done
+within 20 cycles of its setup phase), the table handshakes (one valid at a
+time, held with a stable request until the ack, one ack per request, within
+16 cycles), that a refused transfer raises no table valid and no command
+pulse, that every forwarded table write is legal against the state of its
+line, and that every command pulse is legal when it leaves.

@@ -1,0 +1,308 @@
+// Checker for gmb_ctl
+
+module gmb_ctl_chk
+  import gmb_pkg::*;
+#(
+    parameter int unsigned NUM_LINES = 1,
+    parameter int unsigned LOG2N_MAX = 14
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [ApbAddrWidth-1:0] paddr,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pwrite,
+    input logic [ApbDataWidth-1:0] pwdata,
+    input logic [             3:0] pstrb,
+    input logic [ApbDataWidth-1:0] prdata,
+    input logic                    pready,
+    input logic                    pslverr,
+
+    input gmb_line_cfg_t   [NUM_LINES-1:0] ctl_line_cfg,
+    input gmb_line_cmd_t   [NUM_LINES-1:0] ctl_line_cmd,
+    input gmb_frm_status_t [NUM_LINES-1:0] tim_ctl_status,
+    input logic            [NUM_LINES-1:0] teq_ctl_bank_done,
+    input logic            [NUM_LINES-1:0] buf_ctl_ref_pending,
+    input logic            [NUM_LINES-1:0] feq_ctl_load_bank,
+    input logic            [NUM_LINES-1:0] feq_ctl_load_armed,
+
+    input gmb_tbl_req_t ctl_tbl_req,
+    input logic         ctl_teq_tbl_valid,
+    input logic         teq_ctl_tbl_ack,
+    input logic         ctl_ref_tbl_valid,
+    input logic         ref_ctl_tbl_ack,
+    input logic         ctl_fcoef_tbl_valid,
+    input logic         fcoef_ctl_tbl_ack,
+    input logic         ctl_fload_tbl_valid,
+    input logic         fload_ctl_tbl_ack,
+    input logic         ctl_fgain_tbl_valid,
+    input logic         fgain_ctl_tbl_ack,
+
+    input logic rec_feq_valid,
+    input logic irq
+);
+
+  localparam int unsigned TableCount = 5;
+  localparam int unsigned ApbWaitMax = 20;
+  localparam int unsigned TeqBankBit = 5;
+  localparam int unsigned LoadBankBit = LOG2N_MAX - 4;
+  localparam logic [ApbAddrWidth-1:0] GlobalBase = 21'h10_0000;
+  localparam int unsigned RegPageBits = 8;
+  localparam int unsigned LineRegionBits = 18;
+
+  logic            [TableCount-1:0] tbl_valid;
+  logic            [TableCount-1:0] tbl_ack;
+  logic                             tbl_any_valid;
+  logic                             apb_setup;
+  logic                             apb_access;
+  logic                             apb_done;
+  logic                             register_page;
+  logic                             issued_q;
+  logic            [ NUM_LINES-1:0] bank_outstanding_q;
+  logic            [ NUM_LINES-1:0] cmd_pulse;
+  logic                             teq_write_illegal;
+  logic                             fload_write_illegal;
+  logic                             fcoef_write_illegal;
+  logic                             ref_write_illegal;
+  gmb_line_cfg_t                    req_cfg;
+  gmb_frm_status_t                  req_status;
+  logic                             req_ref_pending;
+  logic                             req_load_bank;
+  logic                             req_load_armed;
+
+  assign tbl_valid = {
+    ctl_fgain_tbl_valid,
+    ctl_fload_tbl_valid,
+    ctl_fcoef_tbl_valid,
+    ctl_ref_tbl_valid,
+    ctl_teq_tbl_valid
+  };
+  assign tbl_ack = {
+    fgain_ctl_tbl_ack, fload_ctl_tbl_ack, fcoef_ctl_tbl_ack, ref_ctl_tbl_ack, teq_ctl_tbl_ack
+  };
+  assign tbl_any_valid = |tbl_valid;
+
+  assign apb_setup = psel && !penable;
+  assign apb_access = psel && penable;
+  assign apb_done = apb_access && pready;
+  assign register_page = (paddr >= GlobalBase) ||
+      ((paddr[LineRegionBits-1:0] >> RegPageBits) == '0);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // APB responses
+  a_pready_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !pready);
+
+  a_pready_in_access :
+  assert property (pready |-> apb_access);
+
+  a_pslverr_with_pready :
+  assert property (pslverr |-> apb_done);
+
+  a_response_known :
+  assert property (apb_done |-> !$isunknown({pslverr, prdata}));
+
+  a_setup_then_access :
+  assert property (apb_setup |=> apb_access);
+
+  a_access_stable :
+  assert property (apb_access && !pready |=> apb_access && $stable({paddr, pwrite, pwdata, pstrb}));
+
+  a_register_first_cycle :
+  assert property (apb_setup && register_page |=> pready);
+
+  a_bounded_wait :
+  assert property (apb_setup |-> ##[1:ApbWaitMax] pready);
+
+  // Table handshakes
+  a_one_table :
+  assert property ($onehot0(tbl_valid));
+
+  a_ack_only_when_requested :
+  assert property ((tbl_ack & ~tbl_valid) == '0);
+
+  a_valid_held :
+  assert property (tbl_any_valid && ((tbl_ack & tbl_valid) == '0) |=> $stable(
+      tbl_valid
+  ) && $stable(
+      ctl_tbl_req
+  ));
+
+  a_one_ack :
+  assert property ((tbl_ack & tbl_valid) != '0 |=> !tbl_any_valid && (tbl_ack == '0));
+
+  a_ack_in_time :
+  assert property ($rose(tbl_any_valid) |-> ##[0:TableAckCyclesMax] ((tbl_ack & tbl_valid) != '0));
+
+  a_table_during_transfer :
+  assert property (tbl_any_valid |-> apb_access);
+
+  a_request_known :
+  assert property (tbl_any_valid |-> !$isunknown(ctl_tbl_req));
+
+  // Refused transfers never reach a unit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= 1'b0;
+    end else if (apb_done) begin
+      issued_q <= 1'b0;
+    end else if (tbl_any_valid) begin
+      issued_q <= 1'b1;
+    end
+  end
+
+  a_refused_not_forwarded :
+  assert property (apb_done && pslverr |-> !issued_q && !tbl_any_valid);
+
+  a_refused_no_command :
+  assert property (apb_done && pslverr |=> cmd_pulse == '0);
+
+  // Table writes against the state of the line
+  always_comb begin
+    req_cfg         = '0;
+    req_status      = '0;
+    req_ref_pending = 1'b0;
+    req_load_bank   = 1'b0;
+    req_load_armed  = 1'b0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (ctl_tbl_req.line == LineWidth'(line)) begin
+        req_cfg         = ctl_line_cfg[line];
+        req_status      = tim_ctl_status[line];
+        req_ref_pending = buf_ctl_ref_pending[line];
+        req_load_bank   = feq_ctl_load_bank[line];
+        req_load_armed  = feq_ctl_load_armed[line];
+      end
+    end
+  end
+
+  always_comb begin
+    teq_write_illegal = req_status.bank_pending ||
+        (req_cfg.enable && (ctl_tbl_req.entry[TeqBankBit] == req_status.active_bank));
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if ((ctl_tbl_req.line == LineWidth'(line)) && bank_outstanding_q[line]) begin
+        teq_write_illegal = 1'b1;
+      end
+    end
+  end
+
+  assign fload_write_illegal = (ctl_tbl_req.entry[LoadBankBit] == req_load_bank) ?
+      req_cfg.enable : req_load_armed;
+  assign fcoef_write_illegal = req_cfg.adapt;
+  assign ref_write_illegal = req_ref_pending;
+
+  a_teq_write_legal :
+  assert property ($rose(ctl_teq_tbl_valid) && ctl_tbl_req.write |-> !teq_write_illegal);
+
+  a_fload_write_legal :
+  assert property ($rose(ctl_fload_tbl_valid) && ctl_tbl_req.write |-> !fload_write_illegal);
+
+  a_fcoef_write_legal :
+  assert property ($rose(ctl_fcoef_tbl_valid) && ctl_tbl_req.write |-> !fcoef_write_illegal);
+
+  a_ref_write_legal :
+  assert property ($rose(ctl_ref_tbl_valid) && ctl_tbl_req.write |-> !ref_write_illegal);
+
+  // Command pulses legal when issued
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
+    gmb_line_cmd_t   cmd;
+    gmb_frm_status_t status;
+
+    assign cmd = ctl_line_cmd[line];
+    assign status = tim_ctl_status[line];
+    assign cmd_pulse[line] = cmd.slip || cmd.stuff || cmd.bank_switch || cmd.offset_load ||
+        cmd.ref_send || cmd.load_swap_arm || cmd.soft_reset;
+
+    // A switch is outstanding from its pulse until the TEQ reports it. A soft
+    // reset ends it here, which can only make the checks below weaker.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_outstanding_q[line] <= 1'b0;
+      end else if (cmd.bank_switch) begin
+        bank_outstanding_q[line] <= 1'b1;
+      end else if (cmd.soft_reset || teq_ctl_bank_done[line]) begin
+        bank_outstanding_q[line] <= 1'b0;
+      end
+    end
+
+    a_soft_reset_alone :
+    assert property (cmd.soft_reset |-> !(cmd.slip || cmd.stuff || cmd.bank_switch ||
+                                          cmd.offset_load || cmd.ref_send || cmd.load_swap_arm));
+
+    a_slip_or_stuff :
+    assert property (!(cmd.slip && cmd.stuff));
+
+    a_slip_legal :
+    assert property (cmd.slip || cmd.stuff |-> !status.slip_pending && !status.stuff_pending);
+
+    a_bank_switch_legal :
+    assert property (cmd.bank_switch |-> !status.bank_pending && !bank_outstanding_q[line]);
+
+    a_offset_legal :
+    assert property (cmd.offset_load |-> !status.offset_pending);
+
+    a_ref_send_legal :
+    assert property (cmd.ref_send |-> !buf_ctl_ref_pending[line]);
+
+    a_load_swap_legal :
+    assert property (cmd.load_swap_arm |-> !feq_ctl_load_armed[line]);
+
+    a_pulse_one_cycle :
+    assert property (cmd_pulse[line] |=> !cmd_pulse[line]);
+
+    a_pulse_after_write :
+    assert property (cmd_pulse[line] |-> $past(apb_done && pwrite && !pslverr));
+  end
+
+  // Outputs out of reset
+  a_outputs_known :
+  assert property (!$isunknown({irq, rec_feq_valid, tbl_valid, ctl_line_cmd}));
+
+  c_table_wait :
+  cover property (tbl_any_valid ##1 tbl_any_valid ##1 tbl_any_valid);
+
+  c_refused_write :
+  cover property (apb_done && pwrite && pslverr);
+
+endmodule
+
+bind gmb_ctl gmb_ctl_chk #(
+    .NUM_LINES(NUM_LINES),
+    .LOG2N_MAX(LOG2N_MAX)
+) u_gmb_ctl_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .paddr              (paddr),
+    .psel               (psel),
+    .penable            (penable),
+    .pwrite             (pwrite),
+    .pwdata             (pwdata),
+    .pstrb              (pstrb),
+    .prdata             (prdata),
+    .pready             (pready),
+    .pslverr            (pslverr),
+    .ctl_line_cfg       (ctl_line_cfg),
+    .ctl_line_cmd       (ctl_line_cmd),
+    .tim_ctl_status     (tim_ctl_status),
+    .teq_ctl_bank_done  (teq_ctl_bank_done),
+    .buf_ctl_ref_pending(buf_ctl_ref_pending),
+    .feq_ctl_load_bank  (feq_ctl_load_bank),
+    .feq_ctl_load_armed (feq_ctl_load_armed),
+    .ctl_tbl_req        (ctl_tbl_req),
+    .ctl_teq_tbl_valid  (ctl_teq_tbl_valid),
+    .teq_ctl_tbl_ack    (teq_ctl_tbl_ack),
+    .ctl_ref_tbl_valid  (ctl_ref_tbl_valid),
+    .ref_ctl_tbl_ack    (ref_ctl_tbl_ack),
+    .ctl_fcoef_tbl_valid(ctl_fcoef_tbl_valid),
+    .fcoef_ctl_tbl_ack  (fcoef_ctl_tbl_ack),
+    .ctl_fload_tbl_valid(ctl_fload_tbl_valid),
+    .fload_ctl_tbl_ack  (fload_ctl_tbl_ack),
+    .ctl_fgain_tbl_valid(ctl_fgain_tbl_valid),
+    .fgain_ctl_tbl_ack  (fgain_ctl_tbl_ack),
+    .rec_feq_valid      (rec_feq_valid),
+    .irq                (irq)
+);

@@ -1,0 +1,255 @@
+// Control unit: APB slave, registers, table windows, interrupts and records
+//
+// The APB slave decodes each access in its setup phase and hands it to the
+// line register blocks, the global block or the table router, which judge it
+// against the state of the line and answer in the access phase. Accepted
+// commands leave as one-cycle pulses. Timing records are written here for
+// every committed data symbol, and the VCXO words come from the registers.
+
+module gmb_ctl
+  import gmb_pkg::*;
+  import gmb_ctl_pkg::*;
+#(
+    parameter int unsigned NUM_LINES        = 1,
+    parameter int unsigned LOG2N_MAX        = 14,
+    parameter int unsigned SAMPLES_PER_BEAT = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 slave
+    input  logic [ApbAddrWidth-1:0] paddr,
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic [ApbDataWidth-1:0] pwdata,
+    input  logic [             3:0] pstrb,
+    input  logic [             2:0] pprot,
+    output logic [ApbDataWidth-1:0] prdata,
+    output logic                    pready,
+    output logic                    pslverr,
+
+    // Line configuration and commands
+    output gmb_line_cfg_t [NUM_LINES-1:0] ctl_line_cfg,
+    output gmb_line_cmd_t [NUM_LINES-1:0] ctl_line_cmd,
+
+    // Framer and TEQ status
+    input gmb_frm_status_t [NUM_LINES-1:0]               tim_ctl_status,
+    input gmb_frm_event_t  [NUM_LINES-1:0]               tim_ctl_event,
+    input logic            [NUM_LINES-1:0]               teq_ctl_bank_done,
+    input gmb_frm_event_t  [NUM_LINES-1:0]               buf_ctl_event,
+    input logic            [NUM_LINES-1:0]               buf_ctl_ref_pending,
+    input logic            [NUM_LINES-1:0][SeqWidth-1:0] buf_ctl_ref_count,
+
+    // Commits and timing records
+    input  logic                            buf_ctl_commit_valid,
+    input  logic            [LineWidth-1:0] buf_ctl_commit_line,
+    input  gmb_sym_tag_t                    buf_ctl_commit_tag,
+    output logic                            rec_feq_valid,
+    output gmb_timing_rec_t                 rec_feq_rec,
+
+    // FEQ status
+    input gmb_feq_event_t                 feq_ctl_event,
+    input logic           [NUM_LINES-1:0] feq_ctl_load_swapped,
+    input logic           [NUM_LINES-1:0] feq_ctl_load_bank,
+    input logic           [NUM_LINES-1:0] feq_ctl_load_armed,
+
+    input logic afe_ctl_overrun,
+
+    // Table windows
+    output gmb_tbl_req_t ctl_tbl_req,
+    output logic         ctl_teq_tbl_valid,
+    input  logic         teq_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t teq_ctl_tbl_rsp,
+    output logic         ctl_ref_tbl_valid,
+    input  logic         ref_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t ref_ctl_tbl_rsp,
+    output logic         ctl_fcoef_tbl_valid,
+    input  logic         fcoef_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t fcoef_ctl_tbl_rsp,
+    output logic         ctl_fload_tbl_valid,
+    input  logic         fload_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t fload_ctl_tbl_rsp,
+    output logic         ctl_fgain_tbl_valid,
+    input  logic         fgain_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t fgain_ctl_tbl_rsp,
+
+    // VCXO
+    output logic [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_word,
+    output logic [NUM_LINES-1:0]                vcxo_update,
+
+    output logic irq
+);
+
+  ctl_reg_access_t                                 apb_reg_access;
+  logic            [NUM_LINES-1:0]                 apb_line_reg_valid;
+  logic                                            apb_global_reg_valid;
+  ctl_tbl_access_t                                 apb_tbl_access;
+  logic                                            apb_tbl_valid;
+  ctl_reg_rsp_t                                    reg_apb_rsp;
+  ctl_reg_rsp_t    [NUM_LINES-1:0]                 line_apb_rsp;
+  ctl_reg_rsp_t                                    global_apb_rsp;
+  logic                                            tbl_apb_ready;
+  ctl_reg_rsp_t                                    tbl_apb_rsp;
+  ctl_line_state_t [NUM_LINES-1:0]                 line_tbl_state;
+  logic            [NUM_LINES-1:0]                 line_irq_pending;
+  logic            [NUM_LINES-1:0][ VcxoWidth-1:0] line_vcxo_word;
+  logic            [NUM_LINES-1:0][SlopeWidth-1:0] line_rec_slope;
+  logic                                            pprot_unused;
+
+  // Protection attributes carry no meaning for this block
+  assign pprot_unused = ^pprot;
+
+  gmb_ctl_apb #(
+      .NUM_LINES(NUM_LINES),
+      .LOG2N_MAX(LOG2N_MAX)
+  ) u_apb (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .paddr               (paddr),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      .apb_reg_access      (apb_reg_access),
+      .apb_line_reg_valid  (apb_line_reg_valid),
+      .apb_global_reg_valid(apb_global_reg_valid),
+      .reg_apb_rsp         (reg_apb_rsp),
+      .apb_tbl_access      (apb_tbl_access),
+      .apb_tbl_valid       (apb_tbl_valid),
+      .tbl_apb_ready       (tbl_apb_ready),
+      .tbl_apb_rsp         (tbl_apb_rsp)
+  );
+
+  // Line blocks
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
+    gmb_ctl_line #(
+        .LOG2N_MAX(LOG2N_MAX)
+    ) u_line (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .apb_reg_access      (apb_reg_access),
+        .apb_line_reg_valid  (apb_line_reg_valid[line]),
+        .line_apb_rsp        (line_apb_rsp[line]),
+        .tim_ctl_status      (tim_ctl_status[line]),
+        .tim_ctl_event       (tim_ctl_event[line]),
+        .buf_ctl_event       (buf_ctl_event[line]),
+        .teq_ctl_bank_done   (teq_ctl_bank_done[line]),
+        .buf_ctl_ref_pending (buf_ctl_ref_pending[line]),
+        .buf_ctl_ref_count   (buf_ctl_ref_count[line]),
+        .feq_ctl_load_swapped(feq_ctl_load_swapped[line]),
+        .feq_ctl_load_bank   (feq_ctl_load_bank[line]),
+        .feq_ctl_load_armed  (feq_ctl_load_armed[line]),
+        .ctl_line_cfg        (ctl_line_cfg[line]),
+        .ctl_line_cmd        (ctl_line_cmd[line]),
+        .line_tbl_state      (line_tbl_state[line]),
+        .line_irq_pending    (line_irq_pending[line]),
+        .line_vcxo_word      (line_vcxo_word[line])
+    );
+  end
+
+  gmb_ctl_global #(
+      .NUM_LINES       (NUM_LINES),
+      .LOG2N_MAX       (LOG2N_MAX),
+      .SAMPLES_PER_BEAT(SAMPLES_PER_BEAT)
+  ) u_global (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .apb_reg_access      (apb_reg_access),
+      .apb_global_reg_valid(apb_global_reg_valid),
+      .global_apb_rsp      (global_apb_rsp),
+      .feq_ctl_event       (feq_ctl_event),
+      .afe_ctl_overrun     (afe_ctl_overrun),
+      .line_irq_pending    (line_irq_pending),
+      .irq                 (irq)
+  );
+
+  // Register responses, zero from every block but the addressed one
+  always_comb begin
+    reg_apb_rsp = global_apb_rsp;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      reg_apb_rsp = reg_apb_rsp | line_apb_rsp[line];
+    end
+  end
+
+  gmb_ctl_tbl #(
+      .NUM_LINES(NUM_LINES)
+  ) u_tbl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .apb_tbl_access     (apb_tbl_access),
+      .apb_tbl_valid      (apb_tbl_valid),
+      .line_tbl_state     (line_tbl_state),
+      .tbl_apb_ready      (tbl_apb_ready),
+      .tbl_apb_rsp        (tbl_apb_rsp),
+      .ctl_tbl_req        (ctl_tbl_req),
+      .ctl_teq_tbl_valid  (ctl_teq_tbl_valid),
+      .teq_ctl_tbl_ack    (teq_ctl_tbl_ack),
+      .teq_ctl_tbl_rsp    (teq_ctl_tbl_rsp),
+      .ctl_ref_tbl_valid  (ctl_ref_tbl_valid),
+      .ref_ctl_tbl_ack    (ref_ctl_tbl_ack),
+      .ref_ctl_tbl_rsp    (ref_ctl_tbl_rsp),
+      .ctl_fcoef_tbl_valid(ctl_fcoef_tbl_valid),
+      .fcoef_ctl_tbl_ack  (fcoef_ctl_tbl_ack),
+      .fcoef_ctl_tbl_rsp  (fcoef_ctl_tbl_rsp),
+      .ctl_fload_tbl_valid(ctl_fload_tbl_valid),
+      .fload_ctl_tbl_ack  (fload_ctl_tbl_ack),
+      .fload_ctl_tbl_rsp  (fload_ctl_tbl_rsp),
+      .ctl_fgain_tbl_valid(ctl_fgain_tbl_valid),
+      .fgain_ctl_tbl_ack  (fgain_ctl_tbl_ack),
+      .fgain_ctl_tbl_rsp  (fgain_ctl_tbl_rsp)
+  );
+
+  // Record slope source
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_rec_slope
+    assign line_rec_slope[line] = ctl_line_cfg[line].slope;
+  end
+
+  gmb_ctl_rec #(
+      .NUM_LINES(NUM_LINES)
+  ) u_rec (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .buf_ctl_commit_valid(buf_ctl_commit_valid),
+      .buf_ctl_commit_line (buf_ctl_commit_line),
+      .buf_ctl_commit_tag  (buf_ctl_commit_tag),
+      .line_rec_slope      (line_rec_slope),
+      .rec_feq_valid       (rec_feq_valid),
+      .rec_feq_rec         (rec_feq_rec)
+  );
+
+  // VCXO words
+  // While TRACK is set the word holds its last value, and the register takes
+  // over again with a strobe when TRACK is cleared.
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_vcxo
+    logic [VcxoWidth-1:0] vcxo_next;
+    logic [VcxoWidth-1:0] vcxo_word_q;
+    logic                 vcxo_update_q;
+
+    assign vcxo_next = ctl_line_cfg[line].track ? vcxo_word_q : line_vcxo_word[line];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        vcxo_word_q <= '0;
+      end else if (vcxo_next != vcxo_word_q) begin
+        vcxo_word_q <= vcxo_next;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        vcxo_update_q <= 1'b0;
+      end else begin
+        vcxo_update_q <= (vcxo_next != vcxo_word_q);
+      end
+    end
+
+    assign vcxo_word[line]   = vcxo_word_q;
+    assign vcxo_update[line] = vcxo_update_q;
+  end
+
+endmodule

@@ -1,0 +1,449 @@
+// Registers, commands, pending flags, interrupts and counters of one line
+//
+// Every write is judged against the line's pending flags in its access cycle,
+// and an accepted command leaves as a one-cycle pulse on the next cycle. The
+// pending flags combine the units' status with flags of our own, which cover
+// the cycles before a unit shows a command and, for a bank switch, the time
+// the switching sample spends in the TEQ.
+
+module gmb_ctl_line
+  import gmb_pkg::*;
+  import gmb_ctl_pkg::*;
+#(
+    parameter int unsigned LOG2N_MAX = 14
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  ctl_reg_access_t apb_reg_access,
+    input  logic            apb_line_reg_valid,
+    output ctl_reg_rsp_t    line_apb_rsp,
+
+    input gmb_frm_status_t                tim_ctl_status,
+    input gmb_frm_event_t                 tim_ctl_event,
+    input gmb_frm_event_t                 buf_ctl_event,
+    input logic                           teq_ctl_bank_done,
+    input logic                           buf_ctl_ref_pending,
+    input logic            [SeqWidth-1:0] buf_ctl_ref_count,
+    input logic                           feq_ctl_load_swapped,
+    input logic                           feq_ctl_load_bank,
+    input logic                           feq_ctl_load_armed,
+
+    output gmb_line_cfg_t                   ctl_line_cfg,
+    output gmb_line_cmd_t                   ctl_line_cmd,
+    output ctl_line_state_t                 line_tbl_state,
+    output logic                            line_irq_pending,
+    output logic            [VcxoWidth-1:0] line_vcxo_word
+);
+
+  localparam logic [Log2nWidth-1:0] Log2nReset = Log2nWidth'(LOG2N_MAX);
+  localparam logic [Log2nWidth-1:0] Log2nLowest = Log2nWidth'(Log2nMin);
+  localparam logic [Log2nWidth-1:0] Log2nHighest = Log2nWidth'(LOG2N_MAX);
+  localparam logic [CeWidth-1:0] CeHighest = CeWidth'(CeMax);
+
+  // The frame size in use is not shown in any register
+  logic                               frame_in_use_unused;
+
+  // Register state
+  logic           [    CtrlWidth-1:0] ctrl_q;
+  logic           [   Log2nWidth-1:0] frame_log2n_q;
+  logic           [      CeWidth-1:0] frame_ce_q;
+  logic           [TeqShiftWidth-1:0] teq_shift_q;
+  logic           [   SlopeWidth-1:0] slope_q;
+  logic           [    VcxoWidth-1:0] vcxo_q;
+  logic           [     SeqWidth-1:0] load_swap_seq_q;
+  gmb_line_cmd_t                      cmd_q;
+
+  // Access
+  logic                               selected;
+  logic                               write_request;
+  logic                               write_accept;
+  logic                               refused;
+  logic                               strobe_full;
+  logic           [ ApbDataWidth-1:0] wdata;
+  logic           [ ApbDataWidth-1:0] rdata;
+
+  logic           [ ApbDataWidth-1:0] frame_word;
+  logic           [   Log2nWidth-1:0] frame_log2n_new;
+  logic           [      CeWidth-1:0] frame_ce_new;
+  logic                               frame_in_range;
+
+  // Commands
+  logic                               cmd_soft_reset;
+  logic                               cmd_slip;
+  logic                               cmd_stuff;
+  logic                               cmd_bank_switch;
+  logic                               cmd_ref_send;
+  logic                               cmd_conflict;
+  logic                               soft_reset_accept;
+  logic                               slip_accept;
+  logic                               stuff_accept;
+  logic                               bank_switch_accept;
+  logic                               ref_send_accept;
+  logic                               offset_accept;
+  logic                               load_swap_accept;
+
+  // Pending flags
+  logic                               slip_pending;
+  logic                               stuff_pending;
+  logic                               offset_pending;
+  logic                               ref_pending;
+  logic                               load_armed;
+  logic                               bank_requested_q;
+  logic                               bank_in_teq_q;
+  logic                               bank_pending;
+
+  // Status, interrupts and counters
+  gmb_frm_event_t                     line_event;
+  logic           [ ApbDataWidth-1:0] status_word;
+  logic           [ LineIrqWidth-1:0] irq_event;
+  logic           [ LineIrqWidth-1:0] irq_status;
+  logic           [ LineIrqWidth-1:0] irq_enable;
+  logic           [ CounterWidth-1:0] drop_count;
+  logic           [ CounterWidth-1:0] sent_count;
+  logic           [ CounterWidth-1:0] stuff_refused_count;
+
+  assign frame_in_use_unused = ^tim_ctl_status.log2n;
+
+  // Access decode
+  assign selected = apb_line_reg_valid;
+  assign write_request = selected && apb_reg_access.write;
+  assign write_accept = write_request && !refused;
+  assign strobe_full = &apb_reg_access.strb;
+  assign wdata = apb_reg_access.wdata;
+
+  // Frame value after the byte strobes
+  assign frame_word = (ApbDataWidth'(frame_ce_q) << FrameCeLow) |
+      (ApbDataWidth'(frame_log2n_q) << FrameLog2nLow);
+  assign frame_log2n_new = Log2nWidth'(strobe_merge(
+      frame_word, wdata, apb_reg_access.strb
+  ) >> FrameLog2nLow);
+  assign frame_ce_new = CeWidth'(strobe_merge(
+      frame_word, wdata, apb_reg_access.strb
+  ) >> FrameCeLow);
+  assign frame_in_range = (frame_log2n_new >= Log2nLowest) && (frame_log2n_new <= Log2nHighest) &&
+      (frame_ce_new <= CeHighest);
+
+  // Command bits
+  assign cmd_soft_reset = wdata[CmdSoftResetBit];
+  assign cmd_slip = wdata[CmdSlipBit];
+  assign cmd_stuff = wdata[CmdStuffBit];
+  assign cmd_bank_switch = wdata[CmdBankSwitchBit];
+  assign cmd_ref_send = wdata[CmdRefSendBit];
+
+  assign cmd_conflict = !cmd_soft_reset &&
+      ((cmd_slip && cmd_stuff) ||
+       ((cmd_slip || cmd_stuff) && (slip_pending || stuff_pending)) ||
+       (cmd_bank_switch && bank_pending) ||
+       (cmd_ref_send && ref_pending));
+
+  // Refusals
+  always_comb begin
+    refused = 1'b0;
+    if (write_request) begin
+      unique case (apb_reg_access.reg_offset)
+        RegCmd: refused = !strobe_full || cmd_conflict;
+        RegOffset: refused = !strobe_full || offset_pending;
+        RegLoadSwap: refused = !strobe_full || load_armed;
+        RegFrame: refused = !frame_in_range;
+        RegStatus, RegSeq, RegDropCount, RegSentCount, RegStuffRefusedCount: refused = 1'b1;
+        default: refused = 1'b0;
+      endcase
+    end
+  end
+
+  // Accepted commands
+  assign soft_reset_accept = write_accept && (apb_reg_access.reg_offset == RegCmd) && cmd_soft_reset;
+  assign slip_accept = write_accept && (apb_reg_access.reg_offset == RegCmd) && !cmd_soft_reset &&
+      cmd_slip;
+  assign stuff_accept = write_accept && (apb_reg_access.reg_offset == RegCmd) && !cmd_soft_reset &&
+      cmd_stuff;
+  assign bank_switch_accept = write_accept && (apb_reg_access.reg_offset == RegCmd) &&
+      !cmd_soft_reset && cmd_bank_switch;
+  assign ref_send_accept = write_accept && (apb_reg_access.reg_offset == RegCmd) && !cmd_soft_reset &&
+      cmd_ref_send;
+  assign offset_accept = write_accept && (apb_reg_access.reg_offset == RegOffset);
+  assign load_swap_accept = write_accept && (apb_reg_access.reg_offset == RegLoadSwap);
+
+  // Configuration registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_q <= '0;
+    end else if (write_accept && (apb_reg_access.reg_offset == RegCtrl)) begin
+      ctrl_q <= CtrlWidth'(strobe_merge(ApbDataWidth'(ctrl_q), wdata, apb_reg_access.strb));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_log2n_q <= Log2nReset;
+      frame_ce_q    <= '0;
+    end else if (write_accept && (apb_reg_access.reg_offset == RegFrame)) begin
+      frame_log2n_q <= frame_log2n_new;
+      frame_ce_q    <= frame_ce_new;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      teq_shift_q <= '0;
+    end else if (write_accept && (apb_reg_access.reg_offset == RegTeq)) begin
+      teq_shift_q <=
+          TeqShiftWidth'(strobe_merge(ApbDataWidth'(teq_shift_q), wdata, apb_reg_access.strb));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slope_q <= '0;
+    end else if (write_accept && (apb_reg_access.reg_offset == RegSlope)) begin
+      slope_q <= strobe_merge(slope_q, wdata, apb_reg_access.strb);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vcxo_q <= '0;
+    end else if (write_accept && (apb_reg_access.reg_offset == RegVcxo)) begin
+      vcxo_q <= VcxoWidth'(strobe_merge(ApbDataWidth'(vcxo_q), wdata, apb_reg_access.strb));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_swap_seq_q <= '0;
+    end else if (load_swap_accept) begin
+      load_swap_seq_q <= wdata[SeqWidth-1:0];
+    end
+  end
+
+  // Command pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_q.soft_reset    <= 1'b0;
+      cmd_q.slip          <= 1'b0;
+      cmd_q.stuff         <= 1'b0;
+      cmd_q.bank_switch   <= 1'b0;
+      cmd_q.offset_load   <= 1'b0;
+      cmd_q.ref_send      <= 1'b0;
+      cmd_q.load_swap_arm <= 1'b0;
+    end else begin
+      cmd_q.soft_reset    <= soft_reset_accept;
+      cmd_q.slip          <= slip_accept;
+      cmd_q.stuff         <= stuff_accept;
+      cmd_q.bank_switch   <= bank_switch_accept;
+      cmd_q.offset_load   <= offset_accept;
+      cmd_q.ref_send      <= ref_send_accept;
+      cmd_q.load_swap_arm <= load_swap_accept;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_q.offset <= '0;
+    end else if (offset_accept) begin
+      cmd_q.offset <= wdata[OffsetWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_q.load_swap_seq <= '0;
+    end else if (load_swap_accept) begin
+      cmd_q.load_swap_seq <= wdata[SeqWidth-1:0];
+    end
+  end
+
+  // Pending flags
+  gmb_ctl_pending u_slip_pending (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .command     (slip_accept),
+      .cancel      (soft_reset_accept),
+      .unit_pending(tim_ctl_status.slip_pending),
+      .pending     (slip_pending)
+  );
+
+  gmb_ctl_pending u_stuff_pending (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .command     (stuff_accept),
+      .cancel      (soft_reset_accept),
+      .unit_pending(tim_ctl_status.stuff_pending),
+      .pending     (stuff_pending)
+  );
+
+  gmb_ctl_pending u_offset_pending (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .command     (offset_accept),
+      .cancel      (soft_reset_accept),
+      .unit_pending(tim_ctl_status.offset_pending),
+      .pending     (offset_pending)
+  );
+
+  gmb_ctl_pending u_ref_pending (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .command     (ref_send_accept),
+      .cancel      (soft_reset_accept),
+      .unit_pending(buf_ctl_ref_pending),
+      .pending     (ref_pending)
+  );
+
+  gmb_ctl_pending u_load_armed (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .command     (load_swap_accept),
+      .cancel      (soft_reset_accept),
+      .unit_pending(feq_ctl_load_armed),
+      .pending     (load_armed)
+  );
+
+  // Bank switch in flight
+  // A switch is pending from the command until the timing stage applies it,
+  // and then until its first sample leaves the TEQ. A soft reset cancels only
+  // a switch that has not been applied, because an applied one still has its
+  // sample in the TEQ pipeline.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_requested_q <= 1'b0;
+    end else if (bank_switch_accept) begin
+      bank_requested_q <= 1'b1;
+    end else if (soft_reset_accept || tim_ctl_event.bank_switched) begin
+      bank_requested_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_in_teq_q <= 1'b0;
+    end else if (tim_ctl_event.bank_switched) begin
+      bank_in_teq_q <= 1'b1;
+    end else if (teq_ctl_bank_done) begin
+      bank_in_teq_q <= 1'b0;
+    end
+  end
+
+  assign bank_pending = bank_requested_q || bank_in_teq_q || tim_ctl_status.bank_pending;
+
+  // Interrupts
+  assign line_event   = tim_ctl_event | buf_ctl_event;
+
+  always_comb begin
+    irq_event                       = '0;
+    irq_event[LineIrqSymDrop]       = line_event.sym_drop;
+    irq_event[LineIrqStuffRefused]  = line_event.stuff_refused;
+    irq_event[LineIrqBankSwitched]  = line_event.bank_switched;
+    irq_event[LineIrqLoadSwapped]   = feq_ctl_load_swapped;
+    irq_event[LineIrqFrameApplied]  = line_event.frame_applied;
+    irq_event[LineIrqOffsetApplied] = line_event.offset_applied;
+    irq_event[LineIrqRefSent]       = line_event.ref_sent;
+  end
+
+  gmb_ctl_irq #(
+      .WIDTH(LineIrqWidth)
+  ) u_irq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .irq_event   (irq_event),
+      .status_write(write_accept && (apb_reg_access.reg_offset == RegLineIrqStatus)),
+      .enable_write(write_accept && (apb_reg_access.reg_offset == RegLineIrqEnable)),
+      .wdata       (wdata),
+      .strb        (apb_reg_access.strb),
+      .status      (irq_status),
+      .enable      (irq_enable),
+      .pending     (line_irq_pending)
+  );
+
+  // Counters
+  gmb_ctl_counter #(
+      .WIDTH(CounterWidth)
+  ) u_drop_count (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .increment(line_event.sym_drop),
+      .count    (drop_count)
+  );
+
+  gmb_ctl_counter #(
+      .WIDTH(CounterWidth)
+  ) u_sent_count (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .increment(line_event.sym_sent),
+      .count    (sent_count)
+  );
+
+  gmb_ctl_counter #(
+      .WIDTH(CounterWidth)
+  ) u_stuff_refused_count (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .increment(line_event.stuff_refused),
+      .count    (stuff_refused_count)
+  );
+
+  // Status word
+  always_comb begin
+    status_word                             = '0;
+    status_word[StatusActiveBankBit]        = tim_ctl_status.active_bank;
+    status_word[StatusBankPendingBit]       = bank_pending;
+    status_word[StatusSlipPendingBit]       = slip_pending;
+    status_word[StatusStuffPendingBit]      = stuff_pending;
+    status_word[StatusOffsetPendingBit]     = offset_pending;
+    status_word[StatusFramePendingBit]      = tim_ctl_status.frame_pending;
+    status_word[StatusRefPendingBit]        = ref_pending;
+    status_word[StatusLoadArmedBit]         = load_armed;
+    status_word[StatusActiveLoadBankBit]    = feq_ctl_load_bank;
+    status_word[StatusGenLow+:GenWidth]     = tim_ctl_status.gen;
+    status_word[StatusEpochLow+:EpochWidth] = tim_ctl_status.epoch;
+  end
+
+  // Read data
+  always_comb begin
+    unique case (apb_reg_access.reg_offset)
+      RegCtrl: rdata = ApbDataWidth'(ctrl_q);
+      RegFrame: rdata = frame_word;
+      RegTeq: rdata = ApbDataWidth'(teq_shift_q);
+      RegSlope: rdata = slope_q;
+      RegVcxo: rdata = ApbDataWidth'(vcxo_q);
+      RegLoadSwap: rdata = ApbDataWidth'(load_swap_seq_q);
+      RegStatus: rdata = status_word;
+      RegSeq:
+      rdata = (ApbDataWidth'(buf_ctl_ref_count) << SeqRefCountLow) |
+          ApbDataWidth'(tim_ctl_status.seq);
+      RegLineIrqStatus: rdata = ApbDataWidth'(irq_status);
+      RegLineIrqEnable: rdata = ApbDataWidth'(irq_enable);
+      RegDropCount: rdata = drop_count;
+      RegSentCount: rdata = sent_count;
+      RegStuffRefusedCount: rdata = stuff_refused_count;
+      default: rdata = '0;
+    endcase
+  end
+
+  assign line_apb_rsp.rdata = (selected && !apb_reg_access.write) ? rdata : '0;
+  assign line_apb_rsp.refused = refused;
+
+  // Outputs
+  assign ctl_line_cfg.enable = ctrl_q[CtrlEnableBit];
+  assign ctl_line_cfg.adapt = ctrl_q[CtrlAdaptBit];
+  assign ctl_line_cfg.track = ctrl_q[CtrlTrackBit];
+  assign ctl_line_cfg.log2n = frame_log2n_q;
+  assign ctl_line_cfg.ce = frame_ce_q;
+  assign ctl_line_cfg.teq_shift = teq_shift_q;
+  assign ctl_line_cfg.slope = slope_q;
+
+  assign ctl_line_cmd = cmd_q;
+
+  assign line_tbl_state.enable = ctrl_q[CtrlEnableBit];
+  assign line_tbl_state.adapt = ctrl_q[CtrlAdaptBit];
+  assign line_tbl_state.active_bank = tim_ctl_status.active_bank;
+  assign line_tbl_state.bank_pending = bank_pending;
+  assign line_tbl_state.ref_pending = ref_pending;
+  assign line_tbl_state.active_load_bank = feq_ctl_load_bank;
+  assign line_tbl_state.load_armed = load_armed;
+
+  assign line_vcxo_word = vcxo_q;
+
+endmodule

@@ -1,0 +1,191 @@
+// Control unit register map and internal types
+
+package gmb_ctl_pkg;
+
+  import gmb_pkg::*;
+
+  localparam int unsigned StrbWidth = ApbDataWidth / 8;
+  localparam int unsigned RegOffsetWidth = 8;
+  localparam int unsigned LineOffsetWidth = 18;
+  localparam int unsigned CounterWidth = 32;
+
+  // Regions
+  localparam logic [ApbAddrWidth-1:0] GlobalBase = 21'h10_0000;
+  localparam int unsigned LineSelectLow = LineOffsetWidth;
+
+  // Line register offsets
+  localparam logic [RegOffsetWidth-1:0] RegCtrl = 8'h00;
+  localparam logic [RegOffsetWidth-1:0] RegCmd = 8'h04;
+  localparam logic [RegOffsetWidth-1:0] RegFrame = 8'h08;
+  localparam logic [RegOffsetWidth-1:0] RegOffset = 8'h0C;
+  localparam logic [RegOffsetWidth-1:0] RegTeq = 8'h10;
+  localparam logic [RegOffsetWidth-1:0] RegSlope = 8'h14;
+  localparam logic [RegOffsetWidth-1:0] RegVcxo = 8'h18;
+  localparam logic [RegOffsetWidth-1:0] RegLoadSwap = 8'h1C;
+  localparam logic [RegOffsetWidth-1:0] RegStatus = 8'h20;
+  localparam logic [RegOffsetWidth-1:0] RegSeq = 8'h24;
+  localparam logic [RegOffsetWidth-1:0] RegLineIrqStatus = 8'h30;
+  localparam logic [RegOffsetWidth-1:0] RegLineIrqEnable = 8'h34;
+  localparam logic [RegOffsetWidth-1:0] RegDropCount = 8'h40;
+  localparam logic [RegOffsetWidth-1:0] RegSentCount = 8'h44;
+  localparam logic [RegOffsetWidth-1:0] RegStuffRefusedCount = 8'h48;
+
+  // Global register offsets
+  localparam logic [RegOffsetWidth-1:0] RegId = 8'h00;
+  localparam logic [RegOffsetWidth-1:0] RegBuild = 8'h04;
+  localparam logic [RegOffsetWidth-1:0] RegScratch = 8'h08;
+  localparam logic [RegOffsetWidth-1:0] RegGlobalIrqStatus = 8'h10;
+  localparam logic [RegOffsetWidth-1:0] RegGlobalIrqEnable = 8'h14;
+  localparam logic [RegOffsetWidth-1:0] RegIrqLines = 8'h18;
+  localparam logic [RegOffsetWidth-1:0] RegDescSkippedCount = 8'h20;
+  localparam logic [RegOffsetWidth-1:0] RegSymUnmatchedCount = 8'h24;
+  localparam logic [RegOffsetWidth-1:0] RegSymShortCount = 8'h28;
+  localparam logic [RegOffsetWidth-1:0] RegSymLongCount = 8'h2C;
+  localparam logic [RegOffsetWidth-1:0] RegRecMissingCount = 8'h30;
+  localparam logic [RegOffsetWidth-1:0] RegAfeOverrunCount = 8'h34;
+
+  localparam logic [ApbDataWidth-1:0] IdValue = 32'h474D_4251;
+
+  // Field positions
+  localparam int unsigned CtrlEnableBit = 0;
+  localparam int unsigned CtrlAdaptBit = 1;
+  localparam int unsigned CtrlTrackBit = 2;
+  localparam int unsigned CtrlWidth = 3;
+
+  localparam int unsigned CmdSoftResetBit = 0;
+  localparam int unsigned CmdSlipBit = 1;
+  localparam int unsigned CmdStuffBit = 2;
+  localparam int unsigned CmdBankSwitchBit = 3;
+  localparam int unsigned CmdRefSendBit = 4;
+
+  localparam int unsigned FrameLog2nLow = 0;
+  localparam int unsigned FrameCeLow = 16;
+
+  localparam int unsigned StatusActiveBankBit = 0;
+  localparam int unsigned StatusBankPendingBit = 1;
+  localparam int unsigned StatusSlipPendingBit = 2;
+  localparam int unsigned StatusStuffPendingBit = 3;
+  localparam int unsigned StatusOffsetPendingBit = 4;
+  localparam int unsigned StatusFramePendingBit = 5;
+  localparam int unsigned StatusRefPendingBit = 6;
+  localparam int unsigned StatusLoadArmedBit = 7;
+  localparam int unsigned StatusActiveLoadBankBit = 8;
+  localparam int unsigned StatusGenLow = 16;
+  localparam int unsigned StatusEpochLow = 20;
+
+  localparam int unsigned SeqRefCountLow = 16;
+
+  localparam int unsigned BuildLinesLow = 0;
+  localparam int unsigned BuildLinesWidth = 3;
+  localparam int unsigned BuildLog2nLow = 8;
+  localparam int unsigned BuildSamplesLow = 16;
+  localparam int unsigned BuildSamplesWidth = 2;
+
+  // Interrupt bits
+  localparam int unsigned LineIrqSymDrop = 0;
+  localparam int unsigned LineIrqStuffRefused = 1;
+  localparam int unsigned LineIrqBankSwitched = 2;
+  localparam int unsigned LineIrqLoadSwapped = 3;
+  localparam int unsigned LineIrqFrameApplied = 4;
+  localparam int unsigned LineIrqOffsetApplied = 5;
+  localparam int unsigned LineIrqRefSent = 6;
+  localparam int unsigned LineIrqWidth = 7;
+
+  localparam int unsigned GlobalIrqAfeOverrun = 0;
+  localparam int unsigned GlobalIrqDescSkipped = 1;
+  localparam int unsigned GlobalIrqSymUnmatched = 2;
+  localparam int unsigned GlobalIrqSymShort = 3;
+  localparam int unsigned GlobalIrqSymLong = 4;
+  localparam int unsigned GlobalIrqRecMissing = 5;
+  localparam int unsigned GlobalIrqWidth = 6;
+
+  // Table windows inside a line region
+  localparam int unsigned TeqBankSelectBit = 7;
+  localparam int unsigned LoadBankSelectBit = 13;
+
+  // FEQ coefficient words
+  localparam int unsigned FcoefImagExtWidth = 24;
+  localparam int unsigned FcoefExpLow = 24;
+  localparam int unsigned FcoefWord1Low = ApbDataWidth;
+
+  typedef enum logic [2:0] {
+    TBL_TEQ,
+    TBL_REF,
+    TBL_FCOEF,
+    TBL_FLOAD,
+    TBL_FGAIN
+  } ctl_table_e;
+
+  localparam int unsigned TableCount = 5;
+
+  typedef enum logic [1:0] {
+    REGION_NONE,
+    REGION_LINE_REG,
+    REGION_GLOBAL_REG,
+    REGION_TABLE
+  } ctl_region_e;
+
+  // Register access as decoded in the setup phase
+  typedef struct packed {
+    logic [RegOffsetWidth-1:0] reg_offset;
+    logic                      write;
+    logic [ApbDataWidth-1:0]   wdata;
+    logic [StrbWidth-1:0]      strb;
+  } ctl_reg_access_t;
+
+  // Table access as decoded in the setup phase
+  typedef struct packed {
+    logic [LineWidth-1:0]      line;
+    ctl_table_e                table_sel;
+    logic [TableAddrWidth-1:0] entry;
+    logic                      bank;
+    logic                      coef_word1;
+    logic                      write;
+    logic [ApbDataWidth-1:0]   wdata;
+    logic [StrbWidth-1:0]      strb;
+  } ctl_tbl_access_t;
+
+  typedef struct packed {
+    ctl_region_e          region;
+    logic [LineWidth-1:0] line;
+    ctl_reg_access_t      reg_access;
+    ctl_tbl_access_t      tbl_access;
+  } ctl_access_t;
+
+  // Line state that the table router needs for its refusals
+  typedef struct packed {
+    logic enable;
+    logic adapt;
+    logic active_bank;
+    logic bank_pending;
+    logic ref_pending;
+    logic active_load_bank;
+    logic load_armed;
+  } ctl_line_state_t;
+
+  // Register response of one block
+  typedef struct packed {
+    logic [ApbDataWidth-1:0] rdata;
+    logic                    refused;
+  } ctl_reg_rsp_t;
+
+  function automatic logic [ApbDataWidth-1:0] strobe_merge(input logic [ApbDataWidth-1:0] old_value,
+                                                           input logic [ApbDataWidth-1:0] new_value,
+                                                           input logic [StrbWidth-1:0] strb);
+    logic [ApbDataWidth-1:0] merged;
+    for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
+      merged[byte_index*8+:8] = strb[byte_index] ? new_value[byte_index*8+:8] :
+          old_value[byte_index*8+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic [ApbDataWidth-1:0] strobe_mask(input logic [StrbWidth-1:0] strb);
+    logic [ApbDataWidth-1:0] mask;
+    for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
+      mask[byte_index*8+:8] = {8{strb[byte_index]}};
+    end
+    return mask;
+  endfunction
+
+endpackage
