@@ -1,0 +1,224 @@
+// Checker for gmb_feq
+
+module gmb_feq_chk
+  import gmb_pkg::*;
+  import gmb_feq_pkg::*;
+#(
+    parameter int unsigned NUM_LINES = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   s_fft_tvalid,
+    input logic                   s_fft_tready,
+    input logic [2*ToneWidth-1:0] s_fft_tdata,
+    input logic [  LineWidth-1:0] s_fft_tid,
+    input logic [SymTagWidth-1:0] s_fft_tuser,
+    input logic                   s_fft_tlast,
+
+    input logic                              m_dmp_tvalid,
+    input logic                              m_dmp_tready,
+    input logic [  2*EqWidth+2*ErrWidth-1:0] m_dmp_tdata,
+    input logic [             LineWidth-1:0] m_dmp_tid,
+    input logic [ToneIndexWidth+BitsWidth:0] m_dmp_tuser,
+    input logic                              m_dmp_tlast,
+
+    input logic                 buf_feq_desc_valid,
+    input logic                 feq_buf_desc_ready,
+    input logic [NUM_LINES-1:0] rec_overflow,
+
+    input logic                      tone_valid,
+    input logic [     LineWidth-1:0] tone_line,
+    input logic [ToneIndexWidth-1:0] tone_index,
+    input logic                      tone_last,
+    input logic                      beat_valid,
+    input logic                      out_in_ready,
+
+    input logic coef_tone_read,
+    input logic coef_window_access,
+    input logic load_tone_read,
+    input logic load_window_access,
+
+    input logic ctl_fcoef_tbl_valid,
+    input logic fcoef_ctl_tbl_ack,
+    input logic ctl_fload_tbl_valid,
+    input logic fload_ctl_tbl_ack,
+    input logic ctl_fgain_tbl_valid,
+    input logic fgain_ctl_tbl_ack
+);
+
+  localparam int unsigned AckWait = TableAckCyclesMax;
+  localparam int unsigned IndexLow = BitsWidth + 1;
+
+  typedef struct packed {
+    logic [LineWidth-1:0]      line;
+    logic [ToneIndexWidth-1:0] index;
+    logic                      last;
+  } issued_t;
+
+  logic                         dmp_transfer;
+  logic    [ToneIndexWidth-1:0] dmp_index;
+  issued_t                      issued_queue  [$];
+  logic                         issue_first_q;
+  logic    [ToneIndexWidth-1:0] issue_index_q;
+  logic                         out_first_q;
+  logic    [ToneIndexWidth-1:0] out_index_q;
+
+  assign dmp_transfer = m_dmp_tvalid && m_dmp_tready;
+  assign dmp_index = m_dmp_tuser[IndexLow+:ToneIndexWidth];
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Streams
+  a_fft_payload_held :
+  assert property (rst_n && s_fft_tvalid && !s_fft_tready |=> s_fft_tvalid && $stable(
+      {s_fft_tdata, s_fft_tid, s_fft_tuser, s_fft_tlast}
+  ));
+
+  a_dmp_payload_held :
+  assert property (rst_n && m_dmp_tvalid && !m_dmp_tready |=> m_dmp_tvalid && $stable(
+      {m_dmp_tdata, m_dmp_tid, m_dmp_tuser, m_dmp_tlast}
+  ));
+
+  a_dmp_payload_known :
+  assert property (m_dmp_tvalid |-> !$isunknown(
+      {m_dmp_tdata, m_dmp_tid, m_dmp_tuser, m_dmp_tlast}
+  ));
+
+  a_fft_ready_spaced :
+  assert property (s_fft_tready |=> !s_fft_tready);
+
+  a_tone_spaced :
+  assert property (tone_valid |=> !tone_valid);
+
+  // Stores
+  a_desc_push_taken :
+  assert property (buf_feq_desc_valid |-> feq_buf_desc_ready);
+
+  a_records_kept :
+  assert property (rec_overflow == '0);
+
+  a_out_fifo_room :
+  assert property (beat_valid |-> out_in_ready);
+
+  // One access per RAM and cycle
+  a_coef_ram_single :
+  assert property (!(coef_tone_read && coef_window_access));
+
+  a_load_ram_single :
+  assert property (!(load_tone_read && load_window_access));
+
+  // Table windows answer once and in time
+  a_fcoef_ack_in_time :
+  assert property (rst_n && $rose(ctl_fcoef_tbl_valid) |-> ##[0:AckWait] fcoef_ctl_tbl_ack);
+
+  a_fload_ack_in_time :
+  assert property (rst_n && $rose(ctl_fload_tbl_valid) |-> ##[0:AckWait] fload_ctl_tbl_ack);
+
+  a_fgain_ack_in_time :
+  assert property (rst_n && $rose(ctl_fgain_tbl_valid) |-> ##[0:AckWait] fgain_ctl_tbl_ack);
+
+  a_fcoef_ack_pulse :
+  assert property (fcoef_ctl_tbl_ack |-> ctl_fcoef_tbl_valid ##1 !fcoef_ctl_tbl_ack);
+
+  a_fload_ack_pulse :
+  assert property (fload_ctl_tbl_ack |-> ctl_fload_tbl_valid ##1 !fload_ctl_tbl_ack);
+
+  a_fgain_ack_pulse :
+  assert property (fgain_ctl_tbl_ack |-> ctl_fgain_tbl_valid ##1 !fgain_ctl_tbl_ack);
+
+  // Tone order into the pipeline and out to the demapper
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_first_q <= 1'b1;
+      issue_index_q <= '0;
+      out_first_q   <= 1'b1;
+      out_index_q   <= '0;
+      issued_queue.delete();
+    end else begin
+      if (tone_valid) begin
+        a_issue_order :
+        assert (tone_index == (issue_first_q ? '0 : issue_index_q + 1'b1))
+        else $error("tone %0d issued after %0d", tone_index, issue_index_q);
+        issue_first_q <= tone_last;
+        issue_index_q <= tone_index;
+        issued_queue.push_back('{line: tone_line, index: tone_index, last: tone_last});
+      end
+      if (dmp_transfer) begin
+        a_beat_issued :
+        assert (issued_queue.size() > 0)
+        else $error("demapper beat without a tone");
+        if (issued_queue.size() > 0) begin
+          automatic issued_t issued_head = issued_queue.pop_front();
+          a_beat_matches_tone :
+          assert (issued_head.line == m_dmp_tid && issued_head.index == dmp_index
+                  && issued_head.last == m_dmp_tlast)
+          else
+            $error(
+                "beat line %0d tone %0d last %0b, issued %0d %0d %0b",
+                m_dmp_tid,
+                dmp_index,
+                m_dmp_tlast,
+                issued_head.line,
+                issued_head.index,
+                issued_head.last
+            );
+        end
+        a_beat_order :
+        assert (dmp_index == (out_first_q ? '0 : out_index_q + 1'b1))
+        else $error("beat tone %0d after %0d", dmp_index, out_index_q);
+        out_first_q <= m_dmp_tlast;
+        out_index_q <= dmp_index;
+      end
+    end
+  end
+
+  // Reach
+  c_fft_stalled_by_demapper :
+  cover property (m_dmp_tvalid && !m_dmp_tready && s_fft_tvalid && !s_fft_tready);
+
+  c_window_bubble :
+  cover property (coef_window_access && s_fft_tvalid);
+
+endmodule
+
+bind gmb_feq gmb_feq_chk #(
+    .NUM_LINES(NUM_LINES)
+) u_gmb_feq_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_fft_tvalid       (s_fft_tvalid),
+    .s_fft_tready       (s_fft_tready),
+    .s_fft_tdata        (s_fft_tdata),
+    .s_fft_tid          (s_fft_tid),
+    .s_fft_tuser        (s_fft_tuser),
+    .s_fft_tlast        (s_fft_tlast),
+    .m_dmp_tvalid       (m_dmp_tvalid),
+    .m_dmp_tready       (m_dmp_tready),
+    .m_dmp_tdata        (m_dmp_tdata),
+    .m_dmp_tid          (m_dmp_tid),
+    .m_dmp_tuser        (m_dmp_tuser),
+    .m_dmp_tlast        (m_dmp_tlast),
+    .buf_feq_desc_valid (buf_feq_desc_valid),
+    .feq_buf_desc_ready (feq_buf_desc_ready),
+    .rec_overflow       (rec_overflow),
+    .tone_valid         (tone_valid),
+    .tone_line          (tone.line),
+    .tone_index         (tone.index),
+    .tone_last          (tone.last),
+    .beat_valid         (beat_valid),
+    .out_in_ready       (out_in_ready),
+    .coef_tone_read     (u_tables.tone_read),
+    .coef_window_access (u_tables.coef_serve),
+    .load_tone_read     (u_tables.tone_read),
+    .load_window_access (u_tables.load_serve),
+    .ctl_fcoef_tbl_valid(ctl_fcoef_tbl_valid),
+    .fcoef_ctl_tbl_ack  (fcoef_ctl_tbl_ack),
+    .ctl_fload_tbl_valid(ctl_fload_tbl_valid),
+    .fload_ctl_tbl_ack  (fload_ctl_tbl_ack),
+    .ctl_fgain_tbl_valid(ctl_fgain_tbl_valid),
+    .fgain_ctl_tbl_ack  (fgain_ctl_tbl_ack)
+);
