@@ -281,8 +281,8 @@ sample of a period the timing stage applies, in this order:
 #. a pending TEQ bank switch: the line's active bank flips.
 
 Each of these is an event of the period and is reported in every sample tag of
-the period. An offset or a bank switch increments the line's TEQ epoch (4 bits,
-wrapping). Every period increments the line's sequence number (16 bits,
+the period. An offset, a bank switch or both at one period start increment the
+line's TEQ epoch once (4 bits, wrapping). Every period increments the line's sequence number (16 bits,
 wrapping), whether its symbol is kept or dropped. The first period after the
 line is enabled or soft-reset has sequence number one higher than the last, and
 the first one after global reset has number 0.
@@ -542,8 +542,10 @@ owns the table and completes within 20 cycles of its setup phase. ``pslverr``
 is raised, and a write has no effect, for: an unmapped or unaligned address, a
 write with ``pstrb`` other than 4'b1111 to a table or command register, a write
 to a read-only register, a value out of range, and a refused write as listed
-below. Register writes honour ``pstrb`` byte by byte. Reads of write-only
-registers return 0.
+below. Register writes honour ``pstrb`` byte by byte, except that ``CMD``,
+``OFFSET`` and ``LOAD_SWAP`` are command registers and refuse a write with
+partial strobes. Reserved bits are ignored on writes and read as 0. Reads of
+write-only registers return 0.
 
 Two-word entries
 ~~~~~~~~~~~~~~~~
@@ -857,8 +859,8 @@ follows.
      - refused with PSLVERR
    * - Loading write to the inactive bank while LOAD_ARMED
      - refused with PSLVERR
-   * - FEQ coefficient write while ``CTRL.ADAPT`` is set
-     - refused with PSLVERR
+   * - FEQ coefficient write (either word) while ``CTRL.ADAPT`` is set
+     - refused with PSLVERR, staging register unchanged
    * - Reference window write while REF_PENDING
      - refused with PSLVERR
    * - APB table access against the unit's own use of the RAM
@@ -898,12 +900,12 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - input FIFO ``gmb_afe_fifo``
      - timing ``gmb_frm_timing``
      - 1, 2, 2 x 16
-     - one beat per cycle at most, no backpressure
-   * - ``tim_teq_valid``, ``tim_teq_beat``
+     - one beat per cycle at most, popped when ``tim_afe_ready`` is high
+   * - ``tim_teq_valid``, ``tim_teq_beat``, ``teq_tim_ready``
      - timing
      - TEQ ``gmb_teq``, correlator
-     - 1, ``gmb_in_beat_t``
-     - tagged beat of an enabled line
+     - 1, ``gmb_in_beat_t``, 1
+     - tagged beat of an enabled line, paced by the TEQ's ready
    * - ``teq_buf_valid``, ``teq_buf_beat``
      - TEQ
      - buffer ``gmb_frm_buffer``
