@@ -1,0 +1,4 @@
+// Unit testbench of the solver's floating-point units
+-F ../../../rtl/slv/slv.f
+tb_fpu.sv
+gmb_fpu_ref.c

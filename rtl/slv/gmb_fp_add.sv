@@ -1,0 +1,219 @@
+// binary32 adder, round to nearest even, subnormals flushed
+//
+// Four stages: swap and align, add, normalize, round and pack. The operand of
+// larger magnitude goes first, so an effective subtraction never goes below
+// zero and the result takes that operand's sign. A subtraction is an addition
+// with the sign of in_b flipped by the caller.
+
+module gmb_fp_add
+  import gmb_slv_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    input  logic in_valid,
+    input  fp_t  in_a,
+    input  fp_t  in_b,
+    output logic out_valid,
+    output fp_t  out_result
+);
+
+  localparam int unsigned Latency = 4;
+  localparam int unsigned ExtraBits = 3;
+  localparam int unsigned AlignWidth = FpMantWidth + ExtraBits;
+  localparam int unsigned SumWidth = AlignWidth + 1;
+  localparam int unsigned ShiftWidth = $clog2(AlignWidth + 1);
+  localparam logic signed [FpExpCalcWidth-1:0] ExpOverflow = FpExpCalcWidth'(FpExpMax);
+
+  typedef logic signed [FpExpCalcWidth-1:0] exp_calc_t;
+
+  // Result decided without arithmetic (NaN, infinity, both zero)
+  typedef struct packed {
+    logic active;
+    fp_t  value;
+  } special_t;
+
+  logic       [    Latency-1:0] valid_q;
+
+  // Align stage
+  fp_fields_t                   a_fields;
+  fp_fields_t                   b_fields;
+  fp_class_t                    a_class;
+  fp_class_t                    b_class;
+  logic                         swap;
+  fp_fields_t                   big_fields;
+  logic       [    FpWidth-2:0] small_magnitude;
+  logic       [FpMantWidth-1:0] big_mant;
+  logic       [FpMantWidth-1:0] small_mant;
+  logic       [ FpExpWidth-1:0] exp_diff;
+  logic       [ AlignWidth-1:0] small_shifted;
+  logic                         small_sticky;
+  special_t                     special_s0;
+
+  special_t                     special_s1_q;
+  logic                         sign_s1_q;
+  logic                         subtract_s1_q;
+  logic       [ FpExpWidth-1:0] exp_s1_q;
+  logic       [ AlignWidth-1:0] big_s1_q;
+  logic       [ AlignWidth-1:0] small_s1_q;
+
+  // Add stage
+  special_t                     special_s2_q;
+  logic                         sign_s2_q;
+  logic       [ FpExpWidth-1:0] exp_s2_q;
+  logic       [   SumWidth-1:0] sum_s2_q;
+
+  // Normalize stage
+  logic       [ ShiftWidth-1:0] leading_zeros;
+  logic       [ AlignWidth-1:0] norm_mant;
+  exp_calc_t                    norm_exp;
+  special_t                     special_s3_q;
+  logic                         sign_s3_q;
+  logic                         zero_s3_q;
+  exp_calc_t                    exp_s3_q;
+  logic       [ AlignWidth-1:0] mant_s3_q;
+
+  // Round stage
+  logic                         round_up;
+  logic       [  FpMantWidth:0] rounded_mant;
+  exp_calc_t                    rounded_exp;
+  fp_t                          packed_result;
+  fp_t                          result_q;
+
+  function automatic logic [ShiftWidth-1:0] count_leading_zeros(input logic [AlignWidth-1:0] value);
+    logic [ShiftWidth-1:0] count;
+    count = ShiftWidth'(AlignWidth);
+    for (int bit_index = 0; bit_index < AlignWidth; bit_index++) begin
+      if (value[bit_index]) begin
+        count = ShiftWidth'(AlignWidth - 1 - bit_index);
+      end
+    end
+    return count;
+  endfunction
+
+  // Unpack and order by magnitude
+  assign a_fields = in_a;
+  assign b_fields = in_b;
+  assign a_class = fp_classify(in_a[FpWidth-2:0]);
+  assign b_class = fp_classify(in_b[FpWidth-2:0]);
+  assign swap = (in_b[FpWidth-2:0] > in_a[FpWidth-2:0]);
+  assign big_fields = swap ? b_fields : a_fields;
+  assign small_magnitude = swap ? in_a[FpWidth-2:0] : in_b[FpWidth-2:0];
+  assign big_mant = (big_fields.exponent == '0) ? '0 : {1'b1, big_fields.fraction};
+  assign small_mant = (small_magnitude[FpWidth-2-:FpExpWidth] == '0) ? '0
+      : {1'b1, small_magnitude[FpFracWidth-1:0]};
+  assign exp_diff = big_fields.exponent - small_magnitude[FpWidth-2-:FpExpWidth];
+
+  always_comb begin
+    if (exp_diff >= FpExpWidth'(AlignWidth)) begin
+      small_shifted = '0;
+      small_sticky  = |small_mant;
+    end else begin
+      small_shifted = {small_mant, ExtraBits'(0)} >> exp_diff;
+      small_sticky  = |({small_mant, ExtraBits'(0)} & ~({AlignWidth{1'b1}} << exp_diff));
+    end
+  end
+
+  always_comb begin
+    special_s0 = '{active: 1'b0, value: '0};
+    if (a_class.is_nan || b_class.is_nan
+        || (a_class.is_inf && b_class.is_inf && (a_fields.sign != b_fields.sign))) begin
+      special_s0 = '{active: 1'b1, value: FpQuietNan};
+    end else if (a_class.is_inf) begin
+      special_s0 = '{active: 1'b1, value: {a_fields.sign, FpExpMax, FpFracWidth'(0)}};
+    end else if (b_class.is_inf) begin
+      special_s0 = '{active: 1'b1, value: {b_fields.sign, FpExpMax, FpFracWidth'(0)}};
+    end else if (a_class.is_zero && b_class.is_zero) begin
+      special_s0 = '{active: 1'b1, value: {a_fields.sign & b_fields.sign, (FpWidth - 1)'(0)}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      special_s1_q  <= special_s0;
+      sign_s1_q     <= big_fields.sign;
+      subtract_s1_q <= a_fields.sign ^ b_fields.sign;
+      exp_s1_q      <= big_fields.exponent;
+      big_s1_q      <= {big_mant, ExtraBits'(0)};
+      small_s1_q    <= {small_shifted[AlignWidth-1:1], small_shifted[0] | small_sticky};
+    end
+  end
+
+  // Add
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      special_s2_q <= special_s1_q;
+      sign_s2_q    <= sign_s1_q;
+      exp_s2_q     <= exp_s1_q;
+      if (subtract_s1_q) begin
+        sum_s2_q <= {1'b0, big_s1_q} - {1'b0, small_s1_q};
+      end else begin
+        sum_s2_q <= {1'b0, big_s1_q} + {1'b0, small_s1_q};
+      end
+    end
+  end
+
+  // Normalize
+  assign leading_zeros = count_leading_zeros(sum_s2_q[AlignWidth-1:0]);
+
+  always_comb begin
+    if (sum_s2_q[SumWidth-1]) begin
+      norm_mant = {sum_s2_q[SumWidth-1:2], sum_s2_q[1] | sum_s2_q[0]};
+      norm_exp  = exp_calc_t'(exp_s2_q) + exp_calc_t'(1);
+    end else begin
+      norm_mant = sum_s2_q[AlignWidth-1:0] << leading_zeros;
+      norm_exp  = exp_calc_t'(exp_s2_q) - exp_calc_t'(leading_zeros);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      special_s3_q <= special_s2_q;
+      sign_s3_q    <= sign_s2_q;
+      zero_s3_q    <= (sum_s2_q == '0);
+      exp_s3_q     <= norm_exp;
+      mant_s3_q    <= norm_mant;
+    end
+  end
+
+  // Round and pack
+  // A sum below 2^-126 is a multiple of 2^-149 and exact, so unlike the
+  // multiplier and divider no carry to the smallest normal is needed here.
+  assign round_up = mant_s3_q[ExtraBits-1] && ((|mant_s3_q[ExtraBits-2:0]) || mant_s3_q[ExtraBits]);
+  assign rounded_mant = {1'b0, mant_s3_q[AlignWidth-1:ExtraBits]} + (FpMantWidth + 1)'(round_up);
+  assign rounded_exp = rounded_mant[FpMantWidth] ? exp_s3_q + exp_calc_t'(1) : exp_s3_q;
+
+  always_comb begin
+    if (special_s3_q.active) begin
+      packed_result = special_s3_q.value;
+    end else if (zero_s3_q) begin
+      packed_result = '0;
+    end else if (rounded_exp <= exp_calc_t'(0)) begin
+      packed_result = {sign_s3_q, (FpWidth - 1)'(0)};
+    end else if (rounded_exp >= ExpOverflow) begin
+      packed_result = {sign_s3_q, FpExpMax, FpFracWidth'(0)};
+    end else if (rounded_mant[FpMantWidth]) begin
+      packed_result = {sign_s3_q, rounded_exp[FpExpWidth-1:0], FpFracWidth'(0)};
+    end else begin
+      packed_result = {sign_s3_q, rounded_exp[FpExpWidth-1:0], rounded_mant[FpFracWidth-1:0]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      result_q <= packed_result;
+    end
+  end
+
+  // Valid chain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-2:0], in_valid};
+    end
+  end
+
+  assign out_valid  = valid_q[Latency-1];
+  assign out_result = result_q;
+
+endmodule
