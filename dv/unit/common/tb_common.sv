@@ -171,9 +171,9 @@ module tb_common;
     end
     $display("%0d checks, %0d errors", total_checks, total_errors);
     if (total_errors == 0) begin
-      $display("TEST PASSED");
+      $display("GMB-RESULT PASS common checks=%0d", total_checks);
     end else begin
-      $display("TEST FAILED");
+      $display("GMB-RESULT FAIL common");
       $fatal(1, "tb_common failed");
     end
     $finish;

@@ -493,9 +493,9 @@ module tb_fpu;
     end
 
     if (error_count == 0) begin
-      $display("TEST PASSED");
+      $display("GMB-RESULT PASS fpu");
     end else begin
-      $display("TEST FAILED: %0d errors", error_count);
+      $display("GMB-RESULT FAIL fpu errors=%0d", error_count);
     end
     $finish;
   end
