@@ -4,3 +4,7 @@
 // The synchronizer's last flop drives the asynchronous resets of the design.
 // That is its purpose, and its release is synchronous to clk.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/gmb_reset_sync.sv"
+
+// The package holds the constants of both builds and of the bound checkers,
+// so every build leaves some of them unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gmb_pkg.sv"

@@ -33,7 +33,6 @@ package gmb_pkg;
   localparam int unsigned SamplesPerBeatMax = 2;
   localparam int unsigned Log2nWidth = 5;
   localparam int unsigned Log2nMin = 9;
-  localparam int unsigned Log2nMaxAll = 14;
   localparam int unsigned CeWidth = 11;
   localparam int unsigned CeMax = 1280;
   localparam int unsigned OffsetWidth = 15;
