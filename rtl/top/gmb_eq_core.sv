@@ -194,9 +194,8 @@ module gmb_eq_core
   );
 
   gmb_frm_buffer #(
-      .NUM_LINES (NUM_LINES),
-      .LOG2N_MAX (LOG2N_MAX),
-      .DESC_DEPTH(DESC_DEPTH)
+      .NUM_LINES(NUM_LINES),
+      .LOG2N_MAX(LOG2N_MAX)
   ) u_frm_buffer (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
