@@ -306,7 +306,9 @@ Kept TEQ outputs are written into the line's region of the framer buffer,
 2 x N_max samples of 24 bits, where N_max is the build's largest N. A symbol is
 admitted at its first kept sample only if its line's region has room for all N
 samples and the line has fewer than four committed symbols waiting to be sent,
-counting reference symbols. Otherwise the whole symbol is dropped, nothing of
+counting reference symbols that have not started toward the FFT engine. A
+symbol counts as waiting from its commit until its first beat is sent.
+Otherwise the whole symbol is dropped, nothing of
 it is written, and the line's ``SYM_DROP`` event fires. A symbol is committed
 at its last kept sample, and committing puts it at the end of the commit order
 shared by all lines. If a line's open symbol is abandoned (the line is disabled
@@ -327,7 +329,8 @@ until one has been sent). It consists of the first N samples of the line's
 reference window, where N is the line's current frame size, each 16-bit value
 placed in bits [23:8] of the 24-bit sample with bits [7:0] zero. Its tag has
 ``ref_sym`` set and carries the line's reference count, which starts at zero
-after global reset and increments per reference symbol. ``STATUS.REF_PENDING``
+after global reset and increments at every accepted ``CMD.REF_SEND``, so a
+reference symbol cancelled by a soft reset still uses up its number. ``STATUS.REF_PENDING``
 is set from the command until the last beat of the reference symbol has been
 sent.
 
@@ -981,6 +984,10 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - control
      - 1, ``gmb_tbl_rsp_t``
      - one-cycle acknowledge with read data
+
+In the line card the second sample slot of a beat is unused and its tag has
+``keep`` low. The generation in ``tim_ctl_status`` steps on the clock edge
+after the ``soft_reset`` pulse.
 
 The tables and their owners are: ``teq`` (TEQ, entry = 32 bank + tap, data
 [17:0]), ``ref`` (buffer, entry = word, data [31:0]), ``fcoef`` (FEQ, entry =
