@@ -25,7 +25,7 @@ sim_top_cmd = $(SIM) sim $(SIM_CACHE) -F $(RTL_LIST_$(1)) -F $(MEM_SIM_LIST) -F 
 	$(if $(MODEL_LIB),-sv_lib $(MODEL_LIB)) $(3)
 
 # Unit test: $(call sim_unit_cmd,UNIT_LIST,TOP,SEED,MODEL_LIBRARY)
-sim_unit_cmd = $(SIM) sim $(SIM_CACHE) -F $(1) --top $(2) --seed $(3) $(if $(4),-sv_lib $(4))
+sim_unit_cmd = $(SIM) sim $(SIM_CACHE) -F $(1) --top $(2) --seed $(3) $(foreach lib,$(4),-sv_lib $(lib))
 
 # Compile only, to tell a build error from a failed test
 sim_elab_top_cmd = $(SIM) elab -F $(RTL_LIST_$(1)) -F $(MEM_SIM_LIST) -F $(CHK_LIST) -F $(TB_LIST) \
