@@ -120,25 +120,32 @@ UNIT_DIR := $(BUILD)/unit
 UNIT_RESULTS := $(foreach unit,$(UNITS),$(UNIT_DIR)/$(unit)/sim.result $(UNIT_DIR)/$(unit)/verilator.result)
 unit_seed = $(or $(UNIT_SEED_$(1)),$(UNIT_SEED))
 unit_model = $(if $(UNIT_MODEL_$(1)),$(MODEL_LIB))
+unit_csrc = $(wildcard $(ROOT)/dv/unit/$(1)/*.c)
+unit_clib = $(if $(call unit_csrc,$(1)),$(UNIT_DIR)/$(1)/libunit.so)
+unit_libs = $(call unit_model,$(1)) $(call unit_clib,$(1))
 VERILATOR_SIM := verilator $(ROOT)/lint/verilator.vlt --binary --timing --assert -Wno-fatal \
 	--x-assign unique --x-initial unique -CFLAGS -O1 -j $(JOBS)
 
 define unit_rules
+$(UNIT_DIR)/$(1)/libunit.so: $(call unit_csrc,$(1))
+	@mkdir -p $$(@D)
+	gcc $(MODEL_CFLAGS) $(MODEL_INCLUDES) -shared -o $$@ $$^ -lm
+
 .PHONY: unit-$(1)
 unit-$(1): $(UNIT_DIR)/$(1)/sim.result $(UNIT_DIR)/$(1)/verilator.result
 	@$(MAKE) --no-print-directory test-summary RESULTS="$$^"
 
-$(UNIT_DIR)/$(1)/sim.result: $(call unit_model,$(1)) FORCE
+$(UNIT_DIR)/$(1)/sim.result: $(call unit_libs,$(1)) FORCE
 	@mkdir -p $$(@D) && rm -f $$@
 	@cd $$(@D) && timeout $(TEST_TIMEOUT) \
-		$$(call sim_unit_cmd,$(ROOT)/dv/unit/$(1)/unit.f,tb_$(1),$(call unit_seed,$(1)),$(call unit_model,$(1))) \
+		$$(call sim_unit_cmd,$(ROOT)/dv/unit/$(1)/unit.f,tb_$(1),$(call unit_seed,$(1)),$(call unit_libs,$(1))) \
 		> sim.log 2>&1; echo $$$$? > sim.exit
 	@$$(call judge,$(UNIT_DIR)/$(1)/sim.log,$(UNIT_DIR)/$(1)/sim.exit,$$@)
 
-$(UNIT_DIR)/$(1)/verilator.result: $(call unit_model,$(1)) FORCE
+$(UNIT_DIR)/$(1)/verilator.result: $(call unit_libs,$(1)) FORCE
 	@mkdir -p $$(@D) && rm -f $$@
 	@cd $$(@D) && { $(VERILATOR_SIM) -Mdir obj -F $(ROOT)/dv/unit/$(1)/unit.f --top-module tb_$(1) \
-		$(if $(call unit_model,$(1)),$(MODEL_LIB) -LDFLAGS -Wl$$(comma)-rpath$$(comma)$(BUILD)/model) \
+		$(foreach lib,$(call unit_libs,$(1)),$(lib) -LDFLAGS -Wl$$(comma)-rpath$$(comma)$(dir $(lib))) \
 		&& timeout $(TEST_TIMEOUT) ./obj/Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+$(call unit_seed,$(1)); \
 		} > verilator.log 2>&1; echo $$$$? > verilator.exit
 	@$$(call judge,$(UNIT_DIR)/$(1)/verilator.log,$(UNIT_DIR)/$(1)/verilator.exit,$$@)

@@ -1,4 +1,3 @@
 // Unit testbench of the solver's floating-point units
 -F ../../../rtl/slv/slv.f
 tb_fpu.sv
-gmb_fpu_ref.c
