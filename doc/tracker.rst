@@ -1,0 +1,568 @@
+Pilot tracker
+=============
+
+The pilot tracker keeps each line's sampling clock locked to the far end. It
+runs Goertzel recursions on the kept TEQ output samples of every symbol for up
+to two pilot tones per line. At the end of each symbol it turns the two bins
+into phases, compares them with a reference taken when the loop started, and
+converts the difference into a timing error in samples. A loop filter then
+sets the line's 16-bit VCXO word, requests slips and stuffs from the framer to
+take out whole samples, and hands the FEQ a rotor slope that covers the rest.
+
+Everything below is exact integer arithmetic unless stated otherwise, so a C
+model written from this page matches the RTL bit for bit. Products are exact.
+We use these helpers throughout:
+
+* ``rs(v, s)`` is ``(v + 2^(s-1)) >> s`` for s > 0 with an arithmetic shift,
+  that is, rounding half up. ``rs(v, 0) = v``.
+* ``satW(v)`` clamps v to the W-bit two's complement range.
+* ``clamp(v, m)`` clamps v to [-m, m].
+* ``wrap32(v)`` is v modulo 2^32, read as a signed 32-bit number.
+
+Units used on this page:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Symbol
+     - Unit
+     - Width
+   * - Phase
+     - a, ref, r
+     - 2^-32 turn
+     - 32 bits, wraps
+   * - Timing
+     - T, e
+     - 2^-20 sample
+     - 32 bits signed, saturating at +-2^27
+   * - Frequency integrator
+     - I
+     - 2^-16 VCXO LSB
+     - 32 bits signed, saturating
+   * - VCXO word
+     - W
+     - 0.01 ppm
+     - 16 bits signed
+
+N = 2^L is the line's FFT size from the sample tag (``log2n``), and k is a
+pilot's tone index.
+
+Goertzel engine
+---------------
+
+Coefficients
+~~~~~~~~~~~~
+
+Every pilot needs cos and sin of w = 2 pi k / N. We compute them with a
+rotation-mode CORDIC, once per configuration, to 36 fraction bits. The angle
+k/N turns is an exact binary fraction, which is why a CORDIC in turns needs no
+divide and no search. Pilot k is valid when 1 <= k <= N/2 - 1.
+
+#. j = k x 2^(14-L), the angle in 2^-14 turns (1 <= j <= 8191).
+#. If j > 4096, let j' = 8192 - j and neg = 1, else j' = j and neg = 0.
+#. x = K, y = 0, z = j' x 2^34 (z in 2^-48 turns, 49 bits signed, x and y 46
+   bits signed).
+#. For i = 0 to 39, using the old x and y on the right-hand side:
+   if z >= 0, then x = x - (y >> i), y = y + (x >> i), z = z - A[i];
+   otherwise x = x + (y >> i), y = y - (x >> i), z = z + A[i].
+   The shifts are arithmetic (they round toward minus infinity).
+#. COS = rs(x, 8), SIN = rs(y, 8). If neg = 1, COS = -COS.
+
+COS and SIN are 38-bit signed values with 36 fraction bits. The recursion
+coefficient 2cos(w) is therefore COS / 2^35, that is, 35 fraction bits. Over
+every j, |COS - 2^36 cos w| and |SIN - 2^36 sin w| stay below 0.65, and |x|,
+|y| stay below 2^44 + 2^30.
+
+K = 0x9B74EDA8436 is round(2^44 x prod over i = 0..39 of 1/sqrt(1 + 2^-2i)).
+A[i] = round(2^48 x atan(2^-i) / (2 pi)) for i = 0 to 39:
+
+.. code-block:: text
+
+     0: 0x200000000000   1: 0x12E4051D9DF3   2: 0x09FB385B5EE4   3: 0x051111D41DDE
+     4: 0x028B0D430E59   5: 0x0145D7E15904   6: 0x00A2F61E5C28   7: 0x00517C5511D4
+     8: 0x0028BE5346D1   9: 0x00145F2EBB31  10: 0x000A2F980092  11: 0x000517CC14A8
+    12: 0x00028BE60CE0  13: 0x000145F306C1  14: 0x0000A2F9836B  15: 0x0000517CC1B7
+    16: 0x000028BE60DC  17: 0x0000145F306E  18: 0x00000A2F9837  19: 0x00000517CC1B
+    20: 0x0000028BE60E  21: 0x00000145F307  22: 0x000000A2F983  23: 0x000000517CC2
+    24: 0x00000028BE61  25: 0x000000145F30  26: 0x0000000A2F98  27: 0x0000000517CC
+    28: 0x000000028BE6  29: 0x0000000145F3  30: 0x00000000A2FA  31: 0x00000000517D
+    32: 0x0000000028BE  33: 0x00000000145F  34: 0x000000000A30  35: 0x000000000518
+    36: 0x00000000028C  37: 0x000000000146  38: 0x0000000000A3  39: 0x000000000051
+
+The same job also forms the reciprocal R = floor(2^40 / k) by long division,
+one quotient bit per cycle. It is used to turn phase into samples.
+
+A job runs for a line after a write to one of its pilot registers and after
+the line's frame size in use (``log2n`` of the framer status) changes. It
+takes about 130 cycles per line, and jobs of several lines run one after the
+other. Until a line's job has finished, its pilots are not valid.
+
+Recursion
+~~~~~~~~~
+
+For each kept sample x(n) of a symbol, n = 0 .. N-1, and each pilot:
+
+  s(n) = x(n) + rs(COS x s(n-1), 35) - s(n-2),  with s(-1) = s(-2) = 0
+
+x is the 24-bit TEQ output. The state s is 50 bits signed. The CPE takes its
+two samples per beat one after the other, so there is no two-step form.
+
+Why 50 bits is enough: the state is the input filtered by
+h(m) = sin((m+1) w) / sin w, so |s(n)| <= (2^23 + 1/2) x sum over m of |h(m)|,
+where the 1/2 covers the rounding, which acts like a small extra input. The sum
+is largest for the tones next to 0 and N/2 at N = 16,384, where it is about
+1/sin^2(pi/N) = 2.72 x 10^7. We evaluated it with the quantized coefficient for
+every tone near both ends and a sample of the others, and the worst bound is
+2^47.70. So |s| < 2^48 for any input and any valid pilot, and the 50-bit state
+has two bits to spare. It can never wrap, and the checker asserts it.
+
+Rounding the product each step adds noise that is equivalent to input noise of
+at most half an LSB, so its effect on a bin is about 0.3 sqrt(N) LSB rms. The
+coefficient error of at most 2^-36 moves the tuned frequency by at most
+2^-36 / (2 sin w), which at k = 8,191 and N = 16,384 is 4 x 10^-8 rad per
+sample. Over a symbol that is a constant phase bias well under 10^-3 rad,
+which the reference removes.
+
+Bins
+~~~~
+
+After the last kept sample (n = N-1), with s1 = s(N-1) and s2 = s(N-2):
+
+  Xr = rs(COS x s1, 36) - s2,  Xi = rs(SIN x s1, 36)
+
+X = Xr + j Xi approximates sum over n of x(n) e^(-j w n), the FFT's own sign
+convention. Since |X| <= N x 2^23 = 2^37 plus rounding, the bins are kept as
+40-bit signed values, which never saturate.
+
+The unit testbench compares each bin with a double-precision DFT of the same
+samples. A bin passes when |X - X_dft| <= 2^-33 x sum |x(n)| / sin^2(w) + 2N.
+The first term covers the coefficient error, whose effect grows as the tone
+nears 0 or N/2, and the second the rounding. In the exact arithmetic above the
+worst error we found was 14 times below this bound (k = 1 at N = 16,384 with
+the input that maximizes the state), while a wrong bit in any coefficient
+above its lowest few, or any state bit above the lowest twenty, breaks it.
+
+Phase measurement
+-----------------
+
+The phase of a bin comes from a vectoring-mode CORDIC in 2^-32 turns.
+
+#. If Xr < 0: x = -Xr, y = -Xi, z = 2^31. Otherwise x = Xr, y = Xi, z = 0.
+#. x = x x 2^8, y = y x 2^8 (eight guard bits, 50 bits signed).
+#. For i = 0 to 31, with old x and y on the right: if y >= 0, then
+   x = x + (y >> i), y = y - (x >> i), z = z + B[i]; otherwise
+   x = x - (y >> i), y = y + (x >> i), z = z - B[i].
+#. a = z modulo 2^32.
+
+B[i] = rs(A[i], 16), the same table as the coefficients. A bin of zero gives
+a = 0.
+
+The timing error of pilot p with index k, reciprocal R and phase a, measured
+against a predicted timing T_pred, is:
+
+  r = wrap32(a - ref - P(T_pred, k)),   e = clamp(rs(r x R, 52 - L), 2^27)
+
+where P(T, k) = rs(T x k x 2^12, L) modulo 2^32 is the phase in turns that a
+window delay of T samples gives tone k. A window that starts T samples late
+sees X multiplied by e^(j 2 pi k T / N), so a positive e means the window is
+later than predicted. Because r wraps, e is unambiguous only while the true
+error stays within N / (2k) samples of the prediction.
+
+Loop
+----
+
+States and gears
+~~~~~~~~~~~~~~~~
+
+Each line has its own loop. It is idle while ``track`` or ``enable`` of the
+line's configuration is clear. When both are set, the loop waits for the first
+measured symbol (below), which is its capture symbol, and then runs through
+three gears: frequency acquisition, the wide PI gear and the narrow PI gear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gear
+     - Phase pilot
+     - VCXO update
+     - Length
+   * - Capture
+     - both
+     - W from the integrator
+     - one symbol
+   * - Acquisition
+     - pilot 0
+     - integrator += KA x e
+     - ``ACQ_LEN`` symbols
+   * - Wide
+     - mix
+     - PI with ``KP_WIDE``, ``KI_WIDE``
+     - ``WIDE_LEN`` symbols
+   * - Narrow
+     - mix
+     - PI with ``KP_NARROW``, ``KI_NARROW``
+     - until the loop stops or loses lock
+
+If pilot 0 is not valid, or ``ACQ_LEN`` is 0, the loop goes from capture
+straight to the wide gear. ``WIDE_LEN`` = 0 skips the wide gear.
+
+The acquisition gear exists because of the drift at 100 ppm. At N = 16,384
+with CE = 1,280 the window moves 1.77 samples per symbol, more than the slips
+can follow, and a pilot's phase moves by k/N x 1.77 turns per symbol. That is
+unambiguous only below the alias bound k < N / (2 x 10^-4 x (N + CE)), which
+is 4,638 here. Pilot 0 must sit below this bound (we suggest about N/8), and
+the acquisition gear uses it alone to measure the drift and pull the VCXO.
+Pilot 1 is the tracking pilot and should sit mid-band or higher, where the
+timing noise is lowest.
+
+Measured symbols
+~~~~~~~~~~~~~~~~
+
+A symbol is measured when the tracker saw both its first and its last kept
+sample while the loop was not idle, with one generation and one ``log2n``
+throughout, and at least one pilot was valid at its first kept sample. A
+pilot that is valid at the first kept sample takes part in that symbol.
+
+The loop restarts, and waits for a new capture symbol, when a tag shows a new
+generation or a different ``log2n`` than the loop's, and after any write to a
+pilot register. Such a restart keeps I. A start from idle sets
+I = ``VCXO_START`` x 2^16. Pending slip and stuff requests are forgotten at
+every restart and while the loop is idle.
+
+Per-symbol update
+~~~~~~~~~~~~~~~~~
+
+At the end of a measured symbol the loop runs these steps in order. m is the
+symbol's own move, +1 if its tags show ``ev_slip``, -1 if they show
+``ev_stuff`` without ``ev_stuff_refused``, and 0 otherwise.
+
+#. Phases a_p of the taking-part pilots.
+#. T_pred = sat32(T + m x 2^20). On the capture symbol T_pred = 0.
+#. Reference: on the capture symbol, and on a symbol whose tags show
+   ``ev_bank``, ``ev_offset`` or ``ev_frame``, ref_p = a_p - P(T_pred, k_p)
+   modulo 2^32 for every taking-part pilot. A bank switch or an offset moves
+   the window by an amount the tracker does not know, so we take the new
+   reference such that this symbol measures exactly T_pred.
+#. Errors e_p as above.
+#. Combined error. In the acquisition gear and on the capture symbol,
+   e = e_0. In the PI gears, e = rs(MIX x e_0 + (256 - MIX) x e_1, 8) when
+   both pilots take part, and otherwise the one that does.
+#. T = clamp(T_pred + e, 2^27).
+#. Integrator and word, with c = clamp(T + q, 2^19) where q is +2^20 while a
+   slip request is pending, -2^20 while a stuff request is pending, and 0
+   otherwise:
+
+   * capture: I unchanged,
+   * acquisition: I = sat32(I + rs(e x KA, 11)),
+   * wide or narrow: I = sat32(I + rs(c x KI, 16)),
+
+   then W = sat16(rs(I, 16)) in capture and acquisition, and
+   W = sat16(rs(I, 16) + rs(c x KP, 28)) in the PI gears. The word goes out
+   with a one-cycle ``trk_ctl_vcxo_update`` strobe on every measured symbol.
+#. Gear count. The symbol counts toward the gear it was measured in, and the
+   gear changes when the count reaches its length. The capture symbol counts
+   toward no gear.
+#. Lock, only in the narrow gear: an unlocked loop counts consecutive symbols
+   with |T| <= ``LOCK_THRESH`` and declares lock (``trk_ctl_lock`` pulse)
+   when the count reaches ``LOCK_COUNT``. A locked loop counts consecutive
+   symbols with |T| > ``LOSS_THRESH``. When that count reaches
+   ``LOSS_COUNT``, the loop drops lock (``trk_ctl_lock_lost`` pulse), goes back
+   to the acquisition gear (or the wide gear if pilot 0 is not valid) and
+   clears both counts. The reference and T are kept.
+#. Slip or stuff, not on the capture symbol and only with no request pending:
+   a stuff request if T > 2^19 + 2^16, a slip request if T < -(2^19 + 2^16).
+
+The clamp in step 7 keeps the PI gears from fighting the slips. Beyond half a
+sample the whole samples are the slips' job, and a pending request already
+counts as done. The extra 1/16 sample in step 10 stops a request ping-pong
+around exactly half a sample.
+
+Slip and stuff requests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A request is a one-cycle pulse on ``trk_ctl_slip`` or ``trk_ctl_stuff``.
+It is pending from then until the tracker sees a period start of the line
+whose tag shows ``ev_slip``, ``ev_stuff`` or ``ev_stuff_refused``, and no new
+request is made meanwhile. Any of the three clears it, because control may
+have passed on a firmware request in place of ours. A refused stuff is simply
+asked for again at a later symbol if T is still too late. With CE = 0 and no
+offset every stuff is refused, and the VCXO alone brings T back.
+
+A request leaves after the symbol's last kept sample, when the next period
+has already begun, so it applies one period later, at the symbol after next.
+The tracker can therefore make at most one request every two symbols. This is
+the DR-4 case of the design review, and the pending rule is what keeps the
+second request away.
+
+Rotor slope
+~~~~~~~~~~~
+
+The FEQ rotor turns tone k by -2 pi k slope / 2^32, so a window that is T
+samples late needs slope = T x 2^32 / N. The tracker drives
+
+  slope = sat32(rs((T + m_next x 2^20) x 2^12, L))
+
+where m_next is the move of the most recent period start of the line whose
+sequence number is later than that of the symbol that last updated T, and 0
+if there is none. So the slope that control writes into a symbol's record
+already includes the slip or stuff of that symbol. The slope is 0 while the
+loop is idle or waiting for capture. Since |T| <= 2^27, |slope| <= 2^30 at
+every N.
+
+Gains and expected figures
+--------------------------
+
+Let a = 10^-8 x (N + CE) be the drift in samples per symbol that one VCXO LSB
+causes. With loop gains g per symbol, the register values are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Formula
+     - Reset (N = 16,384, CE = 1,280)
+   * - ``KA``
+     - 2^7 x g_a / a, g_a = 1/2
+     - 362,319
+   * - ``KP_WIDE``
+     - 2^8 x g_p / a, g_p = 1/4
+     - 362,319
+   * - ``KI_WIDE``
+     - 2^12 x g_i / a, g_i = 1/64
+     - 362,319
+   * - ``KP_NARROW``
+     - 2^8 x g_p / a, g_p = 1/8
+     - 181,159
+   * - ``KI_NARROW``
+     - 2^12 x g_i / a, g_i = 1/256
+     - 90,580
+
+Both PI gears are critically damped (g_i = g_p^2 / 4), with a double pole at
+0.875 and 0.9375 per symbol. At N = 512 and CE = 0 the largest value is
+12.5 x 10^6, which still fits the 24-bit fields. Firmware must recompute the
+gains whenever N or CE changes.
+
+At 30 dB pilot SNR the bin phase has 0.0036 turn rms of noise, so a pilot at
+k = N/4 measures T with 0.014 sample rms, and pilot 0 at N/8 with 0.028. The
+narrow gear passes g_p / (2 - g_p) = 0.067 of the measurement variance, so the
+window should jitter by about 0.0037 sample rms.
+
+We checked this with a floating-point sketch of the loop (not the RTL) at
+N = 16,384, CE = 0 and 1,280, +-100 ppm, pilots at 2,048 and 4,096, and MIX =
+0, over 32 noise seeds each. Lock came after 55 symbols (median) and at most
+86. From lock on, the window's rms deviation from its mean was at most 0.0068
+sample, and 0.0048 in steady state, against the target of 0.01. The capture
+symbol's own noise leaves a fixed offset of about 0.014 sample rms between the
+reference and the true sampling phase. The FEQ absorbs it like any other fixed
+delay, so the lock test must measure the phase error about its mean after
+lock, not against the phase at loop start.
+
+Registers
+---------
+
+The tracker window sits at line offset 0x00600, 64 words, register r at word
+r. Writes take the whole word, bits outside the fields are ignored and read
+as 0. A write to a read-only or unlisted word, or a value out of range, is
+answered with an error and changes nothing. Writes to pilot registers should
+be made with ``TRACK`` clear, since they restart the loop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0
+     - ``PILOT0``
+     - RW
+     - 0
+     - [12:0] INDEX, [16] ENABLE
+   * - 1
+     - ``PILOT1``
+     - RW
+     - 0
+     - [12:0] INDEX, [16] ENABLE
+   * - 2
+     - ``GEAR``
+     - RW
+     - 0x2808
+     - [7:0] ACQ_LEN, [15:8] WIDE_LEN (symbols)
+   * - 3
+     - ``MIX``
+     - RW
+     - 0
+     - [8:0] weight of pilot 0 in 1/256, at most 256
+   * - 4
+     - ``KA``
+     - RW
+     - 362,319
+     - [23:0]
+   * - 5
+     - ``KP_WIDE``
+     - RW
+     - 362,319
+     - [23:0]
+   * - 6
+     - ``KI_WIDE``
+     - RW
+     - 362,319
+     - [23:0]
+   * - 7
+     - ``KP_NARROW``
+     - RW
+     - 181,159
+     - [23:0]
+   * - 8
+     - ``KI_NARROW``
+     - RW
+     - 90,580
+     - [23:0]
+   * - 9
+     - ``LOCK``
+     - RW
+     - 0x0408
+     - [7:0] LOCK_COUNT, [15:8] LOSS_COUNT, each at least 1
+   * - 10
+     - ``LOCK_THRESH``
+     - RW
+     - 2^15
+     - [26:0] in 2^-20 sample
+   * - 11
+     - ``LOSS_THRESH``
+     - RW
+     - 2^19
+     - [26:0] in 2^-20 sample
+   * - 12
+     - ``VCXO_START``
+     - RW
+     - 0
+     - [15:0] word loaded at a start from idle
+   * - 16
+     - ``STATUS``
+     - RO
+     - 0
+     - [1:0] GEAR (0 idle or capture, 1 acquisition, 2 wide, 3 narrow),
+       [2] CAPTURE_WAIT, [3] LOCKED, [4] SLIP_PENDING, [5] STUFF_PENDING,
+       [6] PILOT0_VALID, [7] PILOT1_VALID
+   * - 17
+     - ``TIMING``
+     - RO
+     - 0
+     - T
+   * - 18
+     - ``FREQ``
+     - RO
+     - 0
+     - I
+   * - 19
+     - ``WORD``
+     - RO
+     - 0
+     - [15:0] W
+   * - 20
+     - ``SLOPE``
+     - RO
+     - 0
+     - slope now driven
+   * - 21, 22
+     - ``PHASE0``, ``PHASE1``
+     - RO
+     - 0
+     - a_p of the last measured symbol
+   * - 23, 24
+     - ``ERROR0``, ``ERROR1``
+     - RO
+     - 0
+     - e_p of the last measured symbol
+   * - 25
+     - ``SYMBOLS``
+     - RO
+     - 0
+     - [15:0] measured symbols since the loop left idle, saturating
+   * - 32 to 39
+     - ``COS0``, ``SIN0``, ``COS1``, ``SIN1``
+     - RO
+     - 0
+     - 38-bit values, low word first, high word sign-extended
+   * - 40 to 43
+     - ``RECIP0``, ``RECIP1``
+     - RO
+     - 0
+     - R, low word first
+   * - 44 to 51
+     - ``BIN0_RE``, ``BIN0_IM``, ``BIN1_RE``, ``BIN1_IM``
+     - RO
+     - 0
+     - 40-bit bins of the last measured symbol, low word first
+
+Ports
+-----
+
+``gmb_trk`` has the parameters ``NUM_LINES``, ``LOG2N_MAX`` and
+``SAMPLES_PER_BEAT`` of the core, and runs on ``clk`` with ``rst_n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``teq_buf_valid``, ``teq_buf_beat``
+     - in
+     - 1, ``gmb_teq_beat_t``
+     - TEQ output beats with their tags
+   * - ``ctl_line_cfg``
+     - in
+     - ``gmb_line_cfg_t`` per line
+     - ``track`` and ``enable`` start and stop the loop
+   * - ``tim_ctl_status``
+     - in
+     - ``gmb_frm_status_t`` per line
+     - frame size in use, for the coefficient jobs
+   * - ``ctl_trk_tbl_valid``, ``ctl_tbl_req``
+     - in
+     - 1, ``gmb_tbl_req_t``
+     - register access, entry = word
+   * - ``trk_ctl_tbl_ack``, ``trk_ctl_tbl_rsp``
+     - out
+     - 1, ``gmb_tbl_rsp_t``
+     - acknowledge the cycle after the request, data in [31:0]
+   * - ``trk_ctl_slip``, ``trk_ctl_stuff``
+     - out
+     - per line
+     - request pulses
+   * - ``trk_ctl_slope``
+     - out
+     - 32 bits per line
+     - rotor slope
+   * - ``trk_ctl_vcxo_word``, ``trk_ctl_vcxo_update``
+     - out
+     - 16 bits and 1 per line
+     - VCXO word and its strobe
+   * - ``trk_ctl_lock``, ``trk_ctl_lock_lost``
+     - out
+     - per line
+     - event pulses
+
+Throughput
+----------
+
+The Goertzel engine keeps one pipeline for all lines and both pilots. An
+operation reads the pilot's two states, multiplies the 50-bit state by the
+38-bit coefficient as six partial products in one stage, adds them in the
+next and forms the new state in the third, four cycles from read to write.
+Samples queue in an eight-entry FIFO, and each kept sample issues one
+operation per pilot in consecutive cycles. A second sample of the same line
+waits until the first has been written back. The CPE's two-sample beat thus
+takes exactly 8 cycles, and the line card's four lines take 8 of every 11.
+The two bins of each pilot are four more operations at the end of a symbol,
+which the queue absorbs.
+
+The per-symbol steps run on a shared sequencer with one 17 x 17 multiplier,
+one CORDIC stage and one adder, and take a few hundred cycles per line. The
+shortest symbol in the line card lasts 5,632 cycles, so four lines ending
+together still finish long before their next symbols end.

@@ -1,0 +1,3 @@
+// Pilot tracker
+gmb_trk_pkg.sv
+gmb_trk_goertzel.sv
