@@ -55,7 +55,8 @@ block by two flops, so the logic leaves reset on the second rising edge of
 ``clk`` after ``rst_n`` rises. While the logic is in reset every port refuses
 transfers: ``s_afe_tready``, ``s_fft_tready`` and ``pready`` are low and every
 ``tvalid`` output, ``irq`` and ``vcxo_update`` are low. An APB transfer started
-during reset completes after reset ends.
+during reset completes at the fourth rising edge of ``clk`` after ``rst_n``
+rises, one cycle after the logic leaves reset.
 
 Global reset clears every register to its reset value, empties every buffer and
 FIFO, and sets the generation, epoch and sequence number of every line to zero.
@@ -293,7 +294,8 @@ made through ``CMD`` or ``OFFSET`` applies at the first period start that the
 timing stage reaches after the APB write completes. The input FIFO can hold
 samples accepted up to 32 cycles earlier, so a period start accepted at the AFE
 port within 32 cycles before the write completes may or may not see it. Outside
-that window the outcome is fixed.
+that window the outcome is fixed. Writes to ``CTRL.ENABLE``, ``CMD.SOFT_RESET``,
+``TEQ.SHIFT`` and ``SLOPE`` act the same way on the samples around them.
 
 Each input sample belongs to exactly one period and is kept at most once. A
 line that is disabled discards its samples. Enabling it starts a new period at
@@ -471,7 +473,9 @@ wrapping), and:
   its pending slip, stuff, offset and bank switch,
 * the TEQ delay line of the line is cleared,
 * the line's open symbol in the buffer is abandoned, and its committed symbols
-  that have not started toward the FFT engine are never sent,
+  that have not started toward the FFT engine are never sent. Each of them
+  counts as dropped (``SYM_DROP`` and ``DROP_COUNT``) when the read side
+  reaches it in the commit order,
 * a symbol of the line that has started toward the FFT engine is sent to its
   end,
 * returned symbols and timing records of the older generation are discarded
@@ -550,12 +554,21 @@ below. Register writes honour ``pstrb`` byte by byte, except that ``CMD``,
 partial strobes. Reserved bits are ignored on writes and read as 0. Reads of
 write-only registers return 0.
 
+Table words
+~~~~~~~~~~~
+
+A TEQ tap and an FEQ gain take bits [17:0] of the written word as an 18-bit
+two's complement value, and the bits above are ignored. A read returns the
+value sign-extended to 32 bits.
+
 Two-word entries
 ~~~~~~~~~~~~~~~~
 
 An FEQ coefficient is two words. Word 0 holds the real mantissa cr in [17:0],
 sign-extended to 32 bits. Word 1 holds the imaginary mantissa ci in [17:0],
-sign-extended to bit 23, and the right shift e in [29:24]. Reading word 0 reads
+sign-extended to bit 23, and the right shift e in [29:24]. On writes only
+these fields are taken, bits [17:0] of word 0 and bits [17:0] and [29:24] of
+word 1, and the other bits are ignored. Reading word 0 reads
 the whole entry and keeps word 1 in a snapshot register, and reading word 1
 returns the snapshot. Writing word 0 keeps the value in a staging register,
 and writing word 1 writes the whole entry from the staging register and word

@@ -53,6 +53,9 @@ module gmb_frm_buffer
     output gmb_tbl_rsp_t ref_ctl_tbl_rsp
 );
 
+  // A line has at most four committed symbols to flush
+  localparam int unsigned FlushOwedWidth = 3;
+
   localparam int unsigned BufDepth = NUM_LINES << LOG2N_MAX;
   localparam int unsigned BufAddrWidth = $clog2(BufDepth);
   localparam int unsigned RefAddrWidth = $clog2(NUM_LINES << (LOG2N_MAX - 1));
@@ -206,14 +209,33 @@ module gmb_frm_buffer
 
   // Events
   // The timing stage drives the other event fields, so they stay zero here.
+  // A data symbol flushed by a soft reset counts as dropped too. Its drop
+  // waits in a small count while the write side reports one of its own in the
+  // same cycle, so that no drop is lost in a collision.
   for (genvar l = 0; l < NUM_LINES; l++) begin : g_event
-    logic sent_here;
+    logic                      sent_here;
+    logic                      flushed_here;
+    logic [FlushOwedWidth-1:0] flush_owed_q;
+    logic                      flush_owed;
+    logic                      flush_drop;
 
     assign sent_here = rd_buf_sent.valid && (rd_buf_sent.line == LineWidth'(l));
+    assign flushed_here = rd_buf_skipped.valid && !rd_buf_skipped.ref_sym &&
+        (rd_buf_skipped.line == LineWidth'(l));
+    assign flush_owed = (flush_owed_q != '0);
+    assign flush_drop = !wr_ctl_drop[l] && (flushed_here || flush_owed);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flush_owed_q <= '0;
+      end else if (flushed_here != flush_drop) begin
+        flush_owed_q <= flushed_here ? flush_owed_q + 1'b1 : flush_owed_q - 1'b1;
+      end
+    end
 
     always_comb begin
       buf_ctl_event[l]          = '0;
-      buf_ctl_event[l].sym_drop = wr_ctl_drop[l];
+      buf_ctl_event[l].sym_drop = wr_ctl_drop[l] || flush_drop;
       buf_ctl_event[l].sym_sent = sent_here && !rd_buf_sent.ref_sym;
       buf_ctl_event[l].ref_sent = sent_here && rd_buf_sent.ref_sym;
     end
