@@ -1,0 +1,112 @@
+Gambrel-EQ design review
+========================
+
+The architecture plan was reviewed before any design work by reviewers who
+had only the requirements and the plan. They worked concrete cases through
+it and reported twelve faults, each with a failing case. The plan carries every
+fix below. The last column names the test or run that covers the case, as
+listed in the Gambrel-EQ test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - With line 2 of the line card at +100 ppm, the correlator used every
+       lane-cycle of the 11-cycle frame, so the extra beat every 1.06 symbols
+       piled up until the input FIFO filled and samples were lost.
+     - data corruption
+     - Stages before the buffer assume sample clocks up to 200 ppm fast and
+       use at most 10 of every 11 cycles per beat, the correlator covers 40
+       lags per pass, and the input FIFO is sized and asserted.
+     - ``rate`` on both builds (TEQ path only). Correlation and tracking are
+       not yet covered.
+   * - DR-2
+     - With commit order s8, R, s9, the reference symbol took s9's timing
+       record, and every later symbol was rotated with its successor's slope.
+     - data corruption
+     - Records carry line, generation and sequence number, and only data
+       symbols take them, by tag.
+     - ``ref_slope`` (reference symbols between symbols of distinct slopes).
+       FEQ training is not yet covered.
+   * - DR-3
+     - A bank switch with offset 37 while two older symbols were still in the
+       buffer and FFT engine let those symbols into the FEQ average.
+     - data corruption
+     - A TEQ epoch, bumped by every bank switch or offset change, travels with
+       each symbol, and averaging starts at the epoch the sequencer names.
+     - not yet covered
+   * - DR-4
+     - At CE = 0 a tracker slip arrived after the next period had begun,
+       applied a symbol late, was requested again, and the timing overshot.
+     - degraded performance
+     - A request applies at the first period boundary after it arrives, and
+       the tracker holds it pending until the tag shows it applied.
+     - ``slip_bank`` for slips and stuffs by command. Tracker-driven slips
+       are not yet covered.
+   * - DR-5
+     - The line-card reference RAM held 8,192 samples for all four lines, so
+       lines training together with different symbols did not fit.
+     - missed requirement
+     - One 8,192-sample region per line.
+     - ``ref_lines`` (four regions at N = 8,192, 8,192, 4,096 and 512).
+       Training is not yet covered.
+   * - DR-6
+     - A missing TLAST on one returned symbol put the FEQ's descriptors out of
+       step with every later symbol until a global reset.
+     - hang and data corruption
+     - The tag is echoed by the FFT engine, and the FEQ matches by tag,
+       retires skipped descriptors, discards unmatched symbols, and closes
+       short and long symbols.
+     - ``fft_faults``
+   * - DR-7
+     - After a soft reset with a symbol in the FFT engine and records
+       pending, the FEQ stayed one record off.
+     - data corruption
+     - Records are matched by generation and sequence number, stale ones are
+       discarded, and a symbol already on its way is never cut.
+     - ``reset`` (soft reset with symbols in the buffer and FFT engine).
+       Retraining the reset line is not yet covered.
+   * - DR-8
+     - An APB write to a tone's coefficient between the FEQ's read and its
+       LMS writeback was lost, and a bit swap could not be aligned to a
+       symbol.
+     - data corruption
+     - Two loading banks with a swap armed for a sequence number,
+       coefficient writes refused while adapting, and snapshots for
+       multi-word values.
+     - ``load_swap`` and ``regs``. The 48-bit snapshot read is not yet
+       covered.
+   * - DR-9
+     - With a solver job queued, firmware could restart correlation, switch
+       the bank while taps were written, or soft-reset the line mid-write.
+     - data corruption
+     - Those actions are refused while a job is in flight, and taps commit
+       in one cycle only if the generation is unchanged.
+     - not yet covered
+   * - DR-10
+     - At N = 16,384 and 100 ppm the window drifts more than one slip per
+       symbol can follow, and pilots above tone 4,638 alias.
+     - missed requirement
+     - A frequency-acquisition gear uses a pilot below the aliasing bound to
+       move the VCXO first, then the PI loop and slips take over.
+     - not yet covered
+   * - DR-11
+     - Using the diagonal loading as the iteration shift left the MSE 0.71 dB
+       high after 24 iterations for close eigenvalues.
+     - missed requirement
+     - A separate small power-of-two shift, raised by a fixed factor at most
+       three times when conditioning trips.
+     - not yet covered
+   * - DR-12
+     - The solver's memory lost R_delta before its Rayleigh quotient and the
+       winner's Z to later delays, so the wrong delay could win.
+     - missed requirement
+     - The MSE is computed as b^T Rxx b - \|Z b\|^2, and Z is formed again
+       for the winner.
+     - not yet covered

@@ -1,0 +1,252 @@
+Gambrel-EQ test plan
+====================
+
+The top-level testbench drives a whole build of the block through its ports and
+checks every output against the C reference model. It knows the block only from
+the Gambrel-EQ interface specification. The testbench never predicts a data
+value itself. It reports each transfer at the ports to the model and counts
+what the model compared. Its own checks cover what the specification states at
+the ports without any arithmetic: stream rules, reset behaviour, counters the
+stimulus fixes, and refusals.
+
+Testbench
+---------
+
+One testbench serves both builds. Without a define it builds the CPE, and with
+``GMB_BUILD_LC`` it builds the line card. A test is chosen with ``+TEST=<name>``
+and its seed with ``+SEED=<n>``. Without ``+SEED`` the seed comes from the
+simulator's own seed. All bulk stimulus comes from one xorshift generator per
+test, drawn from that seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - File
+     - Role
+   * - ``tb_top``
+     - ``tb_top.sv``
+     - clock at 388.608 MHz, power-on reset, the build's top, the watchdog
+   * - pin interface
+     - ``gmb_tb_if.sv``
+     - every port of the core, sized for the largest build
+   * - model imports
+     - ``gmb_tb_model_pkg.sv``
+     - DPI-C declarations of the reference model, channel, FFT engine, VCXO
+       and register header look-up
+   * - basics
+     - ``gmb_tb_util_pkg.sv``
+     - random generator, build description, error log, cover counters, and the
+       register map read from the register header by name
+   * - agents
+     - ``gmb_tb_agents_pkg.sv``
+     - APB master, AFE source, FFT engine, demapper sink and the port monitor
+   * - environment
+     - ``gmb_tb_env_pkg.sv``
+     - line set-up, commands, drain and the end-of-test check
+   * - tests
+     - ``gmb_tb_tests_pkg.sv``
+     - one class per test
+
+The monitor samples every port at the rising edge and calls the model in a
+fixed order: AFE, APB, FFT out, FFT return, demapper. It also checks the
+stream rules on both output streams (TVALID held and payload stable until the
+transfer, TID and TUSER constant inside a symbol, tones in order from tone 0)
+and that ``vcxo_update`` pulses whenever ``vcxo_word`` changes.
+
+The AFE source keeps one beat queue per line. Each line's beat period comes
+from the VCXO model, so a VCXO word written over APB, or a per-line offset in
+ppm, changes the line's rate as the real sample clock would. Two beats of one
+line are never put closer than 10 cycles, which is the contract the input FIFO
+is sized for. The FFT engine collects whole symbols on ``m_fft``, transforms
+them with the model's unitary DFT and returns the tones in order after a random
+latency. It applies random backpressure, stalls of a set length, and one fault
+per planned symbol on the return stream: a missing TLAST, an early TLAST,
+extra tones, a wrong tag or a lost symbol. The demapper sink applies random
+backpressure and stalls.
+
+Timing rules of the stimulus
+----------------------------
+
+The specification leaves some outcomes to cycle timing inside the block. We
+keep the stimulus away from those windows, so every outcome is fixed and the
+model can check it.
+
+* A command, an offset or a frame change is written while the line's AFE
+  beats are held back. The hold lasts 40 cycles, longer than the 32 cycles a
+  sample can wait in the input FIFO, so the request applies at the first
+  period that starts after the write.
+* For a ``SLOPE`` write we hold the line back for 300 cycles, so that no
+  symbol of the line is being committed while the slope changes.
+* A line is enabled with its beats held back, so its first period starts at a
+  known sample. After a global reset the first period is sequence number 0,
+  and the channel's symbol 0 starts with it. This is what lets the sizes test
+  compare decisions with the transmitted points.
+* Table writes under traffic go only where the datapath does not read: the
+  inactive TEQ bank, the inactive loading bank and the reference window.
+
+The block starts from a random state. At power-on a reset net can start at
+its asserted value and then gets no falling edge, so in simulation its flops
+clear only at the first clock edge. We therefore judge the outputs from the
+second edge of the power-on reset onward. Every later reset is judged from its
+first edge.
+
+End of a test
+-------------
+
+A test ends by stopping the AFE, lifting every stall and waiting until no
+stream has moved for 3,000 cycles. It then declares a quiescent point to the
+model, reads every counter, ``STATUS`` and ``SEQ`` of each line and the global
+counters over APB, and checks ``irq`` and ``IRQ_LINES`` against the status and
+enable registers. ``gmb_m_final`` gets each line's ``DROP_COUNT``. The test
+passes only if the model found no mismatch and no final error, the testbench
+logged no error, and the model made at least the test's minimum number of
+checks. It then prints ``GMB-RESULT PASS <test> checks=<n>``. Any failure
+prints ``GMB-RESULT FAIL <test>`` with the first reason and ends with
+``$fatal``. The watchdog ends a hung test the same way after 3,000,000 cycles
+(``+MAX_CYCLES`` changes the limit).
+
+Note that a bound checker in the design reports its own assertion failures,
+which the testbench cannot count. Such a run exits nonzero even when the
+result line says PASS, and the test list judges it failed.
+
+Each test also prints its cover counters as ``GMB-COVER <name> <count>``
+lines.
+
+Tests
+-----
+
+The test list runs each test on both builds. Every test uses the maximum
+contracted AFE rate (one beat per line per 11 cycles) at every N, which keeps
+small-N tests short. The whole list takes about half a minute on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+     - Cover points
+     - Requirement or review case
+   * - ``smoke``
+     - One line at N = 512 and CE = 0 with a pass-through TEQ (tap 0 = 2^16,
+       shift 16) and unity FEQ runs end to end, bit for bit. In the line card
+       a disabled line receives beats, which are taken and discarded.
+     - ``m_fft_data_log2n_9``, ``m_dmp_bits_4``
+     - main path
+   * - ``sizes``
+     - Every N from 512 to the build's largest, CE of 0 and 1,280, a loaded
+       TEQ and FEQ coefficients from the channel model. All line-card lines
+       run at once with different N. Besides the bit-exact check, every
+       decision of a CE = 1,280 line must equal the transmitted point at
+       60 dB SNR.
+     - ``m_fft_data_log2n_9`` to ``_14``, ``decision_against_transmitter``
+     - FFT sizes 512 to 16,384 on the same logic
+   * - ``noise``
+     - The same run as ``sizes``. For each size the worst loaded tone's
+       signal-to-implementation-noise ratio is printed as
+       ``GMB-NOISE log2n=<L> worst_db=<x>`` and must be at least 60 dB.
+     - as ``sizes``
+     - implementation noise target
+   * - ``slip_bank``
+     - Slips and stuffs by command at CE = 0 and CE = 1,280, a slip with a
+       TEQ bank switch in one write and in two writes of the same period, an
+       offset change, an offset with a stuff, a frame written twice before a
+       period start, a reference symbol and a rotor slope. A stuff at D = 0
+       is refused and counted once.
+     - ``cmd_slip``, ``cmd_stuff``, ``cmd_bank_switch``,
+       ``slip_and_bank_switch_one_period``, ``offset_and_stuff_one_period``,
+       ``frame_written_twice``, ``stuff_refused_at_d0``
+     - corner case slip with bank switch, invariant that banks change only
+       between symbols, DR-4 (by command)
+   * - ``backpressure``
+     - FFT-engine stalls of five to eight symbols and of two to four, and a
+       demapper stall. Whole symbols are dropped and counted, no symbol is
+       split, and the stream resumes at a symbol boundary. A line disabled in
+       mid-symbol abandons its open symbol at the next enable.
+     - ``m_fft_backpressure``, ``m_dmp_backpressure``, ``symbols_dropped``,
+       ``disable_mid_symbol``
+     - corner case backpressure longer than one symbol
+   * - ``fft_faults``
+     - Each return-stream fault once. Every later symbol of every line is
+       correct, and the counters are exactly ``SYM_LONG_COUNT`` 2,
+       ``SYM_SHORT_COUNT`` 1, ``SYM_UNMATCHED_COUNT`` 1 and
+       ``DESC_SKIPPED_COUNT`` 3. The four global status bits raise ``irq``
+       and clear by W1C.
+     - ``fft_fault_*``, ``m_dmp_error_flag``, ``irq_high``
+     - DR-6
+   * - ``reset``
+     - Global reset in mid-traffic with ``irq`` high, a beat waiting and an
+       APB read begun in reset. The beat is taken in the first cycle after
+       reset ends. Then a soft reset of one line with its symbols in the
+       buffer and in the FFT engine, a beat of that line in the first cycle
+       after the write and a read started back to back. The other lines must
+       be undisturbed.
+     - ``global_reset_in_traffic``, ``apb_started_in_reset``,
+       ``soft_reset_in_traffic``
+     - each reset alone in mid-traffic, with an access in the first cycle
+       after it, DR-7
+   * - ``regs``
+     - Every register's reset value and access type, byte strobes on
+       read-write registers, full-word strobes on tables and commands,
+       unmapped addresses (taken next to mapped words of the register
+       header), unaligned and out-of-size addresses, every refused write of
+       "Meeting requests", the two-word snapshot, the VCXO word following its
+       register, W1C, and ``irq``.
+     - ``apb_pslverr``, ``vcxo_update``, ``irq_high``
+     - register map, DR-8 (refused coefficient write while adapting)
+   * - ``rate``
+     - Every line's AFE at +200 ppm (100 ppm of offset plus a VCXO word of
+       10,000) for at least 10 symbols. ``AFE_OVERRUN_COUNT`` stays 0,
+       ``s_afe_tready`` never refuses a beat, and every symbol has exactly N
+       samples.
+     - ``vcxo_update``
+     - DR-1 (TEQ path), invariant of exactly N samples per symbol
+   * - ``load_swap``
+     - A 200-tone bit swap written into the inactive bank under traffic and
+       armed three symbols ahead, a swap back, and then a swap armed for a
+       sequence number already passed, which takes effect at the next data
+       symbol. The loading in every demapper beat matches the bank that its
+       symbol's sequence number selects, besides the bit-exact check.
+     - ``symbol_on_swapped_loading``, ``load_swap_target_passed``,
+       ``m_dmp_bits_*``
+     - DR-8 (bit swap)
+   * - ``tables``
+     - 600 random APB table accesses on every line under traffic. Each
+       completes within 20 cycles and the datapath is unaffected.
+     - ``apb_table_bubble_wait``
+     - "Meeting requests", table access against the unit's own use
+   * - ``ref_slope``
+     - Reference symbols between data symbols, slips, and a different rotor
+       slope for every symbol. Every symbol must use its own slope.
+     - ``cmd_ref_send``, ``slope_changed_between_symbols``,
+       ``m_fft_ref_log2n_9``
+     - DR-2 (without training)
+   * - ``ref_lines``
+     - Every line sends its own reference window, the line card at N = 8,192,
+       8,192, 4,096 and 512 and the CPE at 16,384. Each reference count
+       becomes 1.
+     - ``m_fft_ref_log2n_*``
+     - DR-5 (reference regions, without training)
+   * - ``overrun``
+     - The AFE of one line runs at a beat every cycle for two symbols, far
+       beyond the contract. ``s_afe_tready`` refuses beats, ``AFE_OVERRUN``
+       is set and raises ``irq``, ``AFE_OVERRUN_COUNT`` is nonzero, and every
+       beat that was taken is still processed bit for bit.
+     - ``afe_overrun``
+     - AFE stream, input FIFO full
+   * - ``frame_change``
+     - N and CE changed three times on a running line while another line
+       keeps running.
+     - ``frame_changed_running``
+     - configuration applied at the next period boundary
+
+Not yet covered
+---------------
+
+The specification does not yet define the correlator, the eigen-solver, the
+pilot tracker, FEQ training or LMS adaptation at the ports, so no top-level
+test covers them. This leaves out the shortening SNR and solver budget
+targets, the lock target, and DR-3, DR-9, DR-10, DR-11 and DR-12. The parts of
+DR-1, DR-2, DR-4, DR-5, DR-7 and DR-8 that need those units are open as well.
+The outcome of a status event and a W1C write meeting in one cycle cannot be
+placed at the ports with certainty, so it is left to a bound assertion.

@@ -1,0 +1,299 @@
+Verification
+============
+
+Gambrel-EQ is checked against one transaction-level reference model written in
+C from the Gambrel-EQ interface specification. The testbench reports every
+transfer it sees at the block's ports to the model, in cycle order, over DPI-C.
+The model keeps the block's state as the specification defines it, predicts
+each output transfer and each APB response, and counts what it compared. The
+model has no notion of clock cycles. It sees transfers in order and nothing
+else, so it checks only outcomes that the specification fixes regardless of
+timing inside the block. The tests themselves are described in the test
+plan.
+
+Reference model
+---------------
+
+The model lives in ``dv/model`` and is compiled with the testbench by both
+simulators. It is built with ``-ffp-contract=off`` so that no floating-point
+operation is fused, and it also compiles as C++ because Verilator builds C
+sources that way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``gmb_model.h``
+     - the API called from SystemVerilog
+   * - ``gmb_model_int.h``
+     - model state, shared by the units below
+   * - ``gmb_model.c``
+     - build, global reset, quiescent points, interrupt bits, final summary
+   * - ``gmb_regs.c``
+     - APB decode, register file, table windows and every refusal
+   * - ``gmb_hdr.c``
+     - the register header's constants by name, for the testbench
+   * - ``gmb_framer.c``
+     - timing stage, TEQ, reference symbols and the expected FFT-out stream
+   * - ``gmb_arith.c``
+     - bit-exact TEQ output, FEQ data path, rotor table, slicer and
+       constellations
+   * - ``gmb_feq.c``
+     - descriptor FIFO, return-stream framing, timing records, loading swap,
+       expected demapper stream and the implementation-noise statistics
+   * - ``gmb_fft.c``
+     - the FFT engine model and the double-precision FFT used elsewhere
+   * - ``gmb_channel.c``
+     - DMT transmitter, loop, AWGN and ideal FEQ coefficients
+   * - ``gmb_vcxo.c``
+     - AFE sample clock of each line as pulled by its VCXO word
+
+How the testbench drives it
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gmb_m_init`` selects the build and ``gmb_m_reset`` is called once for each
+global reset. After that the monitors call ``gmb_m_apb`` at every completed
+APB transfer, ``gmb_m_afe_beat`` for every accepted AFE beat,
+``gmb_m_fft_out_beat``, ``gmb_m_fft_ret_beat`` and ``gmb_m_dmp_beat`` for every
+beat on those streams. Calls made in one cycle may come in any order, because
+the rules the tests keep (below) never let two of them interact.
+
+Some registers are only predictable when nothing is in flight. The testbench
+calls ``gmb_m_quiescent(1)`` once the AFE has been idle for at least 64 cycles
+and the FFT-out, FFT return and demapper streams have drained, and
+``gmb_m_quiescent(0)`` before traffic resumes. The first call also makes the
+model settle which symbols were dropped. ``gmb_m_final`` takes the block's
+``DROP_COUNT`` of each line, checks the drop accounting and the demapper
+stream, and prints a summary with every category of skipped check.
+
+What the model predicts
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Prediction
+   * - APB response
+     - ``pslverr`` for every access, including each refusal of "Meeting
+       requests". Read data of configuration registers, tables, ``ID``,
+       ``BUILD``, ``SCRATCH`` and ``STATUS.GEN`` at any time.
+   * - Counters, ``STATUS``, ``SEQ``, ``IRQ_STATUS``, ``IRQ_LINES``
+     - exact value at quiescent points
+   * - FFT-out symbol
+     - line, tag, log2 N, N/2 beats with TLAST on the last, and every sample
+       bit for bit, matched per line by tag
+   * - Order on FFT-out
+     - each line's symbols in commit order, with reference symbols in their
+       commit position relative to that line's data symbols
+   * - Demapper beat
+     - line, tone index, error flag, TLAST, bit loading, Z and E bit for bit
+   * - Drops
+     - the number of symbols that were expected but never sent, against
+       ``DROP_COUNT``
+   * - Descriptor FIFO
+     - never more than eight symbols outstanding
+
+The order between lines on FFT-out depends on timing, so symbols are matched
+by line and tag. When a line's data symbol appears, every committed symbol of
+that line ahead of it must have been dropped. A symbol that is never matched
+by the next quiescent point is counted as dropped as well.
+
+The FEQ part of the model runs on the return stream exactly as the testbench
+reports it, including injected faults. Descriptors come from the FFT-out
+symbols the model has seen, in that order. For example, a lost TLAST on
+symbol 5 gives tones 0 to N/2-1 of symbol 5 with TLAST on the last one, raises
+``SYM_LONG``, discards symbol 6 and later retires its descriptor as skipped.
+
+What the model cannot predict
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - Which symbols are dropped
+     - admission depends on when the read side frees buffer space, so the
+       model checks only the count and the order
+   * - Whether an open symbol was admitted
+     - at a quiescent point mid-symbol, ``DROP_COUNT`` may or may not include
+       it, and both values are accepted
+   * - Timed registers outside quiescent points
+     - pending flags, counters and status bits change a few cycles after the
+       model sees the event
+   * - ``AFE_OVERRUN`` and its counter
+     - the model sees accepted beats only, never a full FIFO
+   * - Z and E while ``CTRL.TRACK`` is set
+     - the slope comes from the pilot tracker, which the specification does
+       not define at the ports
+   * - Coefficients after ``CTRL.ADAPT`` was set
+     - the adaptation rule is not part of the interface, so every coefficient
+       of the line is unknown until firmware writes it again
+   * - RAM entries never written since power-up
+     - RAM contents survive reset and start unknown
+   * - Refusal of ``REF_SEND`` or a reference window write just after a soft
+       reset
+     - a reference symbol that was already committed may or may not have
+       started, so the model takes the outcome from ``pslverr``
+
+The FFT-out stream is not affected by the last item, because the symbol is
+then optional: if it appears it is checked, and if not it counts as dropped.
+
+Rules the tests keep
+~~~~~~~~~~~~~~~~~~~~
+
+The input FIFO can hold samples up to 32 cycles, so the tests keep requests
+away from the moments where the outcome would depend on it:
+
+* no ``CMD``, ``OFFSET`` or ``FRAME`` write within 32 cycles after a period
+  start or a last kept sample of that line was accepted,
+* no beat of a line within 32 cycles before a write that enables, disables or
+  soft-resets it, or that changes its ``TEQ.SHIFT`` or ``SLOPE``,
+* no ``LOAD_SWAP`` write or soft reset while the FEQ is starting a symbol of
+  that line.
+
+A W1C write made away from a quiescent point is still applied, but a bit
+whose event came before it becomes unknown to the model, because the block
+may see that event a few cycles later than the model. Such a bit is not
+checked until it is cleared again at a quiescent point.
+
+Readings of the specification
+-----------------------------
+
+The model takes the following readings where the interface specification
+leaves a choice open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Question
+     - Reading
+   * - Which registers are command registers for the ``pstrb`` rule
+     - ``CMD``, ``OFFSET`` and ``LOAD_SWAP``
+   * - Out-of-range table values
+     - a TEQ tap or gain outside 18-bit two's complement, a coefficient word
+       0 that is not the sign extension of [17:0], and a word 1 with [23:18]
+       not the sign extension of bit 17 or [31:30] set, all return PSLVERR
+   * - Read-back of taps and gains
+     - sign-extended to 32 bits
+   * - TEQ banks and gains at global reset
+     - cleared to zero like any register
+   * - Epoch step when an offset and a bank switch meet in one period
+     - one increment
+   * - ``FRAME_APPLIED``
+     - raised only when the applied frame differs from the one in use
+   * - Error flag on a symbol cut at N/2
+     - not set, only ``m_dmp_tlast``
+   * - Framing events on reference symbols
+     - raised as for data symbols, with no demapper output
+   * - Committed symbols flushed by a soft reset
+     - counted in ``DROP_COUNT`` and raise ``SYM_DROP``
+   * - Reference count after a cancelled reference send
+     - not predicted until the next reference symbol is seen
+   * - Loading swap on a discarded symbol
+     - only a processed data symbol of the current generation can trigger it
+   * - Timing record of a symbol
+     - one per committed data symbol, holding ``SLOPE`` as it was when the
+       last kept sample was accepted
+   * - When an abandoned open symbol raises ``SYM_DROP``
+     - at the write that enables or soft-resets the line
+
+Neighbour models
+----------------
+
+The channel model builds DMT symbols of random points from each tone's
+constellation, with every tone from 1 to N/2-2 at 4 bits by default. It takes
+a unitary inverse FFT, prepends the cyclic extension, passes the result
+through the loop and adds white noise at the requested SNR. The signal is
+scaled to an RMS of one fifth of full scale and rounded to 16 bits, and clipped
+samples are counted. Everything is drawn from the seed, so a run repeats
+exactly.
+
+.. list-table:: Loop families
+   :header-rows: 1
+
+   * - ``loop_id``
+     - Response
+   * - 0
+     - ideal, one tap
+   * - 1, 5, 9, ...
+     - 16 taps decaying by 0.6 to 0.8 per sample
+   * - 2, 6, 10, ...
+     - 256 taps, a low-pass with a long tail and a small precursor
+   * - 3, 7, 11, ...
+     - a 24-tap main path and a bridged-tap echo 50 to 200 samples later
+   * - 4, 8, 12, ...
+     - a two-tap tilt with small ripple
+
+``gmb_ch_feq_coef`` returns the coefficient that maps a tone back to its grid
+point for unity gain and slope 0. It assumes that the framer's period starts
+with the channel's own symbol, which is how the tests enable a line.
+
+The FFT engine model is the unitary DFT of the specification, computed in
+double precision with exact twiddles at the quarter and eighth points, rounded
+half away from zero and saturated to 32 bits. The VCXO model returns the AFE
+beat period at the build's largest N, 11 cycles at the nominal rate in both
+builds, pulled by the line's offset plus 0.01 ppm per LSB of its word.
+
+The implementation-noise path runs the same AFE samples through the TEQ with
+no rounding, an exact DFT, and the FEQ with real-valued coefficient, gain and
+rotor. It is compared with Z of every demapper beat that the model predicted,
+and the worst loaded tone of each FFT size is reported.
+
+Model selftest
+--------------
+
+The selftest in ``dv/model/selftest`` checks each piece of the model against
+an independent implementation. ``check_numpy.py`` compares the FFT engine
+model with NumPy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Against
+     - Result
+   * - FFT, N = 512 to 16,384
+     - direct DFT in long double, every bin up to N = 2,048 and 96 bins above
+     - worst error 4.5e-9, no rounding difference
+   * - FFT, N = 512 to 16,384
+     - NumPy, seven symbols per size including ties and saturation
+     - no difference
+   * - Slicer, b = 1 to 15
+     - brute-force nearest point of the constellation built from the point
+       rules, on a grid and on decision boundaries
+     - every decision is a nearest point, the rule breaks ties only
+   * - TEQ output
+     - direct convolution in long double, 20,000 outputs
+     - no difference
+   * - FEQ data path
+     - the same steps in long double, 200,000 tones with saturation
+     - no difference
+   * - Rotor table
+     - long double cosine and sine
+     - no difference, no entry near a rounding tie
+   * - Framer and TEQ
+     - direct filtering and windowing with a slip, an offset and a stuff
+     - no difference
+   * - Clean loop end to end, identity TEQ on loop 1 and a three-tap TEQ on
+       loop 3, with a loading swap
+     - the transmitted points
+     - every tone sliced to its point, worst tone 67.8 dB and 56.3 dB (the
+       three-tap TEQ is 12 dB down at the top tones, where its output rounding
+       dominates)
+   * - Soft reset with a reference symbol
+     - direct filtering restarted at the reset, drops worked out by hand
+     - as expected
+   * - Register map and refusals
+     - about 90 accesses with outcomes read off the register map by hand, in
+       both builds
+     - as expected
+   * - Return-stream faults
+     - counters worked out by hand for a lost TLAST, a short symbol and an
+       unknown tag
+     - as expected
+   * - Register header
+     - every numeric constant of the register header
+     - all match

@@ -1,0 +1,81 @@
+/* Gambrel-EQ reference model and neighbour models, called from the testbench over DPI-C */
+
+#ifndef GMB_MODEL_H
+#define GMB_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * Arrays are plain pointers to fixed-size SystemVerilog unpacked arrays
+ * (for example "input int taps[32]" or "input int drops[4]"), which both
+ * simulators pass as a C pointer to the first element. Open arrays are not
+ * used.
+ */
+
+#define GMB_M_LINES_MAX 4
+#define GMB_M_TEQ_TAPS 32
+#define GMB_M_LOG2N_MIN 9
+#define GMB_M_LOG2N_MAX 14
+#define GMB_M_N_MAX (1 << GMB_M_LOG2N_MAX)
+
+/* Build and reset */
+void gmb_m_init(int num_lines, int log2n_max, int samples_per_beat);
+void gmb_m_reset(void);
+
+/* Tells the model that every stream has drained and no request is in
+   flight, so counters and event-driven status bits can be checked */
+void gmb_m_quiescent(int yes);
+
+/* APB, at the completion of every transfer in order. Returns 0 when the
+   response matches, else 1 after printing the reason. */
+int gmb_m_apb(int write, int addr, int wdata, int strb, int prdata_seen, int pslverr_seen);
+
+/* Block ports, every transfer in order */
+void gmb_m_afe_beat(int line, int s0, int s1);
+int gmb_m_fft_out_beat(int line, int tuser, int d0, int d1, int last);
+void gmb_m_fft_ret_beat(int line, int tuser, int re, int im, int last);
+int gmb_m_dmp_beat(int line, int tuser, int zr, int zi, int er, int ei, int last);
+
+/* End of test and non-vacuity count */
+int gmb_m_final(const int *drop_count_per_line);
+int gmb_m_checks(void);
+
+/* Transmitter and channel per line. Symbols are numbered from 0 at
+   gmb_ch_config, a new loading applies from the next symbol, and
+   gmb_ch_tx_point returns the tone's bit loading, or -1 once the symbol is
+   more than 64 symbols old. */
+void gmb_ch_config(int line, int log2n, int ce, int loop_id, double snr_db, int seed);
+void gmb_ch_set_bits(int line, int tone, int bits);
+int gmb_ch_next_sample(int line);
+int gmb_ch_tx_point(int line, int seq, int tone, int *re, int *im);
+void gmb_ch_feq_coef(int line, int tone, const int *teq_taps, int teq_shift, int *cr, int *ci,
+                     int *e);
+
+/* Channel statistics: samples clipped to 16 bits so far */
+int gmb_ch_clip_count(int line);
+
+/* FFT engine: unitary DFT of N samples, tones 0 .. N/2-1 */
+void gmb_fft_symbol(int log2n, const int *samples, int *re, int *im);
+
+/* VCXO. The returned period is that of one AFE beat of the line at the
+   build's largest N, in clk cycles times 2^16 (11 cycles at nominal). */
+void gmb_vcxo_config(int line, double offset_ppm);
+void gmb_vcxo_word(int line, int word);
+int gmb_vcxo_period_q16(int line, int log2n_max, int samples_per_beat);
+
+/* Implementation noise against a double-precision copy of the chain */
+void gmb_noise_reset(void);
+double gmb_noise_worst_db(int log2n);
+
+/* Constants of the register header by macro name (the GMB_ prefix may be
+   left out). An unknown name prints an error and returns -1. A mask with bit
+   31 set comes back negative, and GMB_SLOPE_VALUE_MASK is itself -1. */
+int gmb_hdr(const char *name);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

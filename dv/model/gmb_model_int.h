@@ -1,0 +1,250 @@
+/* Internal state and arithmetic of the reference model */
+
+#ifndef GMB_MODEL_INT_H
+#define GMB_MODEL_INT_H
+
+#include <stdint.h>
+#include <stdio.h>
+
+#include "../../sw/gmb_regs.h"
+#include "gmb_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Build-independent sizes */
+#define GMB_TONES_MAX (GMB_M_N_MAX / 2)
+#define GMB_LOAD_WORDS_MAX (GMB_M_N_MAX / 16)
+#define GMB_REF_WORDS_MAX (GMB_M_N_MAX / 2)
+#define GMB_SEQ_MASK 0xFFFF
+#define GMB_GEN_MASK 0xF
+#define GMB_EPOCH_MASK 0xF
+#define GMB_TAG_MASK 0x1FFFFF
+#define GMB_TAG_REF (1 << 20)
+#define GMB_DESC_DEPTH 8
+#define GMB_UNKNOWN INT32_MIN
+#define GMB_PI 3.14159265358979323846
+
+/* Zeroed allocation that also compiles as C++, since one simulator builds C sources that way */
+#define GMB_ALLOC(type, count) ((type *)calloc((size_t)(count), sizeof(type)))
+
+/* Register fields not named by the register header */
+#define GMB_CTRL_ALL_MASK 0x7u
+#define GMB_FRAME_ALL_MASK (GMB_FRAME_LOG2N_MASK | GMB_FRAME_CE_MASK)
+#define GMB_FCOEF_WORD1_USED 0x3FFFFFFFu
+
+/* Interrupt bits */
+enum {
+  GMB_IRQ_SYM_DROP,
+  GMB_IRQ_STUFF_REFUSED,
+  GMB_IRQ_BANK_SWITCHED,
+  GMB_IRQ_LOAD_SWAPPED,
+  GMB_IRQ_FRAME_APPLIED,
+  GMB_IRQ_OFFSET_APPLIED,
+  GMB_IRQ_REF_SENT,
+  GMB_IRQ_LINE_BITS
+};
+
+enum {
+  GMB_GIRQ_AFE_OVERRUN,
+  GMB_GIRQ_DESC_SKIPPED,
+  GMB_GIRQ_SYM_UNMATCHED,
+  GMB_GIRQ_SYM_SHORT,
+  GMB_GIRQ_SYM_LONG,
+  GMB_GIRQ_REC_MISSING,
+  GMB_GIRQ_BITS
+};
+
+enum { GMB_BIT_CLEAR, GMB_BIT_SET, GMB_BIT_UNKNOWN };
+
+/* One status bit as far as the model knows it */
+typedef struct {
+  int state;
+  int clears;
+} gmb_irq_bit_t;
+
+/* Expected symbol on the FFT-out stream */
+typedef struct gmb_sym {
+  int line;
+  int ref;
+  int gen;
+  int seq;
+  int log2n;
+  int epoch;
+  int kept;
+  int committed;
+  int optional;
+  int strict;
+  int drop_stamp;
+  uint32_t slope;
+  int slope_known;
+  int *samples;
+  double *exact;
+  struct gmb_sym *next;
+} gmb_sym_t;
+
+/* Per-line register file, tables and framer state */
+typedef struct {
+  /* registers */
+  uint32_t ctrl;
+  uint32_t frame;
+  uint32_t teq_shift;
+  uint32_t slope;
+  uint32_t vcxo;
+  uint32_t load_swap;
+  uint32_t irq_enable;
+  gmb_irq_bit_t irq[GMB_IRQ_LINE_BITS];
+  int adapt_seen;
+
+  /* tables */
+  int teq_tap[2][GMB_M_TEQ_TAPS];
+  int gain[16];
+  uint32_t load[2][GMB_LOAD_WORDS_MAX];
+  uint8_t load_known[2][GMB_LOAD_WORDS_MAX];
+  uint32_t ref[GMB_REF_WORDS_MAX];
+  uint8_t ref_known[GMB_REF_WORDS_MAX];
+  int coef_re[GMB_TONES_MAX];
+  int coef_im[GMB_TONES_MAX];
+  int coef_exp[GMB_TONES_MAX];
+  uint8_t coef_known[GMB_TONES_MAX];
+
+  /* timing stage */
+  int in_period;
+  int pos;
+  int discard;
+  int log2n;
+  int ce;
+  int slip_pending;
+  int stuff_pending;
+  int offset_pending;
+  int offset_value;
+  int bank_pending;
+  int active_bank;
+  int epoch;
+  int gen;
+  int seq;
+  int next_seq;
+  int ref_count;
+  int ref_pending;
+  int ref_pending_unsure;
+  int ref_count_unsure;
+  int delay[GMB_M_TEQ_TAPS];
+
+  /* buffer and expected stream */
+  gmb_sym_t *open;
+  gmb_sym_t *head;
+  gmb_sym_t *tail;
+
+  /* FEQ */
+  int load_bank;
+  int load_armed;
+  int load_target;
+
+  /* timing records */
+  struct {
+    int gen;
+    int seq;
+    uint32_t slope;
+    int known;
+  } rec[64];
+  int rec_head;
+  int rec_count;
+
+  /* counters */
+  uint32_t drop_count;
+  uint32_t sent_count;
+  uint32_t stuff_refused_count;
+  int abandoned;
+  int flushed;
+} gmb_line_t;
+
+/* Skipped-check reasons, counted and printed by the final summary */
+enum {
+  GMB_SKIP_TIMED_READ,
+  GMB_SKIP_UNKNOWN_TABLE,
+  GMB_SKIP_AFE_OVERRUN,
+  GMB_SKIP_TRACK_SLOPE,
+  GMB_SKIP_ADAPT_COEF,
+  GMB_SKIP_UNKNOWN_LOADING,
+  GMB_SKIP_REFUSAL_RACE,
+  GMB_SKIP_REF_WINDOW,
+  GMB_SKIP_DROP_OPEN,
+  GMB_SKIP_REASONS
+};
+
+/* Whole model */
+typedef struct {
+  int num_lines;
+  int log2n_max;
+  int samples_per_beat;
+  int quiescent;
+  int verbose_left;
+
+  uint32_t scratch;
+  uint32_t girq_enable;
+  gmb_irq_bit_t girq[GMB_GIRQ_BITS];
+  uint32_t desc_skipped_count;
+  uint32_t sym_unmatched_count;
+  uint32_t sym_short_count;
+  uint32_t sym_long_count;
+  uint32_t rec_missing_count;
+
+  int staging_re;
+  uint32_t snapshot;
+  int snapshot_known;
+
+  long checks;
+  long errors;
+  long skipped[GMB_SKIP_REASONS];
+
+  gmb_line_t line[GMB_M_LINES_MAX];
+} gmb_model_t;
+
+extern gmb_model_t gmb_m;
+
+/* Fixed-point helpers shared by the units and the selftest */
+int64_t gmb_rs(int64_t value, int shift);
+int64_t gmb_sat(int64_t value, int width);
+int gmb_sext(uint32_t value, int width);
+int gmb_level(int v, int limit);
+void gmb_slice(int zr, int zi, int bits, int *dr, int *di);
+void gmb_rotor(int index, int *c, int *s);
+int gmb_rotor_index(int tone, uint32_t slope);
+void gmb_feq_tone(int yr, int yi, int cr, int ci, int e, int g, uint32_t slope, int tone,
+                  int bits, int *zr, int *zi, int *er, int *ei);
+int gmb_constellation(int bits, int *xs, int *ys);
+int gmb_teq_out(const int *taps, const int *delay_newest_first, int shift, double *exact);
+
+/* Model internals */
+void gmb_model_error(const char *format, ...);
+void gmb_model_skip(int reason);
+void gmb_irq_event(gmb_irq_bit_t *bit, int stamp);
+void gmb_irq_clear(gmb_irq_bit_t *bit);
+int gmb_n_max(void);
+int gmb_line_valid(int line);
+uint32_t gmb_sat_inc(uint32_t count);
+
+void gmb_framer_reset(void);
+void gmb_framer_soft_reset(int line);
+void gmb_framer_enable(int line, int enable);
+void gmb_framer_ref_send(int line);
+void gmb_framer_resolve(void);
+int gmb_framer_final(const int *drop_count_per_line);
+int gmb_framer_open_symbol(int line);
+
+void gmb_feq_reset(void);
+void gmb_feq_soft_reset(int line);
+void gmb_feq_push_desc(int line, int tag, int log2n, int epoch, const gmb_sym_t *sym);
+void gmb_feq_add_record(int line, int gen, int seq, uint32_t slope, int known);
+int gmb_feq_final(void);
+
+/* FFT in double precision, unitary scale, all N bins */
+void gmb_fft_double(int log2n, const double *in_re, const double *in_im, double *out_re,
+                    double *out_im, int inverse);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

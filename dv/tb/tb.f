@@ -1,0 +1,8 @@
+// Top-level testbench, paths relative to this list
+gmb_tb_if.sv
+gmb_tb_model_pkg.sv
+gmb_tb_util_pkg.sv
+gmb_tb_agents_pkg.sv
+gmb_tb_env_pkg.sv
+gmb_tb_tests_pkg.sv
+tb_top.sv

@@ -1,0 +1,29 @@
+# Top-level tests of each build, one name:seed per entry
+
+# The testbench top and the line it prints when every check passed
+TB_TOP := tb_top
+TB_PASS_LINE := GMB-RESULT PASS
+
+TESTS_COMMON := \
+	smoke:1 \
+	sizes:1 \
+	slip_bank:1 \
+	slip_bank:2 \
+	backpressure:1 \
+	backpressure:2 \
+	fft_faults:1 \
+	fft_faults:2 \
+	reset:1 \
+	reset:2 \
+	regs:1 \
+	rate:1 \
+	load_swap:1 \
+	tables:1 \
+	ref_slope:1 \
+	ref_lines:1 \
+	frame_change:1 \
+	overrun:1 \
+	noise:1
+
+TESTS_CPE := $(TESTS_COMMON)
+TESTS_LC := $(TESTS_COMMON)
