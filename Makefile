@@ -160,10 +160,36 @@ sim-elab-unit-%:
 sim-elab-%:
 	$(call sim_elab_top_cmd,$*)
 
+# Reference model checks: its own selftest against independent
+# implementations, and its FFT engine against NumPy
+MODEL_CHECK_DIR := $(BUILD)/model-check
+MODEL_CORE_SOURCES := $(filter-out $(ROOT)/dv/model/gmb_slv_model.c $(ROOT)/dv/model/gmb_trk_model.c,$(MODEL_SOURCES))
+MODEL_RESULTS := $(MODEL_CHECK_DIR)/selftest.result $(MODEL_CHECK_DIR)/numpy.result
+
+.PHONY: model-check
+model-check: $(MODEL_RESULTS)
+	@$(MAKE) --no-print-directory test-summary RESULTS="$^"
+
+$(MODEL_CHECK_DIR)/selftest.result: FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@{ gcc -O2 -std=gnu11 -ffp-contract=off -Wall -Wextra -I$(ROOT)/dv/model -I$(ROOT)/sw \
+		-o $(@D)/gmb_selftest $(ROOT)/dv/model/selftest/gmb_selftest.c $(MODEL_CORE_SOURCES) -lm \
+		&& timeout $(TEST_TIMEOUT) $(@D)/gmb_selftest $(ROOT); } > $(@D)/selftest.log 2>&1; \
+		echo $$? > $(@D)/selftest.exit
+	@if [[ "$$(cat $(@D)/selftest.exit)" == 0 ]] && grep -q -F 'SELFTEST PASSED' $(@D)/selftest.log; \
+		then echo passed > $@; else echo "failed (exit $$(cat $(@D)/selftest.exit))" > $@; fi
+
+$(MODEL_CHECK_DIR)/numpy.result: FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@timeout $(TEST_TIMEOUT) python3 $(ROOT)/dv/model/check_numpy.py > $(@D)/numpy.log 2>&1; \
+		echo $$? > $(@D)/numpy.exit
+	@if [[ "$$(cat $(@D)/numpy.exit)" == 0 ]] && grep -q -F 'NUMPY CHECK PASSED' $(@D)/numpy.log; \
+		then echo passed > $@; else echo "failed (exit $$(cat $(@D)/numpy.exit))" > $@; fi
+
 # Lint and elaboration finish first when they are asked for together with
 # the tests, so the summary stays the last line.
-test: $(UNIT_RESULTS) $(TOP_RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
-	@$(MAKE) --no-print-directory test-summary RESULTS="$(UNIT_RESULTS) $(TOP_RESULTS)" \
+test: $(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
+	@$(MAKE) --no-print-directory test-summary RESULTS="$(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS)" \
 		REQUIRED="$(foreach build,$(BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
 		SUMMARY=$(TEST_DIR)/summary.txt
 

@@ -730,7 +730,8 @@ static void check_registers(void) {
 
   /* TEQ banks against the active bank of an enabled line */
   expect_write(GMB_TEQ_BANK0, 131071, 0xF, 0);
-  expect_write(GMB_TEQ_BANK0, 131072, 0xF, 1);
+  expect_write(GMB_TEQ_BANK0, 131072, 0xF, 0);
+  expect_read(GMB_TEQ_BANK0, -131072, 0);
   expect_write(GMB_TEQ_BANK0 + 4, -131072, 0xF, 0);
   expect_read(GMB_TEQ_BANK0 + 4, -131072, 0);
   expect_write(GMB_CTRL, 1, 0xF, 0);
@@ -743,8 +744,10 @@ static void check_registers(void) {
   expect_write(GMB_FCOEF_WORD0(3), -5, 0xF, 0);
   expect_write(GMB_FCOEF_WORD1(3), (int)(0x00FFFFFFu | (17u << 24)), 0xF, 0);
   expect_write(GMB_FCOEF_WORD0(4), 1000, 0xF, 0);
-  expect_write(GMB_FCOEF_WORD1(4), (int)(0x00020000u), 0xF, 1);
-  expect_write(GMB_FCOEF_WORD1(4), (int)(0x40000000u), 0xF, 1);
+  expect_write(GMB_FCOEF_WORD1(4), (int)(0x00020000u), 0xF, 0);
+  expect_read(GMB_FCOEF_WORD0(4), 1000, 0);
+  expect_read(GMB_FCOEF_WORD1(4), (int)0x00FE0000u, 0);
+  expect_write(GMB_FCOEF_WORD1(4), (int)(0x40000000u), 0xF, 0);
   expect_write(GMB_FCOEF_WORD1(4), (int)(0x00000007u | (2u << 24)), 0xF, 0);
   expect_read(GMB_FCOEF_WORD0(3), -5, 0);
   expect_read(GMB_FCOEF_WORD1(3), (int)(0x00FFFFFFu | (17u << 24)), 0);
