@@ -16,12 +16,12 @@ if [[ ! -f $table ]]; then
   exit 1
 fi
 
-# Copy of the tree without build products or history
+# Copy of the committed tree, so that work in progress never leaks in
 copy_tree() {
   local destination=$1
   rm -rf "$destination"
   mkdir -p "$destination"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$destination" -xf -
+  git -C "$root" archive HEAD | tar -C "$destination" -xf -
 }
 
 # Result file and compile target of a test
@@ -77,40 +77,50 @@ if [[ ${#rows[@]} -eq 0 ]]; then
 fi
 
 # Unchanged tree first, so that a test that already fails kills nothing
+# The baseline tests run side by side in one copy; each writes its own result
 declare -A baseline
 copy_tree "$work/baseline"
+baseline_tests=()
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r _ _ _ _ _ _ _ test <<< "$row"
-  if [[ -n $test && -z ${baseline[$test]:-} ]]; then
-    baseline[$test]=$(run_test "$work/baseline" "$test" "$work/baseline.log")
-    echo "baseline $test: ${baseline[$test]}"
+  if [[ -n $test && " ${baseline_tests[*]} " != *" $test "* ]]; then
+    baseline_tests+=("$test")
   fi
 done
+# Shared products are built once before the tests start side by side
+make -C "$work/baseline" --no-print-directory "$work/baseline/build/model/libgmb_model.so" \
+  > "$work/baseline-model.log" 2>&1 || true
+for build in $(printf '%s\n' "${baseline_tests[@]}" | sed -n 's#^\([a-z]*\)/.*#\1#p' | sort -u); do
+  make -C "$work/baseline" --no-print-directory "sim-elab-$build" > "$work/baseline-$build.log" 2>&1 || true
+done
+index=0
+for test in "${baseline_tests[@]}"; do
+  (run_test "$work/baseline" "$test" "$work/baseline-$index.log" > "$work/baseline-$index.outcome") &
+  index=$((index + 1))
+done
+wait || true
+index=0
+for test in "${baseline_tests[@]}"; do
+  baseline[$test]=$(cat "$work/baseline-$index.outcome")
+  echo "baseline $test: ${baseline[$test]}"
+  index=$((index + 1))
+done
 
-killed=0
-survived=0
-not_run=0
-for row in "${rows[@]}"; do
-  IFS=$'\t' read -r id unit file line class old new test <<< "$row"
-  if [[ -n $only && " $only " != *" $id "* ]]; then
-    continue
+# One mutant on its own copy; prints its outcome
+run_mutant() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 tree current indent outcome
+  tree=$work/$id
+  copy_tree "$tree"
+  current=$(sed -n "${line}p" "$tree/$file")
+  indent=${current%%[![:space:]]*}
+  if [[ ${current#"$indent"} != "$old" ]]; then
+    echo "run.sh: $id: line $line of $file is not the table's old text" >&2
+    echo "  table: $old" >&2
+    echo "  file:  ${current#"$indent"}" >&2
+    echo stale-line
+    return
   fi
-  if [[ -z $test ]]; then
-    outcome=unassigned
-  elif [[ ${baseline[$test]} != passed ]]; then
-    outcome=baseline-${baseline[$test]}
-  else
-    tree=$work/$id
-    copy_tree "$tree"
-    current=$(sed -n "${line}p" "$tree/$file")
-    indent=${current%%[![:space:]]*}
-    if [[ ${current#"$indent"} != "$old" ]]; then
-      echo "run.sh: $id: line $line of $file is not the table's old text" >&2
-      echo "  table: $old" >&2
-      echo "  file:  ${current#"$indent"}" >&2
-      exit 1
-    fi
-    LINE="$line" NEW="$indent$new" python3 -c '
+  LINE="$line" NEW="$indent$new" python3 -c '
 import os, sys
 path = sys.argv[1]
 with open(path) as handle:
@@ -119,19 +129,54 @@ lines[int(os.environ["LINE"]) - 1] = os.environ["NEW"]
 with open(path, "w") as handle:
     handle.write("\n".join(lines))
 ' "$tree/$file"
-    outcome=$(run_test "$tree" "$test" "$tree/mutant.log")
-    case $outcome in
-      failed) outcome=killed ;;
-      passed) outcome=survived ;;
-    esac
+  outcome=$(run_test "$tree" "$test" "$tree/mutant.log")
+  case $outcome in
+    failed) echo killed ;;
+    passed) echo survived ;;
+    *) echo "$outcome" ;;
+  esac
+}
+
+# Mutants run side by side, each writing its outcome to a file of its own
+jobs=${MUTANT_JOBS:-$(nproc)}
+declare -A row_class row_unit row_test
+ids=()
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id unit file line class old new test <<< "$row"
+  if [[ -n $only && " $only " != *" $id "* ]]; then
+    continue
   fi
+  ids+=("$id")
+  row_class[$id]=$class
+  row_unit[$id]=$unit
+  row_test[$id]=$test
+  rm -f "$work/$id.outcome"
+  if [[ -z $test ]]; then
+    echo unassigned > "$work/$id.outcome"
+  elif [[ ${baseline[$test]} != passed ]]; then
+    echo "baseline-${baseline[$test]}" > "$work/$id.outcome"
+  else
+    while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+      wait -n || true
+    done
+    (run_mutant "$id" "$file" "$line" "$old" "$new" "$test" > "$work/$id.outcome.part" &&
+      mv "$work/$id.outcome.part" "$work/$id.outcome") &
+  fi
+done
+wait || true
+
+killed=0
+survived=0
+not_run=0
+for id in "${ids[@]}"; do
+  outcome=$(cat "$work/$id.outcome" 2> /dev/null || echo no-outcome)
   case $outcome in
     killed) killed=$((killed + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     *) not_run=$((not_run + 1)) ;;
   esac
-  printf '%s\t%s\t%s\n' "$id" "$test" "$outcome" >> "$results"
-  echo "$id ($class, $unit) $outcome"
+  printf '%s\t%s\t%s\n' "$id" "${row_test[$id]}" "$outcome" >> "$results"
+  echo "$id (${row_class[$id]}, ${row_unit[$id]}) $outcome"
 done
 
 echo "$killed killed, $survived survived, $not_run not run"
