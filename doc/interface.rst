@@ -431,6 +431,34 @@ first data symbol of that line whose sequence number s satisfies
 (s - t) mod 2^16 < 2^15, disarms, and raises ``LOAD_SWAPPED``. Every tone of a
 symbol therefore uses one bank.
 
+Adaptation, error power and training
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A coefficient is stored with 16 guard bits below each 18-bit mantissa. The data
+path and the register view use the 18-bit mantissas, and an APB write clears
+the guard bits. The FEQ updates the stored coefficients itself in three
+cases, each with the exact arithmetic of the FEQ unit document (sections
+"Coefficient format", "Adaptation", "Error power" and "Training"):
+
+* while ``CTRL.ADAPT`` is set, every tone with b > 0 of the line's data
+  symbols updates its coefficient by decision-directed LMS with step
+  2^-(``FEQ_ADAPT.STEP`` + 4),
+* after ``CMD.EPOWER_START``, the next 2^E data symbols (E from
+  ``FEQ_EPOWER``) add each tone's er^2 + ei^2 into its 48-bit accumulator,
+  saturating, and EPOWER_DONE fires when the window is complete,
+* after ``CMD.TRAIN_START``, the next 2^A data symbols whose TEQ epoch equals
+  ``FEQ_TRAIN.EPOCH`` (A from ``FEQ_TRAIN``) are summed per tone into the
+  accumulator. The line's next reference symbol then sets each tone's
+  coefficient to ``FEQ_SCALE`` x X / Ybar, where X is the returned reference
+  tone and Ybar the average, and TRAIN_DONE fires. A tone whose average is
+  too small for a finite coefficient gets zero and is counted in
+  ``FEQ_TRAIN_STATUS.ZERO_COUNT``.
+
+ADAPT and STEP are taken at the start of each symbol. Reference symbols are
+processed only by a line that waits for one after its average, and they never
+use a timing record. A line whose ADAPT is clear and which neither trains nor
+measures error power behaves exactly as without these features.
+
 FEQ framing
 ~~~~~~~~~~~
 
@@ -528,6 +556,9 @@ Inside a line region:
    * - 0x10000
      - N_max words
      - FEQ coefficients, two words per tone
+   * - 0x20000
+     - 2 x N_max words
+     - FEQ accumulators, four words (two pairs) per tone, read-only
 
 N_max is the build's largest N (16,384 for the CPE, 8,192 for the line card).
 Table words past the build's size, line regions of lines the build does not
@@ -558,6 +589,15 @@ and writing word 1 writes the whole entry from the staging register and word
 software reads or writes word 0 and then word 1 of the same entry with no other
 two-word access in between. Reading word 1 alone returns the last snapshot.
 
+An FEQ accumulator entry is two pairs of words, words 0 and 1 (pair 0) and
+words 2 and 3 (pair 1). Each pair is a 64-bit value, low word first, and is
+read like a coefficient: reading the low word keeps the high word in the same
+snapshot register. While the line's accumulator holds training sums (from
+``CMD.TRAIN_START`` until the next ``CMD.EPOWER_START``), pair 0 is the real
+sum and pair 1 the imaginary sum, each a 39-bit value sign-extended to 64
+bits. Otherwise pair 0 is the 48-bit error power and pair 1 is zero. After
+global reset the accumulator holds error power.
+
 Line registers
 ~~~~~~~~~~~~~~
 
@@ -578,7 +618,8 @@ Line registers
      - ``CMD``
      - WO
      - 0
-     - [0] SOFT_RESET, [1] SLIP, [2] STUFF, [3] BANK_SWITCH, [4] REF_SEND
+     - [0] SOFT_RESET, [1] SLIP, [2] STUFF, [3] BANK_SWITCH, [4] REF_SEND,
+       [5] TRAIN_START, [6] EPOWER_START
    * - 0x008
      - ``FRAME``
      - RW
@@ -644,9 +685,38 @@ Line registers
      - RO
      - 0
      - stuffs refused for lack of discarded samples
+   * - 0x060
+     - ``FEQ_ADAPT``
+     - RW
+     - 0
+     - [3:0] STEP, LMS step 2^-(STEP + 4)
+   * - 0x064
+     - ``FEQ_EPOWER``
+     - RW
+     - 0
+     - [3:0] LOG2_SYMBOLS, error power window of 2^E symbols
+   * - 0x068
+     - ``FEQ_TRAIN``
+     - RW
+     - 0
+     - [2:0] LOG2_SYMBOLS, average of 2^A symbols, [11:8] EPOCH
+   * - 0x06C
+     - ``FEQ_SCALE``
+     - RW
+     - 0
+     - [15:0] MANTISSA M, [21:16] EXPONENT F (two's complement), scale
+       M x 2^(F - 16)
+   * - 0x070
+     - ``FEQ_TRAIN_STATUS``
+     - RO
+     - 0
+     - [15:0] ZERO_COUNT, [23:16] SYMBOLS
 
 ``FRAME`` accepts LOG2N from 9 to the build's largest and CE from 0 to 1,280,
-and refuses other values. Counters are 32 bits, saturate, and are cleared only
+and refuses other values. ``FEQ_TRAIN`` and ``FEQ_SCALE`` are refused while
+TRAIN_BUSY, and ``FEQ_EPOWER`` while EPOWER_BUSY. ``FEQ_TRAIN_STATUS`` counts
+the data symbols added so far (SYMBOLS) and the tones zeroed by the reference
+symbol (ZERO_COUNT), and both are cleared by ``CMD.TRAIN_START``. Counters are 32 bits, saturate, and are cleared only
 by global reset.
 
 .. list-table:: ``STATUS``
@@ -682,6 +752,18 @@ by global reset.
    * - 8
      - ACTIVE_LOAD_BANK
      - loading bank in use by the FEQ
+   * - 9
+     - TRAIN_BUSY
+     - training started and not yet done
+   * - 10
+     - TRAIN_AVERAGED
+     - the average is complete and the line waits for its reference symbol
+   * - 11
+     - EPOWER_BUSY
+     - an error power window is open
+   * - 12
+     - COEF_BUSY
+     - the FEQ may still write the line's coefficients
    * - [19:16]
      - GEN
      - generation
@@ -796,6 +878,12 @@ cycle, the bit stays set.
    * - 6
      - REF_SENT
      - a reference symbol was sent
+   * - 7
+     - TRAIN_DONE
+     - the reference symbol's coefficients are written
+   * - 8
+     - EPOWER_DONE
+     - an error power window is complete
 
 .. list-table:: Global ``IRQ_STATUS``
    :header-rows: 1
@@ -857,8 +945,22 @@ follows.
      - refused with PSLVERR
    * - Loading write to the inactive bank while LOAD_ARMED
      - refused with PSLVERR
-   * - FEQ coefficient write while ``CTRL.ADAPT`` is set
+   * - FEQ coefficient write while ``CTRL.ADAPT`` or COEF_BUSY is set
      - refused with PSLVERR
+   * - FEQ accumulator write
+     - refused with PSLVERR
+   * - ``CMD.TRAIN_START`` while TRAIN_BUSY or EPOWER_BUSY, or with
+       EPOWER_START in one write
+     - refused with PSLVERR
+   * - ``CMD.EPOWER_START`` while EPOWER_BUSY or TRAIN_BUSY
+     - refused with PSLVERR
+   * - Soft reset during training or an error power window
+     - both end without an event, tones already in the FEQ still write
+   * - ADAPT cleared in the middle of a symbol
+     - the symbol adapts to its end, and COEF_BUSY stays set until its last
+       write
+   * - FEQ accumulator read during accumulation
+     - either order per tone, the pair is read whole
    * - Reference window write while REF_PENDING
      - refused with PSLVERR
    * - APB table access against the unit's own use of the RAM
@@ -964,6 +1066,27 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - control
      - per line
      - loading swap status
+   * - ``ctl_feq_cfg``
+     - control
+     - FEQ
+     - ``gmb_feq_line_cfg_t`` per line
+     - ``FEQ_ADAPT``, ``FEQ_EPOWER``, ``FEQ_TRAIN`` and ``FEQ_SCALE`` fields
+   * - ``ctl_feq_cmd``
+     - control
+     - FEQ
+     - ``gmb_feq_line_cmd_t`` per line
+     - TRAIN_START and EPOWER_START pulses, refused ones never appear
+   * - ``feq_ctl_status``
+     - FEQ
+     - control
+     - ``gmb_feq_line_status_t`` per line
+     - TRAIN_BUSY, TRAIN_AVERAGED, EPOWER_BUSY, COEF_BUSY, ZERO_COUNT and
+       SYMBOLS
+   * - ``feq_ctl_line_event``
+     - FEQ
+     - control
+     - ``gmb_feq_line_event_t`` per line
+     - TRAIN_DONE and EPOWER_DONE pulses
    * - ``afe_ctl_overrun``
      - input FIFO
      - control
@@ -983,6 +1106,7 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
 The tables and their owners are: ``teq`` (TEQ, entry = 32 bank + tap, data
 [17:0]), ``ref`` (buffer, entry = word, data [31:0]), ``fcoef`` (FEQ, entry =
 tone, data [63:0] as word 1 and word 0), ``fload`` (FEQ, entry =
-bank x N_max/16 + word, data [31:0]) and ``fgain`` (FEQ, entry = b, data
-[17:0]). A unit acknowledges within 16 cycles. Control decides every refusal
+bank x N_max/16 + word, data [31:0]), ``fgain`` (FEQ, entry = b, data
+[17:0]) and ``facc`` (FEQ, entry = 2 x tone + pair, data [63:0], read-only).
+The FEQ types are in ``gmb_feq_pkg``. A unit acknowledges within 16 cycles. Control decides every refusal
 before it forwards an access, so units see only accesses they must serve.
