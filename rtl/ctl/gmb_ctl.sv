@@ -9,6 +9,7 @@
 module gmb_ctl
   import gmb_pkg::*;
   import gmb_ctl_pkg::*;
+  import gmb_feq_pkg::*;
 #(
     parameter int unsigned NUM_LINES        = 1,
     parameter int unsigned LOG2N_MAX        = 14,
@@ -54,6 +55,12 @@ module gmb_ctl
     input logic           [NUM_LINES-1:0] feq_ctl_load_bank,
     input logic           [NUM_LINES-1:0] feq_ctl_load_armed,
 
+    // FEQ adaptation and training
+    output gmb_feq_line_cfg_t    [NUM_LINES-1:0] ctl_feq_cfg,
+    output gmb_feq_line_cmd_t    [NUM_LINES-1:0] ctl_feq_cmd,
+    input  gmb_feq_line_status_t [NUM_LINES-1:0] feq_ctl_status,
+    input  gmb_feq_line_event_t  [NUM_LINES-1:0] feq_ctl_line_event,
+
     input logic afe_ctl_overrun,
 
     // Table windows
@@ -73,6 +80,9 @@ module gmb_ctl
     output logic         ctl_fgain_tbl_valid,
     input  logic         fgain_ctl_tbl_ack,
     input  gmb_tbl_rsp_t fgain_ctl_tbl_rsp,
+    output logic         ctl_facc_tbl_valid,
+    input  logic         facc_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t facc_ctl_tbl_rsp,
 
     // VCXO
     output logic [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_word,
@@ -144,8 +154,12 @@ module gmb_ctl
         .feq_ctl_load_swapped(feq_ctl_load_swapped[line]),
         .feq_ctl_load_bank   (feq_ctl_load_bank[line]),
         .feq_ctl_load_armed  (feq_ctl_load_armed[line]),
+        .feq_ctl_status      (feq_ctl_status[line]),
+        .feq_ctl_line_event  (feq_ctl_line_event[line]),
         .ctl_line_cfg        (ctl_line_cfg[line]),
         .ctl_line_cmd        (ctl_line_cmd[line]),
+        .ctl_feq_cfg         (ctl_feq_cfg[line]),
+        .ctl_feq_cmd         (ctl_feq_cmd[line]),
         .line_tbl_state      (line_tbl_state[line]),
         .line_irq_pending    (line_irq_pending[line]),
         .line_vcxo_word      (line_vcxo_word[line])
@@ -201,7 +215,10 @@ module gmb_ctl
       .fload_ctl_tbl_rsp  (fload_ctl_tbl_rsp),
       .ctl_fgain_tbl_valid(ctl_fgain_tbl_valid),
       .fgain_ctl_tbl_ack  (fgain_ctl_tbl_ack),
-      .fgain_ctl_tbl_rsp  (fgain_ctl_tbl_rsp)
+      .fgain_ctl_tbl_rsp  (fgain_ctl_tbl_rsp),
+      .ctl_facc_tbl_valid (ctl_facc_tbl_valid),
+      .facc_ctl_tbl_ack   (facc_ctl_tbl_ack),
+      .facc_ctl_tbl_rsp   (facc_ctl_tbl_rsp)
   );
 
   // Record slope source

@@ -39,6 +39,7 @@ module gmb_ctl_apb
   localparam int unsigned LoadWordShift = LOG2N_MAX - 4;
   localparam int unsigned RefWordShift = LOG2N_MAX - 1;
   localparam int unsigned FcoefWordShift = LOG2N_MAX;
+  localparam int unsigned FaccWordShift = LOG2N_MAX + 1;
 
   // Window bases, as line region offsets
   localparam logic [LineOffsetWidth-1:0] TeqWindow = 18'h0_0400;
@@ -46,12 +47,14 @@ module gmb_ctl_apb
   localparam logic [LineOffsetWidth-1:0] LoadWindow = 18'h0_4000;
   localparam logic [LineOffsetWidth-1:0] RefWindow = 18'h0_8000;
   localparam logic [LineOffsetWidth-1:0] FcoefWindow = 18'h1_0000;
+  localparam logic [LineOffsetWidth-1:0] FaccWindow = 18'h2_0000;
 
   localparam int unsigned TeqWindowBits = 8;
   localparam int unsigned GainWindowBits = 6;
   localparam int unsigned LoadWindowBits = 14;
   localparam int unsigned RefWindowBits = 15;
   localparam int unsigned FcoefWindowBits = 16;
+  localparam int unsigned FaccWindowBits = 17;
 
   ctl_access_t                       decode_access;
   ctl_access_t                       access_q;
@@ -63,13 +66,15 @@ module gmb_ctl_apb
   logic        [LineOffsetWidth-1:0] line_offset;
   logic        [ RegOffsetWidth-1:0] reg_offset;
   logic        [ TableAddrWidth-1:0] word_index;
+  logic        [ TableAddrWidth-1:0] facc_word_index;
   logic                              aligned;
 
   function automatic logic line_reg_mapped(input logic [RegOffsetWidth-1:0] offset);
     case (offset)
       RegCtrl, RegCmd, RegFrame, RegOffset, RegTeq, RegSlope, RegVcxo, RegLoadSwap, RegStatus,
       RegSeq, RegLineIrqStatus, RegLineIrqEnable, RegDropCount, RegSentCount,
-      RegStuffRefusedCount:
+      RegStuffRefusedCount, RegFeqAdapt, RegFeqEpower, RegFeqTrain, RegFeqScale,
+      RegFeqTrainStatus:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -92,10 +97,11 @@ module gmb_ctl_apb
   endfunction
 
   // Decode
-  assign line_offset = paddr[LineOffsetWidth-1:0];
-  assign reg_offset  = paddr[RegOffsetWidth-1:0];
-  assign word_index  = TableAddrWidth'(line_offset[FcoefWindowBits-1:2]);
-  assign aligned     = (paddr[1:0] == 2'b00);
+  assign line_offset     = paddr[LineOffsetWidth-1:0];
+  assign reg_offset      = paddr[RegOffsetWidth-1:0];
+  assign word_index      = TableAddrWidth'(line_offset[FcoefWindowBits-1:2]);
+  assign facc_word_index = TableAddrWidth'(line_offset[FaccWindowBits-1:2]);
+  assign aligned         = (paddr[1:0] == 2'b00);
 
   always_comb begin
     decode_access                       = '0;
@@ -153,6 +159,13 @@ module gmb_ctl_apb
           decode_access.tbl_access.table_sel  = TBL_FCOEF;
           decode_access.tbl_access.entry      = word_index >> 1;
           decode_access.tbl_access.coef_word1 = word_index[0];
+        end
+      end else if (in_window(line_offset, FaccWindow, FaccWindowBits)) begin
+        if ((32'(facc_word_index) >> FaccWordShift) == 0) begin
+          decode_access.region                = REGION_TABLE;
+          decode_access.tbl_access.table_sel  = TBL_FACC;
+          decode_access.tbl_access.entry      = facc_word_index >> 1;
+          decode_access.tbl_access.coef_word1 = facc_word_index[0];
         end
       end
     end

@@ -9,6 +9,7 @@
 module gmb_ctl_line
   import gmb_pkg::*;
   import gmb_ctl_pkg::*;
+  import gmb_feq_pkg::*;
 #(
     parameter int unsigned LOG2N_MAX = 14
 ) (
@@ -19,21 +20,25 @@ module gmb_ctl_line
     input  logic            apb_line_reg_valid,
     output ctl_reg_rsp_t    line_apb_rsp,
 
-    input gmb_frm_status_t                tim_ctl_status,
-    input gmb_frm_event_t                 tim_ctl_event,
-    input gmb_frm_event_t                 buf_ctl_event,
-    input logic                           teq_ctl_bank_done,
-    input logic                           buf_ctl_ref_pending,
-    input logic            [SeqWidth-1:0] buf_ctl_ref_count,
-    input logic                           feq_ctl_load_swapped,
-    input logic                           feq_ctl_load_bank,
-    input logic                           feq_ctl_load_armed,
+    input gmb_frm_status_t                     tim_ctl_status,
+    input gmb_frm_event_t                      tim_ctl_event,
+    input gmb_frm_event_t                      buf_ctl_event,
+    input logic                                teq_ctl_bank_done,
+    input logic                                buf_ctl_ref_pending,
+    input logic                 [SeqWidth-1:0] buf_ctl_ref_count,
+    input logic                                feq_ctl_load_swapped,
+    input logic                                feq_ctl_load_bank,
+    input logic                                feq_ctl_load_armed,
+    input gmb_feq_line_status_t                feq_ctl_status,
+    input gmb_feq_line_event_t                 feq_ctl_line_event,
 
-    output gmb_line_cfg_t                   ctl_line_cfg,
-    output gmb_line_cmd_t                   ctl_line_cmd,
-    output ctl_line_state_t                 line_tbl_state,
-    output logic                            line_irq_pending,
-    output logic            [VcxoWidth-1:0] line_vcxo_word
+    output gmb_line_cfg_t                     ctl_line_cfg,
+    output gmb_line_cmd_t                     ctl_line_cmd,
+    output gmb_feq_line_cfg_t                 ctl_feq_cfg,
+    output gmb_feq_line_cmd_t                 ctl_feq_cmd,
+    output ctl_line_state_t                   line_tbl_state,
+    output logic                              line_irq_pending,
+    output logic              [VcxoWidth-1:0] line_vcxo_word
 );
 
   localparam logic [Log2nWidth-1:0] Log2nReset = Log2nWidth'(LOG2N_MAX);
@@ -42,66 +47,78 @@ module gmb_ctl_line
   localparam logic [CeWidth-1:0] CeHighest = CeWidth'(CeMax);
 
   // The frame size in use is not shown in any register
-  logic                               frame_in_use_unused;
+  logic                                  frame_in_use_unused;
 
   // Register state
-  logic           [    CtrlWidth-1:0] ctrl_q;
-  logic           [   Log2nWidth-1:0] frame_log2n_q;
-  logic           [      CeWidth-1:0] frame_ce_q;
-  logic           [TeqShiftWidth-1:0] teq_shift_q;
-  logic           [   SlopeWidth-1:0] slope_q;
-  logic           [    VcxoWidth-1:0] vcxo_q;
-  logic           [     SeqWidth-1:0] load_swap_seq_q;
-  gmb_line_cmd_t                      cmd_q;
+  logic              [    CtrlWidth-1:0] ctrl_q;
+  logic              [   Log2nWidth-1:0] frame_log2n_q;
+  logic              [      CeWidth-1:0] frame_ce_q;
+  logic              [TeqShiftWidth-1:0] teq_shift_q;
+  logic              [   SlopeWidth-1:0] slope_q;
+  logic              [    VcxoWidth-1:0] vcxo_q;
+  logic              [     SeqWidth-1:0] load_swap_seq_q;
+  gmb_line_cmd_t                         cmd_q;
+  gmb_feq_line_cfg_t                     feq_cfg_q;
+  gmb_feq_line_cmd_t                     feq_cmd_q;
+  logic              [ ApbDataWidth-1:0] feq_train_word;
+  logic              [ ApbDataWidth-1:0] feq_scale_word;
+  logic              [ ApbDataWidth-1:0] feq_train_merged;
+  logic              [ ApbDataWidth-1:0] feq_scale_merged;
 
   // Access
-  logic                               selected;
-  logic                               write_request;
-  logic                               write_accept;
-  logic                               refused;
-  logic                               strobe_full;
-  logic           [ ApbDataWidth-1:0] wdata;
-  logic           [ ApbDataWidth-1:0] rdata;
+  logic                                  selected;
+  logic                                  write_request;
+  logic                                  write_accept;
+  logic                                  refused;
+  logic                                  strobe_full;
+  logic              [ ApbDataWidth-1:0] wdata;
+  logic              [ ApbDataWidth-1:0] rdata;
 
-  logic           [ ApbDataWidth-1:0] frame_word;
-  logic           [   Log2nWidth-1:0] frame_log2n_new;
-  logic           [      CeWidth-1:0] frame_ce_new;
-  logic                               frame_in_range;
+  logic              [ ApbDataWidth-1:0] frame_word;
+  logic              [   Log2nWidth-1:0] frame_log2n_new;
+  logic              [      CeWidth-1:0] frame_ce_new;
+  logic                                  frame_in_range;
 
   // Commands
-  logic                               cmd_soft_reset;
-  logic                               cmd_slip;
-  logic                               cmd_stuff;
-  logic                               cmd_bank_switch;
-  logic                               cmd_ref_send;
-  logic                               cmd_conflict;
-  logic                               soft_reset_accept;
-  logic                               slip_accept;
-  logic                               stuff_accept;
-  logic                               bank_switch_accept;
-  logic                               ref_send_accept;
-  logic                               offset_accept;
-  logic                               load_swap_accept;
+  logic                                  cmd_soft_reset;
+  logic                                  cmd_slip;
+  logic                                  cmd_stuff;
+  logic                                  cmd_bank_switch;
+  logic                                  cmd_ref_send;
+  logic                                  cmd_train_start;
+  logic                                  cmd_epower_start;
+  logic                                  cmd_conflict;
+  logic                                  soft_reset_accept;
+  logic                                  slip_accept;
+  logic                                  stuff_accept;
+  logic                                  bank_switch_accept;
+  logic                                  ref_send_accept;
+  logic                                  offset_accept;
+  logic                                  load_swap_accept;
+  logic                                  train_start_accept;
+  logic                                  epower_start_accept;
+  logic                                  train_busy;
+  logic                                  epower_busy;
 
   // Pending flags
-  logic                               slip_pending;
-  logic                               stuff_pending;
-  logic                               offset_pending;
-  logic                               ref_pending;
-  logic                               load_armed;
-  logic                               bank_requested_q;
-  logic                               bank_in_teq_q;
-  logic                               bank_pending;
+  logic                                  slip_pending;
+  logic                                  stuff_pending;
+  logic                                  offset_pending;
+  logic                                  ref_pending;
+  logic                                  load_armed;
+  logic                                  bank_requested_q;
+  logic                                  bank_in_teq_q;
+  logic                                  bank_pending;
 
   // Status, interrupts and counters
-  gmb_frm_event_t                     line_event;
-  logic           [ ApbDataWidth-1:0] status_word;
-  logic           [ LineIrqWidth-1:0] irq_event;
-  logic           [ LineIrqWidth-1:0] irq_status;
-  logic           [ LineIrqWidth-1:0] irq_enable;
-  logic           [ CounterWidth-1:0] drop_count;
-  logic           [ CounterWidth-1:0] sent_count;
-  logic           [ CounterWidth-1:0] stuff_refused_count;
+  gmb_frm_event_t                        line_event;
+  logic              [ ApbDataWidth-1:0] status_word;
+  logic              [ LineIrqWidth-1:0] irq_event;
+  logic              [ LineIrqWidth-1:0] irq_status;
+  logic              [ LineIrqWidth-1:0] irq_enable;
+  logic              [ CounterWidth-1:0] drop_count;
+  logic              [ CounterWidth-1:0] sent_count;
+  logic              [ CounterWidth-1:0] stuff_refused_count;
 
   assign frame_in_use_unused = ^tim_ctl_status.log2n;
 
@@ -130,12 +147,16 @@ module gmb_ctl_line
   assign cmd_stuff = wdata[CmdStuffBit];
   assign cmd_bank_switch = wdata[CmdBankSwitchBit];
   assign cmd_ref_send = wdata[CmdRefSendBit];
+  assign cmd_train_start = wdata[CmdTrainStartBit];
+  assign cmd_epower_start = wdata[CmdEpowerStartBit];
 
   assign cmd_conflict = !cmd_soft_reset &&
       ((cmd_slip && cmd_stuff) ||
        ((cmd_slip || cmd_stuff) && (slip_pending || stuff_pending)) ||
        (cmd_bank_switch && bank_pending) ||
-       (cmd_ref_send && ref_pending));
+       (cmd_ref_send && ref_pending) ||
+       (cmd_train_start && (cmd_epower_start || train_busy || epower_busy)) ||
+       (cmd_epower_start && (epower_busy || train_busy)));
 
   // Refusals
   always_comb begin
@@ -146,7 +167,10 @@ module gmb_ctl_line
         RegOffset: refused = !strobe_full || offset_pending;
         RegLoadSwap: refused = !strobe_full || load_armed;
         RegFrame: refused = !frame_in_range;
-        RegStatus, RegSeq, RegDropCount, RegSentCount, RegStuffRefusedCount: refused = 1'b1;
+        RegFeqTrain, RegFeqScale: refused = train_busy;
+        RegFeqEpower: refused = epower_busy;
+        RegStatus, RegSeq, RegDropCount, RegSentCount, RegStuffRefusedCount, RegFeqTrainStatus:
+        refused = 1'b1;
         default: refused = 1'b0;
       endcase
     end
@@ -162,6 +186,10 @@ module gmb_ctl_line
       !cmd_soft_reset && cmd_bank_switch;
   assign ref_send_accept = write_accept && (apb_reg_access.reg_offset == RegCmd) && !cmd_soft_reset &&
       cmd_ref_send;
+  assign train_start_accept = write_accept && (apb_reg_access.reg_offset == RegCmd) &&
+      !cmd_soft_reset && cmd_train_start;
+  assign epower_start_accept = write_accept && (apb_reg_access.reg_offset == RegCmd) &&
+      !cmd_soft_reset && cmd_epower_start;
   assign offset_accept = write_accept && (apb_reg_access.reg_offset == RegOffset);
   assign load_swap_accept = write_accept && (apb_reg_access.reg_offset == RegLoadSwap);
 
@@ -216,6 +244,67 @@ module gmb_ctl_line
       load_swap_seq_q <= wdata[SeqWidth-1:0];
     end
   end
+
+  // FEQ adaptation and training registers
+  assign feq_train_word = (ApbDataWidth'(feq_cfg_q.train_epoch) << FeqTrainEpochLow) |
+      ApbDataWidth'(feq_cfg_q.train_log2);
+  assign feq_scale_word = (ApbDataWidth'(feq_cfg_q.scale_exp) << FeqScaleExpLow) |
+      ApbDataWidth'(feq_cfg_q.scale_mant);
+  assign feq_train_merged = strobe_merge(feq_train_word, wdata, apb_reg_access.strb);
+  assign feq_scale_merged = strobe_merge(feq_scale_word, wdata, apb_reg_access.strb);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feq_cfg_q <= '0;
+    end else if (write_accept) begin
+      unique case (apb_reg_access.reg_offset)
+        RegFeqAdapt:
+        feq_cfg_q.step <= StepWidth'(strobe_merge(
+            ApbDataWidth'(feq_cfg_q.step), wdata, apb_reg_access.strb
+        ));
+        RegFeqEpower:
+        feq_cfg_q.epower_log2 <= EpowerLog2Width'(strobe_merge(
+            ApbDataWidth'(feq_cfg_q.epower_log2), wdata, apb_reg_access.strb
+        ));
+        RegFeqTrain: begin
+          feq_cfg_q.train_log2  <= TrainLog2Width'(feq_train_merged);
+          feq_cfg_q.train_epoch <= EpochWidth'(feq_train_merged >> FeqTrainEpochLow);
+        end
+        RegFeqScale: begin
+          feq_cfg_q.scale_mant <= ScaleMantWidth'(feq_scale_merged);
+          feq_cfg_q.scale_exp  <= ScaleExpWidth'(feq_scale_merged >> FeqScaleExpLow);
+        end
+        default: feq_cfg_q <= feq_cfg_q;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feq_cmd_q <= '0;
+    end else begin
+      feq_cmd_q.train_start  <= train_start_accept;
+      feq_cmd_q.epower_start <= epower_start_accept;
+    end
+  end
+
+  gmb_ctl_pending u_train_busy (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .command     (train_start_accept),
+      .cancel      (soft_reset_accept),
+      .unit_pending(feq_ctl_status.train_busy),
+      .pending     (train_busy)
+  );
+
+  gmb_ctl_pending u_epower_busy (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .command     (epower_start_accept),
+      .cancel      (soft_reset_accept),
+      .unit_pending(feq_ctl_status.epower_busy),
+      .pending     (epower_busy)
+  );
 
   // Command pulses
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,6 +428,8 @@ module gmb_ctl_line
     irq_event[LineIrqFrameApplied]  = line_event.frame_applied;
     irq_event[LineIrqOffsetApplied] = line_event.offset_applied;
     irq_event[LineIrqRefSent]       = line_event.ref_sent;
+    irq_event[LineIrqTrainDone]     = feq_ctl_line_event.train_done;
+    irq_event[LineIrqEpowerDone]    = feq_ctl_line_event.epower_done;
   end
 
   gmb_ctl_irq #(
@@ -396,6 +487,10 @@ module gmb_ctl_line
     status_word[StatusRefPendingBit]        = ref_pending;
     status_word[StatusLoadArmedBit]         = load_armed;
     status_word[StatusActiveLoadBankBit]    = feq_ctl_load_bank;
+    status_word[StatusTrainBusyBit]         = train_busy;
+    status_word[StatusTrainAveragedBit]     = feq_ctl_status.train_averaged;
+    status_word[StatusEpowerBusyBit]        = epower_busy;
+    status_word[StatusCoefBusyBit]          = feq_ctl_status.coef_busy;
     status_word[StatusGenLow+:GenWidth]     = tim_ctl_status.gen;
     status_word[StatusEpochLow+:EpochWidth] = tim_ctl_status.epoch;
   end
@@ -418,6 +513,13 @@ module gmb_ctl_line
       RegDropCount: rdata = drop_count;
       RegSentCount: rdata = sent_count;
       RegStuffRefusedCount: rdata = stuff_refused_count;
+      RegFeqAdapt: rdata = ApbDataWidth'(feq_cfg_q.step);
+      RegFeqEpower: rdata = ApbDataWidth'(feq_cfg_q.epower_log2);
+      RegFeqTrain: rdata = feq_train_word;
+      RegFeqScale: rdata = feq_scale_word;
+      RegFeqTrainStatus:
+      rdata = (ApbDataWidth'(feq_ctl_status.train_symbols) << FeqTrainSymbolsLow) |
+          ApbDataWidth'(feq_ctl_status.zero_count);
       default: rdata = '0;
     endcase
   end
@@ -435,9 +537,12 @@ module gmb_ctl_line
   assign ctl_line_cfg.slope = slope_q;
 
   assign ctl_line_cmd = cmd_q;
+  assign ctl_feq_cfg = feq_cfg_q;
+  assign ctl_feq_cmd = feq_cmd_q;
 
   assign line_tbl_state.enable = ctrl_q[CtrlEnableBit];
   assign line_tbl_state.adapt = ctrl_q[CtrlAdaptBit];
+  assign line_tbl_state.coef_busy = feq_ctl_status.coef_busy;
   assign line_tbl_state.active_bank = tim_ctl_status.active_bank;
   assign line_tbl_state.bank_pending = bank_pending;
   assign line_tbl_state.ref_pending = ref_pending;

@@ -29,6 +29,11 @@ package gmb_ctl_pkg;
   localparam logic [RegOffsetWidth-1:0] RegDropCount = 8'h40;
   localparam logic [RegOffsetWidth-1:0] RegSentCount = 8'h44;
   localparam logic [RegOffsetWidth-1:0] RegStuffRefusedCount = 8'h48;
+  localparam logic [RegOffsetWidth-1:0] RegFeqAdapt = 8'h60;
+  localparam logic [RegOffsetWidth-1:0] RegFeqEpower = 8'h64;
+  localparam logic [RegOffsetWidth-1:0] RegFeqTrain = 8'h68;
+  localparam logic [RegOffsetWidth-1:0] RegFeqScale = 8'h6C;
+  localparam logic [RegOffsetWidth-1:0] RegFeqTrainStatus = 8'h70;
 
   // Global register offsets
   localparam logic [RegOffsetWidth-1:0] RegId = 8'h00;
@@ -57,6 +62,8 @@ package gmb_ctl_pkg;
   localparam int unsigned CmdStuffBit = 2;
   localparam int unsigned CmdBankSwitchBit = 3;
   localparam int unsigned CmdRefSendBit = 4;
+  localparam int unsigned CmdTrainStartBit = 5;
+  localparam int unsigned CmdEpowerStartBit = 6;
 
   localparam int unsigned FrameLog2nLow = 0;
   localparam int unsigned FrameCeLow = 16;
@@ -70,10 +77,18 @@ package gmb_ctl_pkg;
   localparam int unsigned StatusRefPendingBit = 6;
   localparam int unsigned StatusLoadArmedBit = 7;
   localparam int unsigned StatusActiveLoadBankBit = 8;
+  localparam int unsigned StatusTrainBusyBit = 9;
+  localparam int unsigned StatusTrainAveragedBit = 10;
+  localparam int unsigned StatusEpowerBusyBit = 11;
+  localparam int unsigned StatusCoefBusyBit = 12;
   localparam int unsigned StatusGenLow = 16;
   localparam int unsigned StatusEpochLow = 20;
 
   localparam int unsigned SeqRefCountLow = 16;
+
+  localparam int unsigned FeqTrainEpochLow = 8;
+  localparam int unsigned FeqScaleExpLow = 16;
+  localparam int unsigned FeqTrainSymbolsLow = 16;
 
   localparam int unsigned BuildLinesLow = 0;
   localparam int unsigned BuildLinesWidth = 3;
@@ -89,7 +104,9 @@ package gmb_ctl_pkg;
   localparam int unsigned LineIrqFrameApplied = 4;
   localparam int unsigned LineIrqOffsetApplied = 5;
   localparam int unsigned LineIrqRefSent = 6;
-  localparam int unsigned LineIrqWidth = 7;
+  localparam int unsigned LineIrqTrainDone = 7;
+  localparam int unsigned LineIrqEpowerDone = 8;
+  localparam int unsigned LineIrqWidth = 9;
 
   localparam int unsigned GlobalIrqAfeOverrun = 0;
   localparam int unsigned GlobalIrqDescSkipped = 1;
@@ -113,10 +130,11 @@ package gmb_ctl_pkg;
     TBL_REF,
     TBL_FCOEF,
     TBL_FLOAD,
-    TBL_FGAIN
+    TBL_FGAIN,
+    TBL_FACC
   } ctl_table_e;
 
-  localparam int unsigned TableCount = 5;
+  localparam int unsigned TableCount = 6;
 
   typedef enum logic [1:0] {
     REGION_NONE,
@@ -156,6 +174,7 @@ package gmb_ctl_pkg;
   typedef struct packed {
     logic enable;
     logic adapt;
+    logic coef_busy;
     logic active_bank;
     logic bank_pending;
     logic ref_pending;

@@ -3,9 +3,10 @@
 // A table access is judged against the line's state in its first access
 // cycle. A legal one is sent to the owning unit, whose valid is held until the
 // one-cycle ack, and the formatted response completes the transfer in the
-// cycle after. FEQ coefficient word 1 is served from the snapshot taken by the
-// last word 0 read, and a word 0 write only fills the staging register, so
-// neither reaches the FEQ.
+// cycle after. FEQ coefficient word 1 and the high word of an accumulator
+// pair are served from the snapshot taken by the last low-word read, and a
+// word 0 write only fills the staging register, so none of them reaches the
+// FEQ.
 
 module gmb_ctl_tbl
   import gmb_pkg::*;
@@ -37,7 +38,10 @@ module gmb_ctl_tbl
     input  gmb_tbl_rsp_t fload_ctl_tbl_rsp,
     output logic         ctl_fgain_tbl_valid,
     input  logic         fgain_ctl_tbl_ack,
-    input  gmb_tbl_rsp_t fgain_ctl_tbl_rsp
+    input  gmb_tbl_rsp_t fgain_ctl_tbl_rsp,
+    output logic         ctl_facc_tbl_valid,
+    input  logic         facc_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t facc_ctl_tbl_rsp
 );
 
   typedef enum logic [1:0] {
@@ -61,6 +65,7 @@ module gmb_ctl_tbl
   gmb_tbl_req_t                            req_q;
   ctl_table_e                              table_q;
   logic                                    coef_read_q;
+  logic                                    acc_read_q;
   logic            [     ApbDataWidth-1:0] rdata_q;
   logic                                    error_q;
   logic            [     ApbDataWidth-1:0] snapshot_q;
@@ -97,7 +102,8 @@ module gmb_ctl_tbl
       TBL_FLOAD:
       write_refused = (apb_tbl_access.bank == line_state.active_load_bank) ? line_state.enable :
           line_state.load_armed;
-      TBL_FCOEF: write_refused = line_state.adapt;
+      TBL_FCOEF: write_refused = line_state.adapt || line_state.coef_busy;
+      TBL_FACC: write_refused = 1'b1;
       TBL_REF: write_refused = line_state.ref_pending;
       default: write_refused = 1'b0;
     endcase
@@ -108,8 +114,10 @@ module gmb_ctl_tbl
 
   // Accesses served here: word 1 reads from the snapshot, word 0 writes to
   // staging, and every refused write
-  assign local_access = (apb_tbl_access.table_sel == TBL_FCOEF) &&
-      (apb_tbl_access.write ? !apb_tbl_access.coef_word1 : apb_tbl_access.coef_word1);
+  assign local_access = ((apb_tbl_access.table_sel == TBL_FCOEF) &&
+      (apb_tbl_access.write ? !apb_tbl_access.coef_word1 : apb_tbl_access.coef_word1)) ||
+      ((apb_tbl_access.table_sel == TBL_FACC) && !apb_tbl_access.write &&
+       apb_tbl_access.coef_word1);
   assign immediate = table_access && (tbl_state_q == TBL_IDLE) &&
       (local_access || (apb_tbl_access.write && write_refused));
   assign issue = table_access && (tbl_state_q == TBL_IDLE) && !immediate;
@@ -132,6 +140,10 @@ module gmb_ctl_tbl
       TBL_FLOAD: begin
         ack      = fload_ctl_tbl_ack;
         unit_rsp = fload_ctl_tbl_rsp;
+      end
+      TBL_FACC: begin
+        ack      = facc_ctl_tbl_ack;
+        unit_rsp = facc_ctl_tbl_rsp;
       end
       default: begin
         ack      = fgain_ctl_tbl_ack;
@@ -183,6 +195,7 @@ module gmb_ctl_tbl
       req_q       <= '0;
       table_q     <= TBL_TEQ;
       coef_read_q <= 1'b0;
+      acc_read_q  <= 1'b0;
     end else if (issue) begin
       req_q.write <= apb_tbl_access.write;
       req_q.line <= apb_tbl_access.line;
@@ -191,6 +204,7 @@ module gmb_ctl_tbl
           TableDataWidth'(apb_tbl_access.wdata);
       table_q <= apb_tbl_access.table_sel;
       coef_read_q <= (apb_tbl_access.table_sel == TBL_FCOEF) && !apb_tbl_access.write;
+      acc_read_q <= (apb_tbl_access.table_sel == TBL_FACC) && !apb_tbl_access.write;
     end
   end
 
@@ -210,6 +224,8 @@ module gmb_ctl_tbl
       snapshot_q <= '0;
     end else if (ack_taken && coef_read_q) begin
       snapshot_q <= unit_word1;
+    end else if (ack_taken && acc_read_q) begin
+      snapshot_q <= unit_rsp.rdata[FcoefWord1Low+:ApbDataWidth];
     end
   end
 
@@ -245,5 +261,6 @@ module gmb_ctl_tbl
   assign ctl_fcoef_tbl_valid = valid_q[TBL_FCOEF];
   assign ctl_fload_tbl_valid = valid_q[TBL_FLOAD];
   assign ctl_fgain_tbl_valid = valid_q[TBL_FGAIN];
+  assign ctl_facc_tbl_valid  = valid_q[TBL_FACC];
 
 endmodule

@@ -5,7 +5,8 @@
 // reads its coefficient and loading in the first cycle of its slot and runs
 // through a fixed 22-stage pipeline into an output FIFO. A tone starts only
 // when the FIFO has room for it and for every tone still in the pipeline, so
-// demapper backpressure stops the FFT stream instead of the pipeline.
+// demapper backpressure stops the FFT stream instead of the pipeline. LMS,
+// error power and training write their results back at stage 35.
 
 module gmb_feq
   import gmb_pkg::*;
@@ -52,6 +53,12 @@ module gmb_feq
     output logic           [NUM_LINES-1:0] feq_ctl_load_bank,
     output logic           [NUM_LINES-1:0] feq_ctl_load_armed,
 
+    // Adaptation and training
+    input  gmb_feq_line_cfg_t    [NUM_LINES-1:0] ctl_feq_cfg,
+    input  gmb_feq_line_cmd_t    [NUM_LINES-1:0] ctl_feq_cmd,
+    output gmb_feq_line_status_t [NUM_LINES-1:0] feq_ctl_status,
+    output gmb_feq_line_event_t  [NUM_LINES-1:0] feq_ctl_line_event,
+
     // Table windows
     input  gmb_tbl_req_t ctl_tbl_req,
     input  logic         ctl_fcoef_tbl_valid,
@@ -62,7 +69,10 @@ module gmb_feq
     output gmb_tbl_rsp_t fload_ctl_tbl_rsp,
     input  logic         ctl_fgain_tbl_valid,
     output logic         fgain_ctl_tbl_ack,
-    output gmb_tbl_rsp_t fgain_ctl_tbl_rsp
+    output gmb_tbl_rsp_t fgain_ctl_tbl_rsp,
+    input  logic         ctl_facc_tbl_valid,
+    output logic         facc_ctl_tbl_ack,
+    output gmb_tbl_rsp_t facc_ctl_tbl_rsp
 );
 
   localparam int unsigned AgeWidth = $clog2(DESC_DEPTH);
@@ -74,40 +84,65 @@ module gmb_feq
   localparam int unsigned OutFillWidth = $clog2(OutDepth + 1);
   localparam logic [OutFillWidth-1:0] OutFull = OutFillWidth'(OutDepth);
 
-  logic                              tone_slot_q;
-  logic                              tbl_slot_claim;
-  logic                              out_room;
-  logic          [ OutFillWidth-1:0] out_used_q;
+  logic                                tone_slot_q;
+  logic                                tbl_slot_claim;
+  logic                                out_room;
+  logic           [  OutFillWidth-1:0] out_used_q;
 
-  logic                              desc_match_found;
-  logic          [     AgeWidth-1:0] desc_match_age;
-  gmb_desc_t                         desc_head;
-  logic                              desc_pop;
-  logic          [DescFillWidth-1:0] desc_fill;
+  logic                                desc_match_found;
+  logic           [      AgeWidth-1:0] desc_match_age;
+  gmb_desc_t                           desc_head;
+  logic                                desc_pop;
+  logic           [ DescFillWidth-1:0] desc_fill;
 
-  logic          [    NUM_LINES-1:0] rec_flush;
-  logic          [    NUM_LINES-1:0] rec_overflow;
-  logic          [    LineWidth-1:0] rec_line;
-  logic                              rec_head_valid;
-  gmb_feq_rec_t                      rec_head;
-  logic                              rec_pop;
+  logic           [     NUM_LINES-1:0] rec_flush;
+  logic           [     NUM_LINES-1:0] rec_overflow;
+  logic           [     LineWidth-1:0] rec_line;
+  logic                                rec_head_valid;
+  gmb_feq_rec_t                        rec_head;
+  logic                                rec_pop;
 
-  logic                              tone_valid;
-  gmb_feq_tone_t                     tone;
-  logic                              tone_bank;
-  gmb_feq_coef_t                     tbl_coef;
-  logic          [LoadWordWidth-1:0] tbl_load_word;
-  logic          [    LineWidth-1:0] gain_line;
-  logic          [    BitsWidth-1:0] gain_bits;
-  logic          [ FeqGainWidth-1:0] gain_value;
+  logic                                tone_valid;
+  logic                                reference_valid;
+  logic                                tone_read;
+  gmb_feq_tone_t                       tone;
+  logic                                tone_bank;
+  gmb_feq_coef_t                       tbl_coef;
+  gmb_feq_acc_t                        tbl_acc;
+  logic           [ LoadWordWidth-1:0] tbl_load_word;
+  logic           [     LineWidth-1:0] gain_line;
+  logic           [     BitsWidth-1:0] gain_bits;
+  logic           [  FeqGainWidth-1:0] gain_value;
 
-  logic                              beat_valid;
-  gmb_feq_beat_t                     beat;
-  logic                              out_in_ready;
-  logic          [    BeatWidth-1:0] out_data;
-  gmb_feq_beat_t                     out_beat;
-  logic          [ OutFillWidth-1:0] out_fill;
-  logic                              unused_inputs;
+  logic                                beat_valid;
+  gmb_feq_beat_t                       beat;
+  logic           [ DecisionWidth-1:0] beat_d_re;
+  logic           [ DecisionWidth-1:0] beat_d_im;
+
+  logic                                sym_start;
+  logic           [     LineWidth-1:0] sym_line;
+  logic                                sym_reference;
+  logic           [    EpochWidth-1:0] sym_epoch;
+  gmb_feq_flags_t                      sym_flags;
+  logic                                sym_active;
+  logic                                active_adapt;
+  logic           [     NUM_LINES-1:0] line_writes_pending;
+  logic           [     NUM_LINES-1:0] line_wants_reference;
+  logic           [     NUM_LINES-1:0] line_acc_sums;
+
+  logic                                write_coef;
+  logic                                write_acc;
+  logic           [     LineWidth-1:0] write_line;
+  logic           [ToneIndexWidth-1:0] write_index;
+  gmb_feq_coef_t                       write_coef_data;
+  gmb_feq_acc_t                        write_acc_data;
+  logic                                done_valid;
+  gmb_feq_done_t                       done;
+  logic                                out_in_ready;
+  logic           [     BeatWidth-1:0] out_data;
+  gmb_feq_beat_t                       out_beat;
+  logic           [  OutFillWidth-1:0] out_fill;
+  logic                                unused_inputs;
 
   // Tone slots
   // The first cycle of every two is the read slot. Tones start only there,
@@ -183,7 +218,17 @@ module gmb_feq
       .rec_pop             (rec_pop),
       .ctl_line_cmd        (ctl_line_cmd),
       .tim_ctl_status      (tim_ctl_status),
+      .line_writes_pending (line_writes_pending),
+      .line_wants_reference(line_wants_reference),
+      .sym_start           (sym_start),
+      .sym_line            (sym_line),
+      .sym_reference       (sym_reference),
+      .sym_epoch           (sym_epoch),
+      .sym_flags           (sym_flags),
+      .sym_active          (sym_active),
+      .active_adapt        (active_adapt),
       .tone_valid          (tone_valid),
+      .reference_valid     (reference_valid),
       .tone                (tone),
       .tone_bank           (tone_bank),
       .feq_ctl_event       (feq_ctl_event),
@@ -192,7 +237,38 @@ module gmb_feq
       .feq_ctl_load_armed  (feq_ctl_load_armed)
   );
 
+  // Line state
+  gmb_feq_lines #(
+      .NUM_LINES(NUM_LINES)
+  ) u_lines (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_line_cfg        (ctl_line_cfg),
+      .ctl_line_cmd        (ctl_line_cmd),
+      .ctl_feq_cfg         (ctl_feq_cfg),
+      .ctl_feq_cmd         (ctl_feq_cmd),
+      .sym_start           (sym_start),
+      .sym_line            (sym_line),
+      .sym_reference       (sym_reference),
+      .sym_epoch           (sym_epoch),
+      .sym_flags           (sym_flags),
+      .sym_active          (sym_active),
+      .active_adapt        (active_adapt),
+      .tone_issue          (tone_read),
+      .tone_line           (tone.line),
+      .tone_writes         (tone.flags.writes),
+      .done_valid          (done_valid),
+      .done                (done),
+      .line_writes_pending (line_writes_pending),
+      .line_wants_reference(line_wants_reference),
+      .line_acc_sums       (line_acc_sums),
+      .feq_ctl_status      (feq_ctl_status),
+      .feq_ctl_line_event  (feq_ctl_line_event)
+  );
+
   // Tables
+  assign tone_read = tone_valid || reference_valid;
+
   gmb_feq_tables #(
       .NUM_LINES(NUM_LINES),
       .LOG2N_MAX(LOG2N_MAX)
@@ -201,12 +277,20 @@ module gmb_feq
       .rst_n              (rst_n),
       .tone_slot          (tone_slot_q),
       .tbl_slot_claim     (tbl_slot_claim),
-      .tone_read          (tone_valid),
+      .tone_read          (tone_read),
       .tone_line          (tone.line),
       .tone_index         (tone.index),
       .tone_bank          (tone_bank),
       .tbl_coef           (tbl_coef),
+      .tbl_acc            (tbl_acc),
       .tbl_load_word      (tbl_load_word),
+      .write_coef         (write_coef),
+      .write_acc          (write_acc),
+      .write_line         (write_line),
+      .write_index        (write_index),
+      .write_coef_data    (write_coef_data),
+      .write_acc_data     (write_acc_data),
+      .line_acc_sums      (line_acc_sums),
       .gain_line          (gain_line),
       .gain_bits          (gain_bits),
       .gain_value         (gain_value),
@@ -219,7 +303,10 @@ module gmb_feq
       .fload_ctl_tbl_rsp  (fload_ctl_tbl_rsp),
       .ctl_fgain_tbl_valid(ctl_fgain_tbl_valid),
       .fgain_ctl_tbl_ack  (fgain_ctl_tbl_ack),
-      .fgain_ctl_tbl_rsp  (fgain_ctl_tbl_rsp)
+      .fgain_ctl_tbl_rsp  (fgain_ctl_tbl_rsp),
+      .ctl_facc_tbl_valid (ctl_facc_tbl_valid),
+      .facc_ctl_tbl_ack   (facc_ctl_tbl_ack),
+      .facc_ctl_tbl_rsp   (facc_ctl_tbl_rsp)
   );
 
   // Per-tone pipeline
@@ -234,7 +321,34 @@ module gmb_feq
       .gain_bits    (gain_bits),
       .gain_value   (gain_value),
       .beat_valid   (beat_valid),
-      .beat         (beat)
+      .beat         (beat),
+      .beat_d_re    (beat_d_re),
+      .beat_d_im    (beat_d_im)
+  );
+
+  // Adaptation, error power and training write-back
+  gmb_feq_adapt #(
+      .NUM_LINES(NUM_LINES)
+  ) u_adapt (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_feq_cfg    (ctl_feq_cfg),
+      .tone_issue     (tone_read),
+      .tone           (tone),
+      .tbl_coef       (tbl_coef),
+      .tbl_acc        (tbl_acc),
+      .beat_valid     (beat_valid),
+      .beat           (beat),
+      .beat_d_re      (beat_d_re),
+      .beat_d_im      (beat_d_im),
+      .write_coef     (write_coef),
+      .write_acc      (write_acc),
+      .write_line     (write_line),
+      .write_index    (write_index),
+      .write_coef_data(write_coef_data),
+      .write_acc_data (write_acc_data),
+      .done_valid     (done_valid),
+      .done           (done)
   );
 
   // Output FIFO and its room
@@ -270,7 +384,7 @@ module gmb_feq
   assign m_dmp_tuser = {out_beat.index, out_beat.error, out_beat.bits};
   assign m_dmp_tlast = out_beat.last;
 
-  // Adaptation, the TEQ epoch and most framer status are for later use.
-  assign unused_inputs = ^{ctl_line_cfg, desc_fill, out_fill, out_in_ready, rec_overflow};
+  // Most framer status and the FIFO fills are for the checker only.
+  assign unused_inputs = ^{desc_fill, out_fill, out_in_ready, rec_overflow};
 
 endmodule

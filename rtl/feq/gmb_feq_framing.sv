@@ -4,8 +4,10 @@
 // the descriptor FIFO, retire any skipped descriptors one per cycle, and pick
 // the symbol's timing record. The symbol's tones are then handed to the
 // pipeline in the first cycle of each tone slot, or discarded up to TLAST when
-// the symbol is unmatched, stale, a reference symbol or cut at N/2. The loading
-// swap state of every line lives here because it changes only at a symbol start.
+// the symbol is unmatched, stale, an unwanted reference symbol or cut at N/2.
+// A reference symbol that training waits for goes to the training path
+// instead. The loading swap state of every line lives here because it
+// changes only at a symbol start.
 
 module gmb_feq_framing
   import gmb_pkg::*;
@@ -45,8 +47,20 @@ module gmb_feq_framing
     input gmb_line_cmd_t   [NUM_LINES-1:0] ctl_line_cmd,
     input gmb_frm_status_t [NUM_LINES-1:0] tim_ctl_status,
 
-    // Tones to the pipeline
+    // Line state
+    input  logic           [ NUM_LINES-1:0] line_writes_pending,
+    input  logic           [ NUM_LINES-1:0] line_wants_reference,
+    output logic                            sym_start,
+    output logic           [ LineWidth-1:0] sym_line,
+    output logic                            sym_reference,
+    output logic           [EpochWidth-1:0] sym_epoch,
+    input  gmb_feq_flags_t                  sym_flags,
+    output logic                            sym_active,
+    output logic                            active_adapt,
+
+    // Tones to the pipeline, and reference tones to training
     output logic          tone_valid,
+    output logic          reference_valid,
     output gmb_feq_tone_t tone,
     output logic          tone_bank,
 
@@ -113,29 +127,50 @@ module gmb_feq_framing
   logic                                              sym_bank_q;
   logic           [    SlopeWidth-1:0]               slope_q;
   logic           [    SlopeWidth-1:0]               phase_q;
+  logic                                              sym_reference_q;
+  logic           [    EpochWidth-1:0]               sym_epoch_q;
+  gmb_feq_flags_t                                    sym_flags_q;
   logic           [ToneIndexWidth-1:0]               index_q;
   gmb_feq_event_t                                    event_next;
   gmb_feq_event_t                                    event_q;
 
   logic                                              head_stale;
+  logic                                              head_unwanted;
   logic                                              sym_stale;
-  logic                                              sym_start;
+  logic                                              sym_wait;
   logic                                              sym_slope_zero;
   logic                                              at_last_tone;
   logic                                              accept;
   logic                                              swap_due;
   logic                                              sym_line_bank;
   logic           [     NUM_LINES-1:0]               sym_line_hit;
-  logic                                              unused_epoch;
 
   logic           [     NUM_LINES-1:0]               load_bank_q;
   logic           [     NUM_LINES-1:0]               load_armed_q;
   logic           [     NUM_LINES-1:0]               load_swapped_q;
   logic           [     NUM_LINES-1:0][SeqWidth-1:0] load_target_q;
 
-  assign head_stale = desc_head.tag.ref_sym || (desc_head.tag.gen != line_gen(
-      tim_ctl_status, desc_head.line
-  ));
+  assign head_stale = (desc_head.tag.gen != line_gen(tim_ctl_status, desc_head.line));
+
+  always_comb begin
+    head_unwanted = desc_head.tag.ref_sym;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (desc_head.line == LineWidth'(line) && line_wants_reference[line]) begin
+        head_unwanted = 1'b0;
+      end
+    end
+  end
+
+  // A symbol waits while its line has writes in flight, because its tones
+  // would read words that an earlier tone is about to change.
+  always_comb begin
+    sym_wait = 1'b0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (sym_line_hit[line]) begin
+        sym_wait = line_writes_pending[line];
+      end
+    end
+  end
   assign sym_stale = (sym_gen_q != line_gen(tim_ctl_status, sym_line_q));
   assign at_last_tone = (index_q == last_index_q);
 
@@ -150,7 +185,7 @@ module gmb_feq_framing
     for (int line = 0; line < NUM_LINES; line++) begin
       if (sym_line_hit[line]) begin
         sym_line_bank = load_bank_q[line];
-        swap_due = load_armed_q[line] && !ctl_line_cmd[line].soft_reset &&
+        swap_due = load_armed_q[line] && !ctl_line_cmd[line].soft_reset && !sym_reference_q &&
             seq_reached(sym_seq_q, load_target_q[line]);
       end
     end
@@ -169,13 +204,14 @@ module gmb_feq_framing
 
   // Framing decisions
   always_comb begin
-    state_next     = state_q;
-    event_next     = '0;
-    desc_pop       = 1'b0;
-    rec_pop        = 1'b0;
-    sym_start      = 1'b0;
-    sym_slope_zero = 1'b0;
-    tone_valid     = 1'b0;
+    state_next      = state_q;
+    event_next      = '0;
+    desc_pop        = 1'b0;
+    rec_pop         = 1'b0;
+    sym_start       = 1'b0;
+    sym_slope_zero  = 1'b0;
+    tone_valid      = 1'b0;
+    reference_valid = 1'b0;
 
     unique case (state_q)
       FRAME_HEAD: begin
@@ -193,13 +229,18 @@ module gmb_feq_framing
           event_next.desc_skipped = 1'b1;
         end else begin
           desc_pop   = 1'b1;
-          state_next = head_stale ? FRAME_DISCARD : FRAME_RECORD;
+          state_next = (head_stale || head_unwanted) ? FRAME_DISCARD : FRAME_RECORD;
         end
       end
 
       FRAME_RECORD: begin
         if (sym_stale) begin
           state_next = FRAME_DISCARD;
+        end else if (sym_wait) begin
+          state_next = FRAME_RECORD;
+        end else if (sym_reference_q) begin
+          sym_start  = 1'b1;
+          state_next = FRAME_TONES;
         end else if (rec_head_valid) begin
           if (rec_head.gen != sym_gen_q || seq_older(rec_head.seq, sym_seq_q)) begin
             rec_pop = 1'b1;
@@ -220,7 +261,8 @@ module gmb_feq_framing
 
       FRAME_TONES: begin
         if (accept) begin
-          tone_valid = 1'b1;
+          tone_valid      = !sym_reference_q;
+          reference_valid = sym_reference_q;
           if (s_fft_tlast) begin
             event_next.sym_short = !at_last_tone;
             state_next           = FRAME_HEAD;
@@ -265,25 +307,31 @@ module gmb_feq_framing
   // Symbol context
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sym_line_q   <= '0;
-      sym_gen_q    <= '0;
-      sym_seq_q    <= '0;
-      last_index_q <= '0;
+      sym_line_q      <= '0;
+      sym_gen_q       <= '0;
+      sym_seq_q       <= '0;
+      sym_reference_q <= 1'b0;
+      sym_epoch_q     <= '0;
+      last_index_q    <= '0;
     end else if (state_q == FRAME_RETIRE && match_found_q && skip_q == '0) begin
-      sym_line_q   <= desc_head.line;
-      sym_gen_q    <= desc_head.tag.gen;
-      sym_seq_q    <= desc_head.tag.seq;
-      last_index_q <= last_tone(desc_head.log2n);
+      sym_line_q      <= desc_head.line;
+      sym_gen_q       <= desc_head.tag.gen;
+      sym_seq_q       <= desc_head.tag.seq;
+      sym_reference_q <= desc_head.tag.ref_sym;
+      sym_epoch_q     <= desc_head.epoch;
+      last_index_q    <= last_tone(desc_head.log2n);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slope_q    <= '0;
-      sym_bank_q <= 1'b0;
+      slope_q     <= '0;
+      sym_bank_q  <= 1'b0;
+      sym_flags_q <= '0;
     end else if (sym_start) begin
-      slope_q    <= sym_slope_zero ? '0 : rec_head.slope;
-      sym_bank_q <= sym_line_bank ^ swap_due;
+      slope_q     <= (sym_slope_zero || sym_reference_q) ? '0 : rec_head.slope;
+      sym_bank_q  <= sym_line_bank ^ swap_due;
+      sym_flags_q <= sym_flags;
     end
   end
 
@@ -332,13 +380,17 @@ module gmb_feq_framing
     tone.index = index_q;
     tone.last  = s_fft_tlast || at_last_tone;
     tone.error = s_fft_tlast && !at_last_tone;
+    tone.flags = sym_flags_q;
     tone.phase = phase_q;
     tone.y_im  = s_fft_tdata[ToneWidth+:ToneWidth];
     tone.y_re  = s_fft_tdata[ToneWidth-1:0];
   end
 
-  // Training will need the TEQ epoch, and data symbols do not.
-  assign unused_epoch         = ^desc_head.epoch;
+  assign sym_line             = sym_line_q;
+  assign sym_reference        = sym_reference_q;
+  assign sym_epoch            = sym_epoch_q;
+  assign sym_active           = (state_q == FRAME_TONES);
+  assign active_adapt         = sym_flags_q.adapt;
 
   assign tone_bank            = sym_bank_q;
   assign feq_ctl_event        = event_q;

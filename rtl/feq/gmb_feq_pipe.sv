@@ -24,8 +24,10 @@ module gmb_feq_pipe
     output logic [   BitsWidth-1:0] gain_bits,
     input  logic [FeqGainWidth-1:0] gain_value,
 
-    output logic          beat_valid,
-    output gmb_feq_beat_t beat
+    output logic                              beat_valid,
+    output gmb_feq_beat_t                     beat,
+    output logic          [DecisionWidth-1:0] beat_d_re,
+    output logic          [DecisionWidth-1:0] beat_d_im
 );
 
   // Stage of each step, counted from the cycle after the tone is accepted
@@ -128,6 +130,7 @@ module gmb_feq_pipe
   logic          [          EqWidth-1:0] z_im_q          [StageSlice:StageOut];
   logic          [         ErrWidth-1:0] slice_e_re;
   logic          [         ErrWidth-1:0] slice_e_im;
+  logic                                  unused_tone;
 
   // Stage valid flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -137,6 +140,9 @@ module gmb_feq_pipe
       valid_q <= {valid_q[StageOut-1:StageTable], tone_valid};
     end
   end
+
+  // Adaptation flags and the coefficient's guard bits are not used here
+  assign unused_tone = ^{tone_q.flags, tbl_coef.re[GuardBits-1:0], tbl_coef.im[GuardBits-1:0]};
 
   // Tone as accepted
   always_ff @(posedge clk) begin
@@ -165,8 +171,8 @@ module gmb_feq_pipe
       side_q[StageCoefMul] <= side_entry;
       y_re_q               <= $signed(tone_q.y_re);
       y_im_q               <= $signed(tone_q.y_im);
-      c_re_q               <= $signed(tbl_coef.re);
-      c_im_q               <= $signed(tbl_coef.im);
+      c_re_q               <= $signed(tbl_coef.re[CoefExtWidth-1:GuardBits]);
+      c_im_q               <= $signed(tbl_coef.im[CoefExtWidth-1:GuardBits]);
     end
   end
 
@@ -397,7 +403,9 @@ module gmb_feq_pipe
       .slice_z_im (z_im_q[StageSlice]),
       .slice_bits (side_q[StageSlice].bits),
       .slice_e_re (slice_e_re),
-      .slice_e_im (slice_e_im)
+      .slice_e_im (slice_e_im),
+      .slice_d_re (beat_d_re),
+      .slice_d_im (beat_d_im)
   );
 
   for (genvar stage = StageSlice + 1; stage <= StageOut; stage++) begin : g_z

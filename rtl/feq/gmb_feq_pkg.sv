@@ -29,14 +29,79 @@ package gmb_feq_pkg;
   localparam int unsigned RotorProductWidth = StageWidth + RotorWidth;
   localparam int unsigned DecisionWidth = 9;
 
-  // One coefficient RAM word
+  // Adaptation and training
+  localparam int unsigned GuardBits = 16;
+  localparam int unsigned CoefExtWidth = FeqCoefWidth + GuardBits;
+  localparam int unsigned StepWidth = 4;
+  localparam int unsigned EpowerLog2Width = 4;
+  localparam int unsigned TrainLog2Width = 3;
+  localparam int unsigned ScaleMantWidth = 16;
+  localparam int unsigned ScaleExpWidth = 6;
+  localparam int unsigned TrainLog2Max = (1 << TrainLog2Width) - 1;
+  localparam int unsigned AccSumWidth = ToneWidth + TrainLog2Max;
+  localparam int unsigned PowerWidth = 48;
+  localparam int unsigned ZeroCountWidth = 16;
+  localparam int unsigned TrainSymbolsWidth = 8;
+
+  // One coefficient RAM word, mantissas with guard bits below the data path's 18
   typedef struct packed {
     logic [FeqExpWidth-1:0]  shift;
-    logic [FeqCoefWidth-1:0] im;
-    logic [FeqCoefWidth-1:0] re;
+    logic [CoefExtWidth-1:0] im;
+    logic [CoefExtWidth-1:0] re;
   } gmb_feq_coef_t;
 
   localparam int unsigned CoefEntryWidth = $bits(gmb_feq_coef_t);
+
+  // One accumulator RAM word: training sums, or the error power in the low bits
+  typedef struct packed {
+    logic [AccSumWidth-1:0] im;
+    logic [AccSumWidth-1:0] re;
+  } gmb_feq_acc_t;
+
+  localparam int unsigned AccEntryWidth = $bits(gmb_feq_acc_t);
+
+  // Per-line FEQ registers
+  typedef struct packed {
+    logic [StepWidth-1:0]       step;
+    logic [EpowerLog2Width-1:0] epower_log2;
+    logic [TrainLog2Width-1:0]  train_log2;
+    logic [EpochWidth-1:0]      train_epoch;
+    logic [ScaleMantWidth-1:0]  scale_mant;
+    logic [ScaleExpWidth-1:0]   scale_exp;
+  } gmb_feq_line_cfg_t;
+
+  typedef struct packed {
+    logic train_start;
+    logic epower_start;
+  } gmb_feq_line_cmd_t;
+
+  typedef struct packed {
+    logic                         train_busy;
+    logic                         train_averaged;
+    logic                         epower_busy;
+    logic                         coef_busy;
+    logic [ZeroCountWidth-1:0]    zero_count;
+    logic [TrainSymbolsWidth-1:0] train_symbols;
+  } gmb_feq_line_status_t;
+
+  typedef struct packed {
+    logic train_done;
+    logic epower_done;
+  } gmb_feq_line_event_t;
+
+  // What a symbol does besides equalizing, fixed at its start
+  typedef struct packed {
+    logic                 reference_symbol;
+    logic                 writes;
+    logic                 adapt;
+    logic [StepWidth-1:0] step;
+    logic                 epower;
+    logic                 epower_first;
+    logic                 epower_last;
+    logic                 train_sum;
+    logic                 train_first;
+    logic                 train_calc;
+  } gmb_feq_flags_t;
 
   // Tone handed from the framing logic to the pipeline
   typedef struct packed {
@@ -44,6 +109,7 @@ package gmb_feq_pkg;
     logic [ToneIndexWidth-1:0] index;
     logic                      last;
     logic                      error;
+    gmb_feq_flags_t            flags;
     logic [SlopeWidth-1:0]     phase;
     logic [ToneWidth-1:0]      y_im;
     logic [ToneWidth-1:0]      y_re;
@@ -72,5 +138,29 @@ package gmb_feq_pkg;
   } gmb_feq_rec_t;
 
   localparam int unsigned RecWidth = $bits(gmb_feq_rec_t);
+
+  // Write-back of one tone, raised in the second cycle of its slot
+  typedef struct packed {
+    logic [LineWidth-1:0] line;
+    logic                 last;
+    gmb_feq_flags_t       flags;
+    logic                 zeroed;
+  } gmb_feq_done_t;
+
+  // Number of significant bits of a non-negative value, 0 for 0
+  localparam int unsigned BitLengthInWidth = 64;
+  localparam int unsigned BitLengthWidth = 7;
+
+  function automatic logic [BitLengthWidth-1:0] bit_length(
+      input logic [BitLengthInWidth-1:0] value);
+    logic [BitLengthWidth-1:0] length;
+    length = '0;
+    for (int position = 0; position < BitLengthInWidth; position++) begin
+      if (value[position]) begin
+        length = BitLengthWidth'(position + 1);
+      end
+    end
+    return length;
+  endfunction
 
 endpackage

@@ -3,20 +3,23 @@
 // The first stage picks the nearest odd level on each axis, clamped to the
 // loading's square or cross constellation, and compares the magnitudes of Z.
 // The second stage pulls a cross-constellation corner decision back onto the
-// cross and forms the error. Results appear two cycles after the input.
+// cross and forms the error. The error and the decision appear two cycles
+// after the input.
 
 module gmb_feq_slicer
   import gmb_pkg::*;
   import gmb_feq_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 slice_valid,
-    input  logic [  EqWidth-1:0] slice_z_re,
-    input  logic [  EqWidth-1:0] slice_z_im,
-    input  logic [BitsWidth-1:0] slice_bits,
-    output logic [ ErrWidth-1:0] slice_e_re,
-    output logic [ ErrWidth-1:0] slice_e_im
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     slice_valid,
+    input  logic [      EqWidth-1:0] slice_z_re,
+    input  logic [      EqWidth-1:0] slice_z_im,
+    input  logic [    BitsWidth-1:0] slice_bits,
+    output logic [     ErrWidth-1:0] slice_e_re,
+    output logic [     ErrWidth-1:0] slice_e_im,
+    output logic [DecisionWidth-1:0] slice_d_re,
+    output logic [DecisionWidth-1:0] slice_d_im
 );
 
   localparam int unsigned LevelShift = EqFracBits + 1;
@@ -120,6 +123,8 @@ module gmb_feq_slicer
   logic                            in_corner;
   logic        [     ErrWidth-1:0] e_re_q;
   logic        [     ErrWidth-1:0] e_im_q;
+  logic signed [DecisionWidth-1:0] d_re_q;
+  logic signed [DecisionWidth-1:0] d_im_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,9 +184,11 @@ module gmb_feq_slicer
     end
   end
 
-  // Error
+  // Error and decision
   always_ff @(posedge clk) begin
     if (step_fix_q) begin
+      d_re_q <= decision_re;
+      d_im_q <= decision_im;
       if (bits_q == BitsNone) begin
         e_re_q <= '0;
         e_im_q <= '0;
@@ -194,5 +201,7 @@ module gmb_feq_slicer
 
   assign slice_e_re = e_re_q;
   assign slice_e_im = e_im_q;
+  assign slice_d_re = d_re_q;
+  assign slice_d_im = d_im_q;
 
 endmodule

@@ -6,6 +6,7 @@
 
 module gmb_eq_core
   import gmb_pkg::*;
+  import gmb_feq_pkg::*;
 #(
     parameter int unsigned NUM_LINES = 1,
     parameter int unsigned LOG2N_MAX = 14,
@@ -65,69 +66,76 @@ module gmb_eq_core
     output logic irq
 );
 
-  logic                                                        rst_sync_n;
+  logic                                                             rst_sync_n;
 
   // Input FIFO to timing stage
-  logic                                                        afe_tim_valid;
-  logic                                                        tim_afe_ready;
-  logic            [        LineWidth-1:0]                     afe_tim_line;
-  logic            [SamplesPerBeatMax-1:0][AfeSampleWidth-1:0] afe_tim_sample;
-  logic                                                        afe_ctl_overrun;
+  logic                                                             afe_tim_valid;
+  logic                                                             tim_afe_ready;
+  logic                 [        LineWidth-1:0]                     afe_tim_line;
+  logic                 [SamplesPerBeatMax-1:0][AfeSampleWidth-1:0] afe_tim_sample;
+  logic                                                             afe_ctl_overrun;
 
   // Timing stage to TEQ
-  logic                                                        tim_teq_valid;
-  logic                                                        teq_tim_ready;
-  gmb_in_beat_t                                                tim_teq_beat;
-  gmb_frm_status_t [        NUM_LINES-1:0]                     tim_ctl_status;
-  gmb_frm_event_t  [        NUM_LINES-1:0]                     tim_ctl_event;
+  logic                                                             tim_teq_valid;
+  logic                                                             teq_tim_ready;
+  gmb_in_beat_t                                                     tim_teq_beat;
+  gmb_frm_status_t      [        NUM_LINES-1:0]                     tim_ctl_status;
+  gmb_frm_event_t       [        NUM_LINES-1:0]                     tim_ctl_event;
 
   // TEQ to buffer
-  logic                                                        teq_buf_valid;
-  gmb_teq_beat_t                                               teq_buf_beat;
-  logic            [        NUM_LINES-1:0]                     teq_ctl_bank_done;
+  logic                                                             teq_buf_valid;
+  gmb_teq_beat_t                                                    teq_buf_beat;
+  logic                 [        NUM_LINES-1:0]                     teq_ctl_bank_done;
 
   // Buffer to FEQ and control
-  logic                                                        buf_feq_desc_valid;
-  gmb_desc_t                                                   buf_feq_desc;
-  logic                                                        feq_buf_desc_ready;
-  logic                                                        buf_ctl_commit_valid;
-  logic            [        LineWidth-1:0]                     buf_ctl_commit_line;
-  gmb_sym_tag_t                                                buf_ctl_commit_tag;
-  gmb_frm_event_t  [        NUM_LINES-1:0]                     buf_ctl_event;
-  logic            [        NUM_LINES-1:0]                     buf_ctl_ref_pending;
-  logic            [        NUM_LINES-1:0][      SeqWidth-1:0] buf_ctl_ref_count;
+  logic                                                             buf_feq_desc_valid;
+  gmb_desc_t                                                        buf_feq_desc;
+  logic                                                             feq_buf_desc_ready;
+  logic                                                             buf_ctl_commit_valid;
+  logic                 [        LineWidth-1:0]                     buf_ctl_commit_line;
+  gmb_sym_tag_t                                                     buf_ctl_commit_tag;
+  gmb_frm_event_t       [        NUM_LINES-1:0]                     buf_ctl_event;
+  logic                 [        NUM_LINES-1:0]                     buf_ctl_ref_pending;
+  logic                 [        NUM_LINES-1:0][      SeqWidth-1:0] buf_ctl_ref_count;
 
   // Timing records
-  logic                                                        rec_feq_valid;
-  gmb_timing_rec_t                                             rec_feq_rec;
+  logic                                                             rec_feq_valid;
+  gmb_timing_rec_t                                                  rec_feq_rec;
 
   // FEQ status
-  gmb_feq_event_t                                              feq_ctl_event;
-  logic            [        NUM_LINES-1:0]                     feq_ctl_load_swapped;
-  logic            [        NUM_LINES-1:0]                     feq_ctl_load_bank;
-  logic            [        NUM_LINES-1:0]                     feq_ctl_load_armed;
+  gmb_feq_event_t                                                   feq_ctl_event;
+  logic                 [        NUM_LINES-1:0]                     feq_ctl_load_swapped;
+  logic                 [        NUM_LINES-1:0]                     feq_ctl_load_bank;
+  logic                 [        NUM_LINES-1:0]                     feq_ctl_load_armed;
+  gmb_feq_line_cfg_t    [        NUM_LINES-1:0]                     ctl_feq_cfg;
+  gmb_feq_line_cmd_t    [        NUM_LINES-1:0]                     ctl_feq_cmd;
+  gmb_feq_line_status_t [        NUM_LINES-1:0]                     feq_ctl_status;
+  gmb_feq_line_event_t  [        NUM_LINES-1:0]                     feq_ctl_line_event;
 
   // Registers
-  gmb_line_cfg_t   [        NUM_LINES-1:0]                     ctl_line_cfg;
-  gmb_line_cmd_t   [        NUM_LINES-1:0]                     ctl_line_cmd;
+  gmb_line_cfg_t        [        NUM_LINES-1:0]                     ctl_line_cfg;
+  gmb_line_cmd_t        [        NUM_LINES-1:0]                     ctl_line_cmd;
 
   // Table windows
-  gmb_tbl_req_t                                                ctl_tbl_req;
-  logic                                                        ctl_teq_tbl_valid;
-  logic                                                        teq_ctl_tbl_ack;
-  gmb_tbl_rsp_t                                                teq_ctl_tbl_rsp;
-  logic                                                        ctl_ref_tbl_valid;
-  logic                                                        ref_ctl_tbl_ack;
-  gmb_tbl_rsp_t                                                ref_ctl_tbl_rsp;
-  logic                                                        ctl_fcoef_tbl_valid;
-  logic                                                        fcoef_ctl_tbl_ack;
-  gmb_tbl_rsp_t                                                fcoef_ctl_tbl_rsp;
-  logic                                                        ctl_fload_tbl_valid;
-  logic                                                        fload_ctl_tbl_ack;
-  gmb_tbl_rsp_t                                                fload_ctl_tbl_rsp;
-  logic                                                        ctl_fgain_tbl_valid;
-  logic                                                        fgain_ctl_tbl_ack;
-  gmb_tbl_rsp_t                                                fgain_ctl_tbl_rsp;
+  gmb_tbl_req_t                                                     ctl_tbl_req;
+  logic                                                             ctl_teq_tbl_valid;
+  logic                                                             teq_ctl_tbl_ack;
+  gmb_tbl_rsp_t                                                     teq_ctl_tbl_rsp;
+  logic                                                             ctl_ref_tbl_valid;
+  logic                                                             ref_ctl_tbl_ack;
+  gmb_tbl_rsp_t                                                     ref_ctl_tbl_rsp;
+  logic                                                             ctl_fcoef_tbl_valid;
+  logic                                                             fcoef_ctl_tbl_ack;
+  gmb_tbl_rsp_t                                                     fcoef_ctl_tbl_rsp;
+  logic                                                             ctl_fload_tbl_valid;
+  logic                                                             fload_ctl_tbl_ack;
+  gmb_tbl_rsp_t                                                     fload_ctl_tbl_rsp;
+  logic                                                             ctl_fgain_tbl_valid;
+  logic                                                             fgain_ctl_tbl_ack;
+  gmb_tbl_rsp_t                                                     fgain_ctl_tbl_rsp;
+  logic                                                             ctl_facc_tbl_valid;
+  logic                                                             facc_ctl_tbl_ack;
+  gmb_tbl_rsp_t                                                     facc_ctl_tbl_rsp;
 
   gmb_reset_sync u_reset_sync (
       .clk       (clk),
@@ -257,6 +265,10 @@ module gmb_eq_core
       .feq_ctl_load_swapped(feq_ctl_load_swapped),
       .feq_ctl_load_bank   (feq_ctl_load_bank),
       .feq_ctl_load_armed  (feq_ctl_load_armed),
+      .ctl_feq_cfg         (ctl_feq_cfg),
+      .ctl_feq_cmd         (ctl_feq_cmd),
+      .feq_ctl_status      (feq_ctl_status),
+      .feq_ctl_line_event  (feq_ctl_line_event),
       .ctl_tbl_req         (ctl_tbl_req),
       .ctl_fcoef_tbl_valid (ctl_fcoef_tbl_valid),
       .fcoef_ctl_tbl_ack   (fcoef_ctl_tbl_ack),
@@ -266,7 +278,10 @@ module gmb_eq_core
       .fload_ctl_tbl_rsp   (fload_ctl_tbl_rsp),
       .ctl_fgain_tbl_valid (ctl_fgain_tbl_valid),
       .fgain_ctl_tbl_ack   (fgain_ctl_tbl_ack),
-      .fgain_ctl_tbl_rsp   (fgain_ctl_tbl_rsp)
+      .fgain_ctl_tbl_rsp   (fgain_ctl_tbl_rsp),
+      .ctl_facc_tbl_valid  (ctl_facc_tbl_valid),
+      .facc_ctl_tbl_ack    (facc_ctl_tbl_ack),
+      .facc_ctl_tbl_rsp    (facc_ctl_tbl_rsp)
   );
 
   gmb_ctl #(
@@ -303,6 +318,10 @@ module gmb_eq_core
       .feq_ctl_load_swapped(feq_ctl_load_swapped),
       .feq_ctl_load_bank   (feq_ctl_load_bank),
       .feq_ctl_load_armed  (feq_ctl_load_armed),
+      .ctl_feq_cfg         (ctl_feq_cfg),
+      .ctl_feq_cmd         (ctl_feq_cmd),
+      .feq_ctl_status      (feq_ctl_status),
+      .feq_ctl_line_event  (feq_ctl_line_event),
       .afe_ctl_overrun     (afe_ctl_overrun),
       .ctl_tbl_req         (ctl_tbl_req),
       .ctl_teq_tbl_valid   (ctl_teq_tbl_valid),
@@ -320,6 +339,9 @@ module gmb_eq_core
       .ctl_fgain_tbl_valid (ctl_fgain_tbl_valid),
       .fgain_ctl_tbl_ack   (fgain_ctl_tbl_ack),
       .fgain_ctl_tbl_rsp   (fgain_ctl_tbl_rsp),
+      .ctl_facc_tbl_valid  (ctl_facc_tbl_valid),
+      .facc_ctl_tbl_ack    (facc_ctl_tbl_ack),
+      .facc_ctl_tbl_rsp    (facc_ctl_tbl_rsp),
       .vcxo_word           (vcxo_word),
       .vcxo_update         (vcxo_update),
       .irq                 (irq)
