@@ -38,7 +38,7 @@ def render(table):
         "// Reciprocal seeds, round(2^26 / (513 + 2i)) for i = 0 .. 255",
         "",
         "module gmb_feq_recip_rom (",
-        f"    input  logic [{INDEX_WIDTH - 1}:0] rom_index,",
+        f"    input  logic [{INDEX_WIDTH - 1:2d}:0] rom_index,",
         f"    output logic [{VALUE_WIDTH - 1}:0] rom_value",
         ");",
         "",

@@ -44,7 +44,19 @@ module gmb_feq_chk
     input logic ctl_fload_tbl_valid,
     input logic fload_ctl_tbl_ack,
     input logic ctl_fgain_tbl_valid,
-    input logic fgain_ctl_tbl_ack
+    input logic fgain_ctl_tbl_ack,
+
+    input logic                         tone_slot,
+    input logic                         write_coef,
+    input logic                         write_acc,
+    input logic                         sym_start,
+    input logic         [LineWidth-1:0] sym_line,
+    input logic         [NUM_LINES-1:0] line_writes_pending,
+    input logic                         done_valid,
+    input logic         [LineWidth-1:0] done_line,
+    input logic                         adapt_error_valid,
+    input gmb_tbl_req_t                 ctl_tbl_req,
+    input logic         [NUM_LINES-1:0] line_coef_busy
 );
 
   localparam int unsigned AckWait = TableAckCyclesMax;
@@ -130,6 +142,25 @@ module gmb_feq_chk
   a_fgain_ack_pulse :
   assert property (fgain_ctl_tbl_ack |-> ctl_fgain_tbl_valid ##1 !fgain_ctl_tbl_ack);
 
+  // Adaptation write-back
+  a_write_second_cycle :
+  assert property ((write_coef || write_acc) |-> !tone_slot);
+
+  a_start_drained :
+  assert property (sym_start |-> !line_writes_pending[sym_line]);
+
+  a_done_pending :
+  assert property (done_valid |-> line_writes_pending[done_line]);
+
+  a_error_aligned :
+  assert property (adapt_error_valid == beat_valid);
+
+  a_coef_write_idle :
+  assert property (ctl_fcoef_tbl_valid && ctl_tbl_req.write |-> !line_coef_busy[ctl_tbl_req.line]);
+
+  c_adapt_write :
+  cover property (write_coef && write_acc);
+
   // Tone order into the pipeline and out to the demapper
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,37 +219,48 @@ endmodule
 bind gmb_feq gmb_feq_chk #(
     .NUM_LINES(NUM_LINES)
 ) u_gmb_feq_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .s_fft_tvalid       (s_fft_tvalid),
-    .s_fft_tready       (s_fft_tready),
-    .s_fft_tdata        (s_fft_tdata),
-    .s_fft_tid          (s_fft_tid),
-    .s_fft_tuser        (s_fft_tuser),
-    .s_fft_tlast        (s_fft_tlast),
-    .m_dmp_tvalid       (m_dmp_tvalid),
-    .m_dmp_tready       (m_dmp_tready),
-    .m_dmp_tdata        (m_dmp_tdata),
-    .m_dmp_tid          (m_dmp_tid),
-    .m_dmp_tuser        (m_dmp_tuser),
-    .m_dmp_tlast        (m_dmp_tlast),
-    .buf_feq_desc_valid (buf_feq_desc_valid),
-    .feq_buf_desc_ready (feq_buf_desc_ready),
-    .rec_overflow       (rec_overflow),
-    .tone_valid         (tone_valid),
-    .tone_line          (tone.line),
-    .tone_index         (tone.index),
-    .tone_last          (tone.last),
-    .beat_valid         (beat_valid),
-    .out_in_ready       (out_in_ready),
-    .coef_tone_read     (u_tables.tone_read),
-    .coef_window_access (u_tables.coef_serve),
-    .load_tone_read     (u_tables.tone_read),
-    .load_window_access (u_tables.load_serve),
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_fft_tvalid(s_fft_tvalid),
+    .s_fft_tready(s_fft_tready),
+    .s_fft_tdata(s_fft_tdata),
+    .s_fft_tid(s_fft_tid),
+    .s_fft_tuser(s_fft_tuser),
+    .s_fft_tlast(s_fft_tlast),
+    .m_dmp_tvalid(m_dmp_tvalid),
+    .m_dmp_tready(m_dmp_tready),
+    .m_dmp_tdata(m_dmp_tdata),
+    .m_dmp_tid(m_dmp_tid),
+    .m_dmp_tuser(m_dmp_tuser),
+    .m_dmp_tlast(m_dmp_tlast),
+    .buf_feq_desc_valid(buf_feq_desc_valid),
+    .feq_buf_desc_ready(feq_buf_desc_ready),
+    .rec_overflow(rec_overflow),
+    .tone_valid(tone_valid),
+    .tone_line(tone.line),
+    .tone_index(tone.index),
+    .tone_last(tone.last),
+    .beat_valid(beat_valid),
+    .out_in_ready(out_in_ready),
+    .coef_tone_read(u_tables.tone_read),
+    .coef_window_access(u_tables.coef_serve),
+    .load_tone_read(u_tables.tone_read),
+    .load_window_access(u_tables.load_serve),
     .ctl_fcoef_tbl_valid(ctl_fcoef_tbl_valid),
-    .fcoef_ctl_tbl_ack  (fcoef_ctl_tbl_ack),
+    .fcoef_ctl_tbl_ack(fcoef_ctl_tbl_ack),
     .ctl_fload_tbl_valid(ctl_fload_tbl_valid),
-    .fload_ctl_tbl_ack  (fload_ctl_tbl_ack),
+    .fload_ctl_tbl_ack(fload_ctl_tbl_ack),
     .ctl_fgain_tbl_valid(ctl_fgain_tbl_valid),
-    .fgain_ctl_tbl_ack  (fgain_ctl_tbl_ack)
+    .fgain_ctl_tbl_ack(fgain_ctl_tbl_ack),
+    .tone_slot(tone_slot_q),
+    .write_coef(write_coef),
+    .write_acc(write_acc),
+    .sym_start(sym_start),
+    .sym_line(sym_line),
+    .line_writes_pending(line_writes_pending),
+    .done_valid(done_valid),
+    .done_line(done.line),
+    .adapt_error_valid  (u_adapt.valid_q[u_adapt.StageError] && !u_adapt.side_q[u_adapt.StageError].flags.reference_symbol),
+    .ctl_tbl_req(ctl_tbl_req),
+    .line_coef_busy(line_coef_busy)
 );

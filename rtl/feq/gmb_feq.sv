@@ -129,6 +129,7 @@ module gmb_feq
   logic           [     NUM_LINES-1:0] line_writes_pending;
   logic           [     NUM_LINES-1:0] line_wants_reference;
   logic           [     NUM_LINES-1:0] line_acc_sums;
+  logic           [     NUM_LINES-1:0] line_coef_busy;
 
   logic                                write_coef;
   logic                                write_acc;
@@ -266,6 +267,10 @@ module gmb_feq
       .feq_ctl_line_event  (feq_ctl_line_event)
   );
 
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_coef_busy
+    assign line_coef_busy[line] = feq_ctl_status[line].coef_busy;
+  end
+
   // Tables
   assign tone_read = tone_valid || reference_valid;
 
@@ -385,6 +390,6 @@ module gmb_feq
   assign m_dmp_tlast = out_beat.last;
 
   // Most framer status and the FIFO fills are for the checker only.
-  assign unused_inputs = ^{desc_fill, out_fill, out_in_ready, rec_overflow};
+  assign unused_inputs = ^{desc_fill, out_fill, out_in_ready, rec_overflow, line_coef_busy};
 
 endmodule
