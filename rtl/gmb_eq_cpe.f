@@ -4,5 +4,6 @@ pkg/gmb_pkg.sv
 -F frm/frm.f
 -F teq/teq.f
 -F feq/feq.f
+-F cor/cor.f
 -F ctl/ctl.f
 -F top/top.f

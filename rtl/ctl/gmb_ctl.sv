@@ -8,6 +8,7 @@
 
 module gmb_ctl
   import gmb_pkg::*;
+  import gmb_cor_pkg::*;
   import gmb_ctl_pkg::*;
 #(
     parameter int unsigned NUM_LINES        = 1,
@@ -56,6 +57,14 @@ module gmb_ctl
 
     input logic afe_ctl_overrun,
 
+    // Correlator and solver
+    output gmb_cor_cfg_t [NUM_LINES-1:0] ctl_cor_cfg,
+    output logic         [NUM_LINES-1:0] ctl_cor_start,
+    input  logic         [NUM_LINES-1:0] cor_ctl_busy,
+    input  logic         [NUM_LINES-1:0] cor_ctl_done,
+    input  logic         [NUM_LINES-1:0] cor_ctl_saturated,
+    input  logic         [NUM_LINES-1:0] slv_ctl_busy,
+
     // Table windows
     output gmb_tbl_req_t ctl_tbl_req,
     output logic         ctl_teq_tbl_valid,
@@ -73,6 +82,9 @@ module gmb_ctl
     output logic         ctl_fgain_tbl_valid,
     input  logic         fgain_ctl_tbl_ack,
     input  gmb_tbl_rsp_t fgain_ctl_tbl_rsp,
+    output logic         ctl_cor_tbl_valid,
+    input  logic         cor_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t cor_ctl_tbl_rsp,
 
     // VCXO
     output logic [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_word,
@@ -144,8 +156,14 @@ module gmb_ctl
         .feq_ctl_load_swapped(feq_ctl_load_swapped[line]),
         .feq_ctl_load_bank   (feq_ctl_load_bank[line]),
         .feq_ctl_load_armed  (feq_ctl_load_armed[line]),
+        .cor_ctl_busy        (cor_ctl_busy[line]),
+        .cor_ctl_done        (cor_ctl_done[line]),
+        .cor_ctl_saturated   (cor_ctl_saturated[line]),
+        .slv_ctl_busy        (slv_ctl_busy[line]),
         .ctl_line_cfg        (ctl_line_cfg[line]),
         .ctl_line_cmd        (ctl_line_cmd[line]),
+        .ctl_cor_cfg         (ctl_cor_cfg[line]),
+        .ctl_cor_start       (ctl_cor_start[line]),
         .line_tbl_state      (line_tbl_state[line]),
         .line_irq_pending    (line_irq_pending[line]),
         .line_vcxo_word      (line_vcxo_word[line])
@@ -201,7 +219,10 @@ module gmb_ctl
       .fload_ctl_tbl_rsp  (fload_ctl_tbl_rsp),
       .ctl_fgain_tbl_valid(ctl_fgain_tbl_valid),
       .fgain_ctl_tbl_ack  (fgain_ctl_tbl_ack),
-      .fgain_ctl_tbl_rsp  (fgain_ctl_tbl_rsp)
+      .fgain_ctl_tbl_rsp  (fgain_ctl_tbl_rsp),
+      .ctl_cor_tbl_valid  (ctl_cor_tbl_valid),
+      .cor_ctl_tbl_ack    (cor_ctl_tbl_ack),
+      .cor_ctl_tbl_rsp    (cor_ctl_tbl_rsp)
   );
 
   // Record slope source

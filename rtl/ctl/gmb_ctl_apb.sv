@@ -8,6 +8,7 @@
 
 module gmb_ctl_apb
   import gmb_pkg::*;
+  import gmb_cor_pkg::*;
   import gmb_ctl_pkg::*;
 #(
     parameter int unsigned NUM_LINES = 1,
@@ -43,12 +44,14 @@ module gmb_ctl_apb
   // Window bases, as line region offsets
   localparam logic [LineOffsetWidth-1:0] TeqWindow = 18'h0_0400;
   localparam logic [LineOffsetWidth-1:0] GainWindow = 18'h0_0500;
+  localparam logic [LineOffsetWidth-1:0] CorWindow = 18'h0_1000;
   localparam logic [LineOffsetWidth-1:0] LoadWindow = 18'h0_4000;
   localparam logic [LineOffsetWidth-1:0] RefWindow = 18'h0_8000;
   localparam logic [LineOffsetWidth-1:0] FcoefWindow = 18'h1_0000;
 
   localparam int unsigned TeqWindowBits = 8;
   localparam int unsigned GainWindowBits = 6;
+  localparam int unsigned CorWindowBits = 12;
   localparam int unsigned LoadWindowBits = 14;
   localparam int unsigned RefWindowBits = 15;
   localparam int unsigned FcoefWindowBits = 16;
@@ -69,7 +72,7 @@ module gmb_ctl_apb
     case (offset)
       RegCtrl, RegCmd, RegFrame, RegOffset, RegTeq, RegSlope, RegVcxo, RegLoadSwap, RegStatus,
       RegSeq, RegLineIrqStatus, RegLineIrqEnable, RegDropCount, RegSentCount,
-      RegStuffRefusedCount:
+      RegStuffRefusedCount, RegCorCfg0, RegCorCfg1, RegCorCmd, RegCorStatus:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -133,6 +136,13 @@ module gmb_ctl_apb
         decode_access.region               = REGION_TABLE;
         decode_access.tbl_access.table_sel = TBL_FGAIN;
         decode_access.tbl_access.entry     = TableAddrWidth'(line_offset[GainWindowBits-1:2]);
+      end else if (in_window(line_offset, CorWindow, CorWindowBits)) begin
+        if ((32'(line_offset[CorWindowBits-1:2]) >> 1) < CorWords) begin
+          decode_access.region                = REGION_TABLE;
+          decode_access.tbl_access.table_sel  = TBL_COR;
+          decode_access.tbl_access.entry      = TableAddrWidth'(line_offset[CorWindowBits-1:3]);
+          decode_access.tbl_access.coef_word1 = line_offset[2];
+        end
       end else if (in_window(line_offset, LoadWindow, LoadWindowBits)) begin
         decode_access.tbl_access.bank = line_offset[LoadBankSelectBit];
         if ((32'(line_offset[LoadBankSelectBit-1:2]) >> LoadWordShift) == 0) begin

@@ -4,10 +4,13 @@
 // and an accepted command leaves as a one-cycle pulse on the next cycle. The
 // pending flags combine the units' status with flags of our own, which cover
 // the cycles before a unit shows a command and, for a bank switch, the time
-// the switching sample spends in the TEQ.
+// the switching sample spends in the TEQ. While the line's correlation job
+// runs, slips, stuffs, offsets and frame changes are refused so that no pass
+// sees its sample timing move.
 
 module gmb_ctl_line
   import gmb_pkg::*;
+  import gmb_cor_pkg::*;
   import gmb_ctl_pkg::*;
 #(
     parameter int unsigned LOG2N_MAX = 14
@@ -28,9 +31,15 @@ module gmb_ctl_line
     input logic                           feq_ctl_load_swapped,
     input logic                           feq_ctl_load_bank,
     input logic                           feq_ctl_load_armed,
+    input logic                           cor_ctl_busy,
+    input logic                           cor_ctl_done,
+    input logic                           cor_ctl_saturated,
+    input logic                           slv_ctl_busy,
 
     output gmb_line_cfg_t                   ctl_line_cfg,
     output gmb_line_cmd_t                   ctl_line_cmd,
+    output gmb_cor_cfg_t                    ctl_cor_cfg,
+    output logic                            ctl_cor_start,
     output ctl_line_state_t                 line_tbl_state,
     output logic                            line_irq_pending,
     output logic            [VcxoWidth-1:0] line_vcxo_word
@@ -53,6 +62,9 @@ module gmb_ctl_line
   logic           [    VcxoWidth-1:0] vcxo_q;
   logic           [     SeqWidth-1:0] load_swap_seq_q;
   gmb_line_cmd_t                      cmd_q;
+  gmb_cor_cfg_t                       cor_cfg_q;
+  logic                               cor_start_q;
+  logic                               cor_done_q;
 
   // Access
   logic                               selected;
@@ -67,6 +79,15 @@ module gmb_ctl_line
   logic           [   Log2nWidth-1:0] frame_log2n_new;
   logic           [      CeWidth-1:0] frame_ce_new;
   logic                               frame_in_range;
+
+  logic           [ ApbDataWidth-1:0] cor_cfg0_word;
+  logic           [ ApbDataWidth-1:0] cor_cfg1_word;
+  logic           [ ApbDataWidth-1:0] cor_cfg0_new;
+  logic           [ ApbDataWidth-1:0] cor_cfg1_new;
+  logic                               cor_cfg0_in_range;
+  logic                               cor_start_accept;
+  logic                               cor_busy;
+  logic           [ ApbDataWidth-1:0] cor_status_word;
 
   // Commands
   logic                               cmd_soft_reset;
@@ -124,6 +145,23 @@ module gmb_ctl_line
   assign frame_in_range = (frame_log2n_new >= Log2nLowest) && (frame_log2n_new <= Log2nHighest) &&
       (frame_ce_new <= CeHighest);
 
+  // Correlator configuration after the byte strobes
+  assign cor_cfg0_word = (ApbDataWidth'(cor_cfg_q.taps) << CorCfgTapsLow) |
+      (ApbDataWidth'(cor_cfg_q.window) << CorCfgWindowLow) |
+      (ApbDataWidth'(cor_cfg_q.delays) << CorCfgDelaysLow);
+  assign cor_cfg1_word = (ApbDataWidth'(cor_cfg_q.delay0) << CorCfgDelay0Low) |
+      (ApbDataWidth'(cor_cfg_q.periods_log2) << CorCfgPeriodsLow) |
+      (ApbDataWidth'(cor_cfg_q.shift) << CorCfgShiftLow);
+  assign cor_cfg0_new = strobe_merge(cor_cfg0_word, wdata, apb_reg_access.strb);
+  assign cor_cfg1_new = strobe_merge(cor_cfg1_word, wdata, apb_reg_access.strb);
+  assign cor_cfg0_in_range =
+      (CorTapsWidth'(cor_cfg0_new >> CorCfgTapsLow) >= CorTapsWidth'(CorTapsMin)) &&
+      (CorTapsWidth'(cor_cfg0_new >> CorCfgTapsLow) <= CorTapsWidth'(CorTapsMax)) &&
+      (CorWindowWidth'(cor_cfg0_new >> CorCfgWindowLow) != '0) &&
+      (CorWindowWidth'(cor_cfg0_new >> CorCfgWindowLow) <= CorWindowWidth'(CorWindowMax)) &&
+      (CorDelaysWidth'(cor_cfg0_new >> CorCfgDelaysLow) != '0) &&
+      (CorDelaysWidth'(cor_cfg0_new >> CorCfgDelaysLow) <= CorDelaysWidth'(CorDelaysMax));
+
   // Command bits
   assign cmd_soft_reset = wdata[CmdSoftResetBit];
   assign cmd_slip = wdata[CmdSlipBit];
@@ -133,7 +171,7 @@ module gmb_ctl_line
 
   assign cmd_conflict = !cmd_soft_reset &&
       ((cmd_slip && cmd_stuff) ||
-       ((cmd_slip || cmd_stuff) && (slip_pending || stuff_pending)) ||
+       ((cmd_slip || cmd_stuff) && (slip_pending || stuff_pending || cor_busy)) ||
        (cmd_bank_switch && bank_pending) ||
        (cmd_ref_send && ref_pending));
 
@@ -143,10 +181,14 @@ module gmb_ctl_line
     if (write_request) begin
       unique case (apb_reg_access.reg_offset)
         RegCmd: refused = !strobe_full || cmd_conflict;
-        RegOffset: refused = !strobe_full || offset_pending;
+        RegOffset: refused = !strobe_full || offset_pending || cor_busy;
         RegLoadSwap: refused = !strobe_full || load_armed;
-        RegFrame: refused = !frame_in_range;
-        RegStatus, RegSeq, RegDropCount, RegSentCount, RegStuffRefusedCount: refused = 1'b1;
+        RegFrame: refused = !frame_in_range || cor_busy;
+        RegCorCfg0: refused = !cor_cfg0_in_range || cor_busy;
+        RegCorCfg1: refused = cor_busy;
+        RegCorCmd: refused = !strobe_full || slv_ctl_busy;
+        RegStatus, RegSeq, RegDropCount, RegSentCount, RegStuffRefusedCount, RegCorStatus:
+        refused = 1'b1;
         default: refused = 1'b0;
       endcase
     end
@@ -164,6 +206,8 @@ module gmb_ctl_line
       cmd_ref_send;
   assign offset_accept = write_accept && (apb_reg_access.reg_offset == RegOffset);
   assign load_swap_accept = write_accept && (apb_reg_access.reg_offset == RegLoadSwap);
+  assign cor_start_accept = write_accept && (apb_reg_access.reg_offset == RegCorCmd) &&
+      wdata[CorCmdStartBit];
 
   // Configuration registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -217,6 +261,30 @@ module gmb_ctl_line
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cor_cfg_q.taps   <= CorTapsWidth'(CorTapsMin);
+      cor_cfg_q.window <= CorWindowWidth'(1);
+      cor_cfg_q.delays <= CorDelaysWidth'(1);
+    end else if (write_accept && (apb_reg_access.reg_offset == RegCorCfg0)) begin
+      cor_cfg_q.taps   <= CorTapsWidth'(cor_cfg0_new >> CorCfgTapsLow);
+      cor_cfg_q.window <= CorWindowWidth'(cor_cfg0_new >> CorCfgWindowLow);
+      cor_cfg_q.delays <= CorDelaysWidth'(cor_cfg0_new >> CorCfgDelaysLow);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cor_cfg_q.delay0       <= '0;
+      cor_cfg_q.periods_log2 <= '0;
+      cor_cfg_q.shift        <= '0;
+    end else if (write_accept && (apb_reg_access.reg_offset == RegCorCfg1)) begin
+      cor_cfg_q.delay0       <= CorDelay0Width'(cor_cfg1_new >> CorCfgDelay0Low);
+      cor_cfg_q.periods_log2 <= CorPeriodsWidth'(cor_cfg1_new >> CorCfgPeriodsLow);
+      cor_cfg_q.shift        <= CorShiftWidth'(cor_cfg1_new >> CorCfgShiftLow);
+    end
+  end
+
   // Command pulses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,6 +303,14 @@ module gmb_ctl_line
       cmd_q.offset_load   <= offset_accept;
       cmd_q.ref_send      <= ref_send_accept;
       cmd_q.load_swap_arm <= load_swap_accept;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cor_start_q <= 1'b0;
+    end else begin
+      cor_start_q <= cor_start_accept;
     end
   end
 
@@ -300,6 +376,35 @@ module gmb_ctl_line
       .pending     (load_armed)
   );
 
+  // Correlation job
+  // The correlator shows busy two cycles after the accepted start, and the
+  // pending flag covers the gap for the refusals.
+  gmb_ctl_pending u_cor_busy (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .command     (cor_start_accept),
+      .cancel      (soft_reset_accept),
+      .unit_pending(cor_ctl_busy),
+      .pending     (cor_busy)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cor_done_q <= 1'b0;
+    end else if (cor_start_accept) begin
+      cor_done_q <= 1'b0;
+    end else if (cor_ctl_done) begin
+      cor_done_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    cor_status_word                        = '0;
+    cor_status_word[CorStatusBusyBit]      = cor_busy;
+    cor_status_word[CorStatusDoneBit]      = cor_done_q;
+    cor_status_word[CorStatusSaturatedBit] = cor_ctl_saturated;
+  end
+
   // Bank switch in flight
   // A switch is pending from the command until the timing stage applies it,
   // and then until its first sample leaves the TEQ. A soft reset cancels only
@@ -339,6 +444,7 @@ module gmb_ctl_line
     irq_event[LineIrqFrameApplied]  = line_event.frame_applied;
     irq_event[LineIrqOffsetApplied] = line_event.offset_applied;
     irq_event[LineIrqRefSent]       = line_event.ref_sent;
+    irq_event[LineIrqCorDone]       = cor_ctl_done;
   end
 
   gmb_ctl_irq #(
@@ -418,6 +524,9 @@ module gmb_ctl_line
       RegDropCount: rdata = drop_count;
       RegSentCount: rdata = sent_count;
       RegStuffRefusedCount: rdata = stuff_refused_count;
+      RegCorCfg0: rdata = cor_cfg0_word;
+      RegCorCfg1: rdata = cor_cfg1_word;
+      RegCorStatus: rdata = cor_status_word;
       default: rdata = '0;
     endcase
   end
@@ -435,6 +544,8 @@ module gmb_ctl_line
   assign ctl_line_cfg.slope = slope_q;
 
   assign ctl_line_cmd = cmd_q;
+  assign ctl_cor_cfg = cor_cfg_q;
+  assign ctl_cor_start = cor_start_q;
 
   assign line_tbl_state.enable = ctrl_q[CtrlEnableBit];
   assign line_tbl_state.adapt = ctrl_q[CtrlAdaptBit];
@@ -443,6 +554,8 @@ module gmb_ctl_line
   assign line_tbl_state.ref_pending = ref_pending;
   assign line_tbl_state.active_load_bank = feq_ctl_load_bank;
   assign line_tbl_state.load_armed = load_armed;
+  assign line_tbl_state.cor_busy = cor_busy;
+  assign line_tbl_state.slv_busy = slv_ctl_busy;
 
   assign line_vcxo_word = vcxo_q;
 

@@ -29,6 +29,10 @@ package gmb_ctl_pkg;
   localparam logic [RegOffsetWidth-1:0] RegDropCount = 8'h40;
   localparam logic [RegOffsetWidth-1:0] RegSentCount = 8'h44;
   localparam logic [RegOffsetWidth-1:0] RegStuffRefusedCount = 8'h48;
+  localparam logic [RegOffsetWidth-1:0] RegCorCfg0 = 8'h50;
+  localparam logic [RegOffsetWidth-1:0] RegCorCfg1 = 8'h54;
+  localparam logic [RegOffsetWidth-1:0] RegCorCmd = 8'h58;
+  localparam logic [RegOffsetWidth-1:0] RegCorStatus = 8'h5C;
 
   // Global register offsets
   localparam logic [RegOffsetWidth-1:0] RegId = 8'h00;
@@ -75,6 +79,17 @@ package gmb_ctl_pkg;
 
   localparam int unsigned SeqRefCountLow = 16;
 
+  localparam int unsigned CorCfgTapsLow = 0;
+  localparam int unsigned CorCfgWindowLow = 8;
+  localparam int unsigned CorCfgDelaysLow = 16;
+  localparam int unsigned CorCfgDelay0Low = 0;
+  localparam int unsigned CorCfgPeriodsLow = 16;
+  localparam int unsigned CorCfgShiftLow = 24;
+  localparam int unsigned CorCmdStartBit = 0;
+  localparam int unsigned CorStatusBusyBit = 0;
+  localparam int unsigned CorStatusDoneBit = 1;
+  localparam int unsigned CorStatusSaturatedBit = 2;
+
   localparam int unsigned BuildLinesLow = 0;
   localparam int unsigned BuildLinesWidth = 3;
   localparam int unsigned BuildLog2nLow = 8;
@@ -89,7 +104,8 @@ package gmb_ctl_pkg;
   localparam int unsigned LineIrqFrameApplied = 4;
   localparam int unsigned LineIrqOffsetApplied = 5;
   localparam int unsigned LineIrqRefSent = 6;
-  localparam int unsigned LineIrqWidth = 7;
+  localparam int unsigned LineIrqCorDone = 7;
+  localparam int unsigned LineIrqWidth = 8;
 
   localparam int unsigned GlobalIrqAfeOverrun = 0;
   localparam int unsigned GlobalIrqDescSkipped = 1;
@@ -103,6 +119,9 @@ package gmb_ctl_pkg;
   localparam int unsigned TeqBankSelectBit = 7;
   localparam int unsigned LoadBankSelectBit = 13;
 
+  // Correlation entries: word 1 holds bits [47:32], sign-extended
+  localparam int unsigned CorWord1Width = 16;
+
   // FEQ coefficient words
   localparam int unsigned FcoefImagExtWidth = 24;
   localparam int unsigned FcoefExpLow = 24;
@@ -113,10 +132,11 @@ package gmb_ctl_pkg;
     TBL_REF,
     TBL_FCOEF,
     TBL_FLOAD,
-    TBL_FGAIN
+    TBL_FGAIN,
+    TBL_COR
   } ctl_table_e;
 
-  localparam int unsigned TableCount = 5;
+  localparam int unsigned TableCount = 6;
 
   typedef enum logic [1:0] {
     REGION_NONE,
@@ -161,6 +181,8 @@ package gmb_ctl_pkg;
     logic ref_pending;
     logic active_load_bank;
     logic load_armed;
+    logic cor_busy;
+    logic slv_busy;
   } ctl_line_state_t;
 
   // Register response of one block

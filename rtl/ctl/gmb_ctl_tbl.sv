@@ -5,7 +5,7 @@
 // one-cycle ack, and the formatted response completes the transfer in the
 // cycle after. FEQ coefficient word 1 is served from the snapshot taken by the
 // last word 0 read, and a word 0 write only fills the staging register, so
-// neither reaches the FEQ.
+// neither reaches the FEQ. Correlation entries use the same two registers.
 
 module gmb_ctl_tbl
   import gmb_pkg::*;
@@ -37,7 +37,10 @@ module gmb_ctl_tbl
     input  gmb_tbl_rsp_t fload_ctl_tbl_rsp,
     output logic         ctl_fgain_tbl_valid,
     input  logic         fgain_ctl_tbl_ack,
-    input  gmb_tbl_rsp_t fgain_ctl_tbl_rsp
+    input  gmb_tbl_rsp_t fgain_ctl_tbl_rsp,
+    output logic         ctl_cor_tbl_valid,
+    input  logic         cor_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t cor_ctl_tbl_rsp
 );
 
   typedef enum logic [1:0] {
@@ -60,7 +63,8 @@ module gmb_ctl_tbl
   logic            [       TableCount-1:0] valid_q;
   gmb_tbl_req_t                            req_q;
   ctl_table_e                              table_q;
-  logic                                    coef_read_q;
+  logic                                    two_word_table;
+  logic                                    two_word_read_q;
   logic            [     ApbDataWidth-1:0] rdata_q;
   logic                                    error_q;
   logic            [     ApbDataWidth-1:0] snapshot_q;
@@ -68,6 +72,7 @@ module gmb_ctl_tbl
   logic            [     ApbDataWidth-1:0] unit_word;
   logic            [     ApbDataWidth-1:0] unit_word1;
   logic            [FcoefImagExtWidth-1:0] unit_imag;
+  logic            [     ApbDataWidth-1:0] unit_cor_word1;
 
   function automatic logic [ApbDataWidth-1:0] sign_extend_coef(
       input logic [FeqCoefWidth-1:0] value);
@@ -99,6 +104,7 @@ module gmb_ctl_tbl
           line_state.load_armed;
       TBL_FCOEF: write_refused = line_state.adapt;
       TBL_REF: write_refused = line_state.ref_pending;
+      TBL_COR: write_refused = line_state.cor_busy || line_state.slv_busy;
       default: write_refused = 1'b0;
     endcase
     if (!strobe_full) begin
@@ -108,7 +114,9 @@ module gmb_ctl_tbl
 
   // Accesses served here: word 1 reads from the snapshot, word 0 writes to
   // staging, and every refused write
-  assign local_access = (apb_tbl_access.table_sel == TBL_FCOEF) &&
+  assign two_word_table = (apb_tbl_access.table_sel == TBL_FCOEF) ||
+      (apb_tbl_access.table_sel == TBL_COR);
+  assign local_access = two_word_table &&
       (apb_tbl_access.write ? !apb_tbl_access.coef_word1 : apb_tbl_access.coef_word1);
   assign immediate = table_access && (tbl_state_q == TBL_IDLE) &&
       (local_access || (apb_tbl_access.write && write_refused));
@@ -133,6 +141,10 @@ module gmb_ctl_tbl
         ack      = fload_ctl_tbl_ack;
         unit_rsp = fload_ctl_tbl_rsp;
       end
+      TBL_COR: begin
+        ack      = cor_ctl_tbl_ack;
+        unit_rsp = cor_ctl_tbl_rsp;
+      end
       default: begin
         ack      = fgain_ctl_tbl_ack;
         unit_rsp = fgain_ctl_tbl_rsp;
@@ -146,6 +158,8 @@ module gmb_ctl_tbl
   assign unit_imag = FcoefImagExtWidth'(signed'(unit_rsp.rdata[FcoefWord1Low+:FeqCoefWidth]));
   assign unit_word1 = (ApbDataWidth'(unit_rsp.rdata[FcoefWord1Low+FcoefExpLow+:FeqExpWidth]) <<
                        FcoefExpLow) | ApbDataWidth'(unit_imag);
+
+  assign unit_cor_word1 = ApbDataWidth'(signed'(unit_rsp.rdata[ApbDataWidth+:CorWord1Width]));
 
   always_comb begin
     unique case (table_q)
@@ -180,17 +194,17 @@ module gmb_ctl_tbl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_q       <= '0;
-      table_q     <= TBL_TEQ;
-      coef_read_q <= 1'b0;
+      req_q           <= '0;
+      table_q         <= TBL_TEQ;
+      two_word_read_q <= 1'b0;
     end else if (issue) begin
       req_q.write <= apb_tbl_access.write;
       req_q.line <= apb_tbl_access.line;
       req_q.entry <= apb_tbl_access.entry;
-      req_q.wdata <= (apb_tbl_access.table_sel == TBL_FCOEF) ? {apb_tbl_access.wdata, staging_q} :
+      req_q.wdata <= two_word_table ? {apb_tbl_access.wdata, staging_q} :
           TableDataWidth'(apb_tbl_access.wdata);
       table_q <= apb_tbl_access.table_sel;
-      coef_read_q <= (apb_tbl_access.table_sel == TBL_FCOEF) && !apb_tbl_access.write;
+      two_word_read_q <= two_word_table && !apb_tbl_access.write;
     end
   end
 
@@ -208,8 +222,8 @@ module gmb_ctl_tbl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snapshot_q <= '0;
-    end else if (ack_taken && coef_read_q) begin
-      snapshot_q <= unit_word1;
+    end else if (ack_taken && two_word_read_q) begin
+      snapshot_q <= (table_q == TBL_COR) ? unit_cor_word1 : unit_word1;
     end
   end
 
@@ -245,5 +259,6 @@ module gmb_ctl_tbl
   assign ctl_fcoef_tbl_valid = valid_q[TBL_FCOEF];
   assign ctl_fload_tbl_valid = valid_q[TBL_FLOAD];
   assign ctl_fgain_tbl_valid = valid_q[TBL_FGAIN];
+  assign ctl_cor_tbl_valid   = valid_q[TBL_COR];
 
 endmodule

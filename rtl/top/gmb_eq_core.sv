@@ -2,10 +2,12 @@
 //
 // The AFE stream is tagged once by the framer's timing stage, filtered by the
 // TEQ, buffered and framed toward the FFT engine. Returned tones are equalized
-// by the FEQ. Control holds the registers, tables and interrupts.
+// by the FEQ. The correlator gathers the TEQ training statistics from the
+// tagged input. Control holds the registers, tables and interrupts.
 
 module gmb_eq_core
   import gmb_pkg::*;
+  import gmb_cor_pkg::*;
 #(
     parameter int unsigned NUM_LINES = 1,
     parameter int unsigned LOG2N_MAX = 14,
@@ -65,6 +67,9 @@ module gmb_eq_core
     output logic irq
 );
 
+  // Both builds give the correlator as many lanes as the TEQ has multipliers
+  localparam int unsigned CorLanes = TEQ_MULTS;
+
   logic                                                        rst_sync_n;
 
   // Input FIFO to timing stage
@@ -106,6 +111,25 @@ module gmb_eq_core
   logic            [        NUM_LINES-1:0]                     feq_ctl_load_swapped;
   logic            [        NUM_LINES-1:0]                     feq_ctl_load_bank;
   logic            [        NUM_LINES-1:0]                     feq_ctl_load_armed;
+
+  // Correlator
+  gmb_cor_cfg_t    [        NUM_LINES-1:0]                     ctl_cor_cfg;
+  logic            [        NUM_LINES-1:0]                     ctl_cor_start;
+  logic            [        NUM_LINES-1:0]                     cor_ctl_busy;
+  logic            [        NUM_LINES-1:0]                     cor_ctl_done;
+  logic            [        NUM_LINES-1:0]                     cor_ctl_saturated;
+  logic                                                        cor_ref_rd_valid;
+  logic            [        LineWidth-1:0]                     cor_ref_rd_line;
+  logic            [        LOG2N_MAX-2:0]                     cor_ref_rd_word;
+  logic            [                 31:0]                     ref_cor_rd_data;
+  logic                                                        slv_cor_rd_valid;
+  logic            [        LineWidth-1:0]                     slv_cor_rd_line;
+  logic            [ CorWordAddrWidth-1:0]                     slv_cor_rd_addr;
+  logic            [     CorWordWidth-1:0]                     cor_slv_rd_data;
+  logic            [        NUM_LINES-1:0]                     slv_ctl_busy;
+  logic                                                        ctl_cor_tbl_valid;
+  logic                                                        cor_ctl_tbl_ack;
+  gmb_tbl_rsp_t                                                cor_ctl_tbl_rsp;
 
   // Registers
   gmb_line_cfg_t   [        NUM_LINES-1:0]                     ctl_line_cfg;
@@ -223,8 +247,51 @@ module gmb_eq_core
       .ctl_ref_tbl_valid   (ctl_ref_tbl_valid),
       .ctl_tbl_req         (ctl_tbl_req),
       .ref_ctl_tbl_ack     (ref_ctl_tbl_ack),
-      .ref_ctl_tbl_rsp     (ref_ctl_tbl_rsp)
+      .ref_ctl_tbl_rsp     (ref_ctl_tbl_rsp),
+      .cor_ref_rd_valid    (cor_ref_rd_valid),
+      .cor_ref_rd_line     (cor_ref_rd_line),
+      .cor_ref_rd_word     (cor_ref_rd_word),
+      .ref_cor_rd_data     (ref_cor_rd_data)
   );
+
+  gmb_cor #(
+      .NUM_LINES       (NUM_LINES),
+      .LOG2N_MAX       (LOG2N_MAX),
+      .SAMPLES_PER_BEAT(SAMPLES_PER_BEAT),
+      .LANES           (CorLanes)
+  ) u_cor (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .tim_teq_valid    (tim_teq_valid),
+      .tim_teq_beat     (tim_teq_beat),
+      .ctl_line_cmd     (ctl_line_cmd),
+      .ctl_cor_cfg      (ctl_cor_cfg),
+      .ctl_cor_start    (ctl_cor_start),
+      .cor_ctl_busy     (cor_ctl_busy),
+      .cor_ctl_done     (cor_ctl_done),
+      .cor_ctl_saturated(cor_ctl_saturated),
+      .cor_ref_rd_valid (cor_ref_rd_valid),
+      .cor_ref_rd_line  (cor_ref_rd_line),
+      .cor_ref_rd_word  (cor_ref_rd_word),
+      .ref_cor_rd_data  (ref_cor_rd_data),
+      .slv_cor_rd_valid (slv_cor_rd_valid),
+      .slv_cor_rd_line  (slv_cor_rd_line),
+      .slv_cor_rd_addr  (slv_cor_rd_addr),
+      .cor_slv_rd_data  (cor_slv_rd_data),
+      .ctl_cor_tbl_valid(ctl_cor_tbl_valid),
+      .ctl_tbl_req      (ctl_tbl_req),
+      .cor_ctl_tbl_ack  (cor_ctl_tbl_ack),
+      .cor_ctl_tbl_rsp  (cor_ctl_tbl_rsp)
+  );
+
+  // Solver side, until the solver is in the core
+  logic solver_read_unused;
+
+  assign slv_cor_rd_valid = 1'b0;
+  assign slv_cor_rd_line = '0;
+  assign slv_cor_rd_addr = '0;
+  assign slv_ctl_busy = '0;
+  assign solver_read_unused = ^cor_slv_rd_data;
 
   gmb_feq #(
       .NUM_LINES (NUM_LINES),
@@ -304,6 +371,12 @@ module gmb_eq_core
       .feq_ctl_load_bank   (feq_ctl_load_bank),
       .feq_ctl_load_armed  (feq_ctl_load_armed),
       .afe_ctl_overrun     (afe_ctl_overrun),
+      .ctl_cor_cfg         (ctl_cor_cfg),
+      .ctl_cor_start       (ctl_cor_start),
+      .cor_ctl_busy        (cor_ctl_busy),
+      .cor_ctl_done        (cor_ctl_done),
+      .cor_ctl_saturated   (cor_ctl_saturated),
+      .slv_ctl_busy        (slv_ctl_busy),
       .ctl_tbl_req         (ctl_tbl_req),
       .ctl_teq_tbl_valid   (ctl_teq_tbl_valid),
       .teq_ctl_tbl_ack     (teq_ctl_tbl_ack),
@@ -320,6 +393,9 @@ module gmb_eq_core
       .ctl_fgain_tbl_valid (ctl_fgain_tbl_valid),
       .fgain_ctl_tbl_ack   (fgain_ctl_tbl_ack),
       .fgain_ctl_tbl_rsp   (fgain_ctl_tbl_rsp),
+      .ctl_cor_tbl_valid   (ctl_cor_tbl_valid),
+      .cor_ctl_tbl_ack     (cor_ctl_tbl_ack),
+      .cor_ctl_tbl_rsp     (cor_ctl_tbl_rsp),
       .vcxo_word           (vcxo_word),
       .vcxo_update         (vcxo_update),
       .irq                 (irq)
