@@ -55,7 +55,8 @@ block by two flops, so the logic leaves reset on the second rising edge of
 ``clk`` after ``rst_n`` rises. While the logic is in reset every port refuses
 transfers: ``s_afe_tready``, ``s_fft_tready`` and ``pready`` are low and every
 ``tvalid`` output, ``irq`` and ``vcxo_update`` are low. An APB transfer started
-during reset completes after reset ends.
+during reset completes at the fourth rising edge of ``clk`` after ``rst_n``
+rises, one cycle after the logic leaves reset.
 
 Global reset clears every register to its reset value, empties every buffer and
 FIFO, and sets the generation, epoch and sequence number of every line to zero.
@@ -293,7 +294,8 @@ made through ``CMD`` or ``OFFSET`` applies at the first period start that the
 timing stage reaches after the APB write completes. The input FIFO can hold
 samples accepted up to 32 cycles earlier, so a period start accepted at the AFE
 port within 32 cycles before the write completes may or may not see it. Outside
-that window the outcome is fixed.
+that window the outcome is fixed. Writes to ``CTRL.ENABLE``, ``CMD.SOFT_RESET``,
+``TEQ.SHIFT`` and ``SLOPE`` act the same way on the samples around them.
 
 Each input sample belongs to exactly one period and is kept at most once. A
 line that is disabled discards its samples. Enabling it starts a new period at
@@ -306,7 +308,9 @@ Kept TEQ outputs are written into the line's region of the framer buffer,
 2 x N_max samples of 24 bits, where N_max is the build's largest N. A symbol is
 admitted at its first kept sample only if its line's region has room for all N
 samples and the line has fewer than four committed symbols waiting to be sent,
-counting reference symbols. Otherwise the whole symbol is dropped, nothing of
+counting reference symbols that have not started toward the FFT engine. A
+symbol counts as waiting from its commit until its first beat is sent.
+Otherwise the whole symbol is dropped, nothing of
 it is written, and the line's ``SYM_DROP`` event fires. A symbol is committed
 at its last kept sample, and committing puts it at the end of the commit order
 shared by all lines. If a line's open symbol is abandoned (the line is disabled
@@ -327,7 +331,8 @@ until one has been sent). It consists of the first N samples of the line's
 reference window, where N is the line's current frame size, each 16-bit value
 placed in bits [23:8] of the 24-bit sample with bits [7:0] zero. Its tag has
 ``ref_sym`` set and carries the line's reference count, which starts at zero
-after global reset and increments per reference symbol. ``STATUS.REF_PENDING``
+after global reset and increments at every accepted ``CMD.REF_SEND``, so a
+reference symbol cancelled by a soft reset still uses up its number. ``STATUS.REF_PENDING``
 is set from the command until the last beat of the reference symbol has been
 sent.
 
@@ -468,7 +473,9 @@ wrapping), and:
   its pending slip, stuff, offset and bank switch,
 * the TEQ delay line of the line is cleared,
 * the line's open symbol in the buffer is abandoned, and its committed symbols
-  that have not started toward the FFT engine are never sent,
+  that have not started toward the FFT engine are never sent. Each of them
+  counts as dropped (``SYM_DROP`` and ``DROP_COUNT``) when the read side
+  reaches it in the commit order,
 * a symbol of the line that has started toward the FFT engine is sent to its
   end,
 * returned symbols and timing records of the older generation are discarded
@@ -547,12 +554,21 @@ below. Register writes honour ``pstrb`` byte by byte, except that ``CMD``,
 partial strobes. Reserved bits are ignored on writes and read as 0. Reads of
 write-only registers return 0.
 
+Table words
+~~~~~~~~~~~
+
+A TEQ tap and an FEQ gain take bits [17:0] of the written word as an 18-bit
+two's complement value, and the bits above are ignored. A read returns the
+value sign-extended to 32 bits.
+
 Two-word entries
 ~~~~~~~~~~~~~~~~
 
 An FEQ coefficient is two words. Word 0 holds the real mantissa cr in [17:0],
 sign-extended to 32 bits. Word 1 holds the imaginary mantissa ci in [17:0],
-sign-extended to bit 23, and the right shift e in [29:24]. Reading word 0 reads
+sign-extended to bit 23, and the right shift e in [29:24]. On writes only
+these fields are taken, bits [17:0] of word 0 and bits [17:0] and [29:24] of
+word 1, and the other bits are ignored. Reading word 0 reads
 the whole entry and keeps word 1 in a snapshot register, and reading word 1
 returns the snapshot. Writing word 0 keeps the value in a staging register,
 and writing word 1 writes the whole entry from the staging register and word
@@ -981,6 +997,10 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - control
      - 1, ``gmb_tbl_rsp_t``
      - one-cycle acknowledge with read data
+
+In the line card the second sample slot of a beat is unused and its tag has
+``keep`` low. The generation in ``tim_ctl_status`` steps on the clock edge
+after the ``soft_reset`` pulse.
 
 The tables and their owners are: ``teq`` (TEQ, entry = 32 bank + tap, data
 [17:0]), ``ref`` (buffer, entry = word, data [31:0]), ``fcoef`` (FEQ, entry =
