@@ -41,6 +41,7 @@ module gmb_cor_mem
     output logic [NUM_LINES-1:0]                    mem_line_saturated
 );
 
+  localparam int unsigned LineIndexWidth = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1;
   localparam int unsigned Banks = 2;
   localparam int unsigned BankWords = 1 << (CorWordAddrWidth - 1);
   localparam int unsigned BankDepth = NUM_LINES * BankWords;
@@ -255,7 +256,7 @@ module gmb_cor_mem
   end
 
   // Engine request
-  assign engine_stale   = (engine_job_q != seq_line_job[engine_line_q]);
+  assign engine_stale   = (engine_job_q != seq_line_job[LineIndexWidth'(engine_line_q)]);
   assign engine_wb_word = pass_word(engine_pass_q.kind, engine_pass_q.group, engine_lag_q);
 
   always_comb begin
@@ -343,10 +344,10 @@ module gmb_cor_mem
           if (pick_valid) begin
             engine_state_q <= pick_clear ? ENG_CLEAR : ENG_READ;
             engine_line_q  <= pick_line;
-            engine_job_q   <= seq_line_job[pick_line];
-            engine_pass_q  <= wb_pass_q[pick_line];
+            engine_job_q   <= seq_line_job[LineIndexWidth'(pick_line)];
+            engine_pass_q  <= wb_pass_q[LineIndexWidth'(pick_line)];
             engine_word_q  <= '0;
-            engine_lag_q   <= wb_pass_q[pick_line].lag_low;
+            engine_lag_q   <= wb_pass_q[LineIndexWidth'(pick_line)].lag_low;
           end
         end
         ENG_CLEAR: begin
