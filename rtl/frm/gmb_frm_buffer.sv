@@ -50,7 +50,13 @@ module gmb_frm_buffer
     input  logic         ctl_ref_tbl_valid,
     input  gmb_tbl_req_t ctl_tbl_req,
     output logic         ref_ctl_tbl_ack,
-    output gmb_tbl_rsp_t ref_ctl_tbl_rsp
+    output gmb_tbl_rsp_t ref_ctl_tbl_rsp,
+
+    // Correlator reads of the reference RAM
+    input  logic                    cor_ref_rd_valid,
+    input  logic [   LineWidth-1:0] cor_ref_rd_line,
+    input  logic [   LOG2N_MAX-2:0] cor_ref_rd_word,
+    output logic [RefWordWidth-1:0] ref_cor_rd_data
 );
 
   // A line has at most four committed symbols to flush
@@ -185,6 +191,10 @@ module gmb_frm_buffer
       .ctl_tbl_req      (ctl_tbl_req),
       .ref_ctl_tbl_ack  (ref_ctl_tbl_ack),
       .ref_ctl_tbl_rsp  (ref_ctl_tbl_rsp),
+      .cor_ref_rd_valid (cor_ref_rd_valid),
+      .cor_ref_rd_line  (cor_ref_rd_line),
+      .cor_ref_rd_word  (cor_ref_rd_word),
+      .ref_cor_rd_data  (ref_cor_rd_data),
       .ref_rd_grant     (ref_rd_grant),
       .rd_ref_read      (rd_ref_read),
       .rd_ref_addr      (rd_ref_addr),
