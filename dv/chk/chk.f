@@ -7,3 +7,4 @@ gmb_teq_chk.sv
 gmb_ctl_chk.sv
 gmb_feq_chk.sv
 gmb_frm_buffer_chk.sv
+gmb_cor_chk.sv

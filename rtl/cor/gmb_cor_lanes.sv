@@ -65,6 +65,11 @@ module gmb_cor_lanes
 
   logic [Groups-1:0][CorLanesPerGroup-1:0][CorWordWidth-1:0] add_result;
   logic [Groups-1:0][CorLanesPerGroup-1:0] add_clamped;
+  logic [Groups-1:0][LineWidth-1:0] shifted_line;
+  logic [Groups-1:0][CorItemWidth-1:0] shifted_item;
+  logic [Groups-1:0][LineWidth-1:0] add_line;
+  logic [Groups-1:0][CorItemWidth-1:0] add_item;
+  logic [Groups-1:0] add_first;
 
   logic marker_valid_q[CorLanePipeDepth];
   cor_marker_t marker_q[CorLanePipeDepth];
@@ -126,6 +131,12 @@ module gmb_cor_lanes
       end
     end
 
+    assign shifted_line[group] = shifted_ctl_q[group].line;
+    assign shifted_item[group] = shifted_ctl_q[group].item;
+    assign add_line[group] = add_ctl_q[group].line;
+    assign add_item[group] = add_ctl_q[group].item;
+    assign add_first[group] = add_ctl_q[group].first;
+
     // Accumulator read
     // The same accumulator is never touched by items two cycles apart, so the
     // value read here cannot be one that the add stage is still writing.
@@ -142,8 +153,8 @@ module gmb_cor_lanes
         add_ctl_q[group]   <= shifted_ctl_q[group];
         add_value_q[group] <= shifted_q[group];
         for (int lane = 0; lane < CorLanesPerGroup; lane++) begin
-          add_acc_q[group][lane] <= acc_q[LineIndexWidth'(shifted_ctl_q[group].line)]
-              [32'(shifted_ctl_q[group].item)*CorLanesPerGroup+lane];
+          add_acc_q[group][lane] <= acc_q[LineIndexWidth'(shifted_line[group])]
+              [32'(shifted_item[group])*CorLanesPerGroup+lane];
         end
       end
     end
@@ -153,7 +164,7 @@ module gmb_cor_lanes
       for (int lane = 0; lane < CorLanesPerGroup; lane++) begin
         logic signed [SumWidth-1:0] sum;
         sum = SumWidth'(signed'(add_value_q[group][lane]));
-        if (!add_ctl_q[group].first) begin
+        if (!add_first[group]) begin
           sum = sum + SumWidth'(signed'(add_acc_q[group][lane]));
         end
         add_clamped[group][lane] = (sum > SumWidth'(AccMax)) || (sum < SumWidth'(AccMin));
@@ -177,8 +188,8 @@ module gmb_cor_lanes
 
       always_ff @(posedge clk) begin
         for (int group = 0; group < Groups; group++) begin
-          if (add_valid_q[group] && (add_ctl_q[group].line == LineWidth'(line)) &&
-              (add_ctl_q[group].item == CorItemWidth'(Item))) begin
+          if (add_valid_q[group] && (add_line[group] == LineWidth'(line)) &&
+              (add_item[group] == CorItemWidth'(Item))) begin
             acc_q[line][lag] <= add_result[group][Lane];
           end
         end
@@ -191,7 +202,7 @@ module gmb_cor_lanes
     lanes_line_saturated = '0;
     for (int group = 0; group < Groups; group++) begin
       for (int line = 0; line < NUM_LINES; line++) begin
-        if (add_valid_q[group] && (add_ctl_q[group].line == LineWidth'(line)) &&
+        if (add_valid_q[group] && (add_line[group] == LineWidth'(line)) &&
             (add_ctl_q[group].job == seq_line_job[line]) && |add_clamped[group]) begin
           lanes_line_saturated[line] = 1'b1;
         end

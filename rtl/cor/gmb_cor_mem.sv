@@ -75,6 +75,8 @@ module gmb_cor_mem
   logic                                                    table_want;
   logic                                                    table_bank;
   logic                                                    table_go;
+  logic          [           Banks-1:0]                    table_use;
+  logic          [           Banks-1:0]                    engine_use;
   logic                                                    table_read_s1;
   logic                                                    table_access_s1;
   logic                                                    table_bank_s1;
@@ -384,6 +386,11 @@ module gmb_cor_mem
   end
 
   // Bank ports
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_use
+    assign table_use[bank]  = table_go && (table_bank == 1'(bank));
+    assign engine_use[bank] = engine_go && (engine_addr[0] == 1'(bank));
+  end
+
   always_comb begin
     bank_en    = '0;
     bank_we    = '0;
@@ -393,12 +400,12 @@ module gmb_cor_mem
       if (solver_use[bank]) begin
         bank_en[bank]   = 1'b1;
         bank_addr[bank] = bank_address(slv_cor_rd_line, slv_cor_rd_addr[CorWordAddrWidth-1:1]);
-      end else if (table_go && (table_bank == 1'(bank))) begin
+      end else if (table_use[bank]) begin
         bank_en[bank]    = 1'b1;
         bank_we[bank]    = ctl_tbl_req.write;
         bank_addr[bank]  = bank_address(ctl_tbl_req.line, ctl_tbl_req.entry[CorWordAddrWidth-1:1]);
         bank_wdata[bank] = ctl_tbl_req.wdata[CorWordWidth-1:0];
-      end else if (engine_go && (engine_addr[0] == 1'(bank))) begin
+      end else if (engine_use[bank]) begin
         bank_en[bank]    = 1'b1;
         bank_we[bank]    = engine_write;
         bank_addr[bank]  = bank_address(engine_line_q, engine_addr[CorWordAddrWidth-1:1]);

@@ -136,6 +136,7 @@ module gmb_cor_seq
   logic                                                    period_start;
   logic                                                    period_clean;
   logic                                                    pass_done;
+  logic                                                    pass_start_due;
 
   cor_phase_e                                              next_phase;
   cor_kind_e                                               next_kind;
@@ -249,6 +250,11 @@ module gmb_cor_seq
   assign period_clean = period_start && line_prev_last && !sample_tag.ev_slip &&
       !sample_tag.ev_stuff && !sample_tag.ev_offset && !sample_tag.ev_frame;
 
+  // The write-back of the previous pass always ends inside the setup period.
+  // The wait on it below is a safeguard that the checker shows never acts.
+  assign pass_start_due = sample_valid && sample_line_ok && !line_command &&
+      (line_phase == COR_SETUP) && period_start && line_setup_clean && period_clean;
+
   always_comb begin
     next_phase       = line_phase;
     next_kind        = line_kind;
@@ -262,7 +268,7 @@ module gmb_cor_seq
     unique case (line_phase)
       COR_SETUP: begin
         if (period_start) begin
-          if (line_setup_clean && period_clean && !line_wb_busy) begin
+          if (pass_start_due && !line_wb_busy) begin
             next_phase   = COR_RUN;
             next_count   = '0;
             record.first = 1'b1;
