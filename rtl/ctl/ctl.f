@@ -3,6 +3,7 @@ gmb_ctl_pkg.sv
 gmb_ctl_counter.sv
 gmb_ctl_irq.sv
 gmb_ctl_pending.sv
+gmb_ctl_train.sv
 gmb_ctl_apb.sv
 gmb_ctl_line.sv
 gmb_ctl_global.sv

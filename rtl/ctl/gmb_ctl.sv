@@ -9,7 +9,6 @@
 module gmb_ctl
   import gmb_pkg::*;
   import gmb_ctl_pkg::*;
-  import gmb_feq_pkg::*;
 #(
     parameter int unsigned NUM_LINES        = 1,
     parameter int unsigned LOG2N_MAX        = 14,
@@ -63,6 +62,14 @@ module gmb_ctl
 
     input logic afe_ctl_overrun,
 
+    // Correlator and solver
+    output gmb_cor_cfg_t [NUM_LINES-1:0] ctl_cor_cfg,
+    output logic         [NUM_LINES-1:0] ctl_cor_start,
+    input  logic         [NUM_LINES-1:0] cor_ctl_busy,
+    input  logic         [NUM_LINES-1:0] cor_ctl_done,
+    input  logic         [NUM_LINES-1:0] cor_ctl_saturated,
+    input  logic         [NUM_LINES-1:0] slv_ctl_busy,
+
     // Table windows
     output gmb_tbl_req_t ctl_tbl_req,
     output logic         ctl_teq_tbl_valid,
@@ -83,6 +90,9 @@ module gmb_ctl
     output logic         ctl_facc_tbl_valid,
     input  logic         facc_ctl_tbl_ack,
     input  gmb_tbl_rsp_t facc_ctl_tbl_rsp,
+    output logic         ctl_cor_tbl_valid,
+    input  logic         cor_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t cor_ctl_tbl_rsp,
 
     // VCXO
     output logic [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_word,
@@ -156,10 +166,16 @@ module gmb_ctl
         .feq_ctl_load_armed  (feq_ctl_load_armed[line]),
         .feq_ctl_status      (feq_ctl_status[line]),
         .feq_ctl_line_event  (feq_ctl_line_event[line]),
+        .cor_ctl_busy        (cor_ctl_busy[line]),
+        .cor_ctl_done        (cor_ctl_done[line]),
+        .cor_ctl_saturated   (cor_ctl_saturated[line]),
+        .slv_ctl_busy        (slv_ctl_busy[line]),
         .ctl_line_cfg        (ctl_line_cfg[line]),
         .ctl_line_cmd        (ctl_line_cmd[line]),
         .ctl_feq_cfg         (ctl_feq_cfg[line]),
         .ctl_feq_cmd         (ctl_feq_cmd[line]),
+        .ctl_cor_cfg         (ctl_cor_cfg[line]),
+        .ctl_cor_start       (ctl_cor_start[line]),
         .line_tbl_state      (line_tbl_state[line]),
         .line_irq_pending    (line_irq_pending[line]),
         .line_vcxo_word      (line_vcxo_word[line])
@@ -218,7 +234,10 @@ module gmb_ctl
       .fgain_ctl_tbl_rsp  (fgain_ctl_tbl_rsp),
       .ctl_facc_tbl_valid (ctl_facc_tbl_valid),
       .facc_ctl_tbl_ack   (facc_ctl_tbl_ack),
-      .facc_ctl_tbl_rsp   (facc_ctl_tbl_rsp)
+      .facc_ctl_tbl_rsp   (facc_ctl_tbl_rsp),
+      .ctl_cor_tbl_valid  (ctl_cor_tbl_valid),
+      .cor_ctl_tbl_ack    (cor_ctl_tbl_ack),
+      .cor_ctl_tbl_rsp    (cor_ctl_tbl_rsp)
   );
 
   // Record slope source

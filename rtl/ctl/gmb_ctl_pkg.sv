@@ -29,6 +29,10 @@ package gmb_ctl_pkg;
   localparam logic [RegOffsetWidth-1:0] RegDropCount = 8'h40;
   localparam logic [RegOffsetWidth-1:0] RegSentCount = 8'h44;
   localparam logic [RegOffsetWidth-1:0] RegStuffRefusedCount = 8'h48;
+  localparam logic [RegOffsetWidth-1:0] RegCorCfg0 = 8'h50;
+  localparam logic [RegOffsetWidth-1:0] RegCorCfg1 = 8'h54;
+  localparam logic [RegOffsetWidth-1:0] RegCorCmd = 8'h58;
+  localparam logic [RegOffsetWidth-1:0] RegCorStatus = 8'h5C;
   localparam logic [RegOffsetWidth-1:0] RegFeqAdapt = 8'h60;
   localparam logic [RegOffsetWidth-1:0] RegFeqEpower = 8'h64;
   localparam logic [RegOffsetWidth-1:0] RegFeqTrain = 8'h68;
@@ -90,6 +94,17 @@ package gmb_ctl_pkg;
   localparam int unsigned FeqScaleExpLow = 16;
   localparam int unsigned FeqTrainSymbolsLow = 16;
 
+  localparam int unsigned CorCfgTapsLow = 0;
+  localparam int unsigned CorCfgWindowLow = 8;
+  localparam int unsigned CorCfgDelaysLow = 16;
+  localparam int unsigned CorCfgDelay0Low = 0;
+  localparam int unsigned CorCfgPeriodsLow = 16;
+  localparam int unsigned CorCfgShiftLow = 24;
+  localparam int unsigned CorCmdStartBit = 0;
+  localparam int unsigned CorStatusBusyBit = 0;
+  localparam int unsigned CorStatusDoneBit = 1;
+  localparam int unsigned CorStatusSaturatedBit = 2;
+
   localparam int unsigned BuildLinesLow = 0;
   localparam int unsigned BuildLinesWidth = 3;
   localparam int unsigned BuildLog2nLow = 8;
@@ -106,7 +121,8 @@ package gmb_ctl_pkg;
   localparam int unsigned LineIrqRefSent = 6;
   localparam int unsigned LineIrqTrainDone = 7;
   localparam int unsigned LineIrqEpowerDone = 8;
-  localparam int unsigned LineIrqWidth = 9;
+  localparam int unsigned LineIrqCorDone = 9;
+  localparam int unsigned LineIrqWidth = 10;
 
   localparam int unsigned GlobalIrqAfeOverrun = 0;
   localparam int unsigned GlobalIrqDescSkipped = 1;
@@ -120,6 +136,9 @@ package gmb_ctl_pkg;
   localparam int unsigned TeqBankSelectBit = 7;
   localparam int unsigned LoadBankSelectBit = 13;
 
+  // Correlation entries: word 1 holds bits [47:32], sign-extended
+  localparam int unsigned CorWord1Width = 16;
+
   // FEQ coefficient words
   localparam int unsigned FcoefImagExtWidth = 24;
   localparam int unsigned FcoefExpLow = 24;
@@ -131,10 +150,11 @@ package gmb_ctl_pkg;
     TBL_FCOEF,
     TBL_FLOAD,
     TBL_FGAIN,
-    TBL_FACC
+    TBL_FACC,
+    TBL_COR
   } ctl_table_e;
 
-  localparam int unsigned TableCount = 6;
+  localparam int unsigned TableCount = 7;
 
   typedef enum logic [1:0] {
     REGION_NONE,
@@ -180,6 +200,8 @@ package gmb_ctl_pkg;
     logic ref_pending;
     logic active_load_bank;
     logic load_armed;
+    logic cor_busy;
+    logic slv_busy;
   } ctl_line_state_t;
 
   // Register response of one block

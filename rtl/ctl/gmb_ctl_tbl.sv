@@ -3,10 +3,10 @@
 // A table access is judged against the line's state in its first access
 // cycle. A legal one is sent to the owning unit, whose valid is held until the
 // one-cycle ack, and the formatted response completes the transfer in the
-// cycle after. FEQ coefficient word 1 and the high word of an accumulator
-// pair are served from the snapshot taken by the last low-word read, and a
-// word 0 write only fills the staging register, so none of them reaches the
-// FEQ.
+// cycle after. Two-word entries (FEQ coefficients, accumulator pairs and
+// correlations) serve their high word from the snapshot taken by the last
+// low-word read, and a low-word write only fills the staging register, so
+// neither reaches the owning unit.
 
 module gmb_ctl_tbl
   import gmb_pkg::*;
@@ -41,7 +41,10 @@ module gmb_ctl_tbl
     input  gmb_tbl_rsp_t fgain_ctl_tbl_rsp,
     output logic         ctl_facc_tbl_valid,
     input  logic         facc_ctl_tbl_ack,
-    input  gmb_tbl_rsp_t facc_ctl_tbl_rsp
+    input  gmb_tbl_rsp_t facc_ctl_tbl_rsp,
+    output logic         ctl_cor_tbl_valid,
+    input  logic         cor_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t cor_ctl_tbl_rsp
 );
 
   typedef enum logic [1:0] {
@@ -64,8 +67,8 @@ module gmb_ctl_tbl
   logic            [       TableCount-1:0] valid_q;
   gmb_tbl_req_t                            req_q;
   ctl_table_e                              table_q;
-  logic                                    coef_read_q;
-  logic                                    acc_read_q;
+  logic                                    two_word_table;
+  logic                                    two_word_read_q;
   logic            [     ApbDataWidth-1:0] rdata_q;
   logic                                    error_q;
   logic            [     ApbDataWidth-1:0] snapshot_q;
@@ -73,6 +76,7 @@ module gmb_ctl_tbl
   logic            [     ApbDataWidth-1:0] unit_word;
   logic            [     ApbDataWidth-1:0] unit_word1;
   logic            [FcoefImagExtWidth-1:0] unit_imag;
+  logic            [     ApbDataWidth-1:0] unit_cor_word1;
 
   function automatic logic [ApbDataWidth-1:0] sign_extend_coef(
       input logic [FeqCoefWidth-1:0] value);
@@ -105,6 +109,7 @@ module gmb_ctl_tbl
       TBL_FCOEF: write_refused = line_state.adapt || line_state.coef_busy;
       TBL_FACC: write_refused = 1'b1;
       TBL_REF: write_refused = line_state.ref_pending;
+      TBL_COR: write_refused = line_state.cor_busy || line_state.slv_busy;
       default: write_refused = 1'b0;
     endcase
     if (!strobe_full) begin
@@ -114,10 +119,10 @@ module gmb_ctl_tbl
 
   // Accesses served here: word 1 reads from the snapshot, word 0 writes to
   // staging, and every refused write
-  assign local_access = ((apb_tbl_access.table_sel == TBL_FCOEF) &&
-      (apb_tbl_access.write ? !apb_tbl_access.coef_word1 : apb_tbl_access.coef_word1)) ||
-      ((apb_tbl_access.table_sel == TBL_FACC) && !apb_tbl_access.write &&
-       apb_tbl_access.coef_word1);
+  assign two_word_table = (apb_tbl_access.table_sel == TBL_FCOEF) ||
+      (apb_tbl_access.table_sel == TBL_FACC) || (apb_tbl_access.table_sel == TBL_COR);
+  assign local_access = two_word_table &&
+      (apb_tbl_access.write ? !apb_tbl_access.coef_word1 : apb_tbl_access.coef_word1);
   assign immediate = table_access && (tbl_state_q == TBL_IDLE) &&
       (local_access || (apb_tbl_access.write && write_refused));
   assign issue = table_access && (tbl_state_q == TBL_IDLE) && !immediate;
@@ -145,6 +150,10 @@ module gmb_ctl_tbl
         ack      = facc_ctl_tbl_ack;
         unit_rsp = facc_ctl_tbl_rsp;
       end
+      TBL_COR: begin
+        ack      = cor_ctl_tbl_ack;
+        unit_rsp = cor_ctl_tbl_rsp;
+      end
       default: begin
         ack      = fgain_ctl_tbl_ack;
         unit_rsp = fgain_ctl_tbl_rsp;
@@ -158,6 +167,8 @@ module gmb_ctl_tbl
   assign unit_imag = FcoefImagExtWidth'(signed'(unit_rsp.rdata[FcoefWord1Low+:FeqCoefWidth]));
   assign unit_word1 = (ApbDataWidth'(unit_rsp.rdata[FcoefWord1Low+FcoefExpLow+:FeqExpWidth]) <<
                        FcoefExpLow) | ApbDataWidth'(unit_imag);
+
+  assign unit_cor_word1 = ApbDataWidth'(signed'(unit_rsp.rdata[ApbDataWidth+:CorWord1Width]));
 
   always_comb begin
     unique case (table_q)
@@ -192,19 +203,17 @@ module gmb_ctl_tbl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_q       <= '0;
-      table_q     <= TBL_TEQ;
-      coef_read_q <= 1'b0;
-      acc_read_q  <= 1'b0;
+      req_q           <= '0;
+      table_q         <= TBL_TEQ;
+      two_word_read_q <= 1'b0;
     end else if (issue) begin
       req_q.write <= apb_tbl_access.write;
       req_q.line <= apb_tbl_access.line;
       req_q.entry <= apb_tbl_access.entry;
-      req_q.wdata <= (apb_tbl_access.table_sel == TBL_FCOEF) ? {apb_tbl_access.wdata, staging_q} :
+      req_q.wdata <= two_word_table ? {apb_tbl_access.wdata, staging_q} :
           TableDataWidth'(apb_tbl_access.wdata);
       table_q <= apb_tbl_access.table_sel;
-      coef_read_q <= (apb_tbl_access.table_sel == TBL_FCOEF) && !apb_tbl_access.write;
-      acc_read_q <= (apb_tbl_access.table_sel == TBL_FACC) && !apb_tbl_access.write;
+      two_word_read_q <= two_word_table && !apb_tbl_access.write;
     end
   end
 
@@ -222,10 +231,12 @@ module gmb_ctl_tbl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snapshot_q <= '0;
-    end else if (ack_taken && coef_read_q) begin
-      snapshot_q <= unit_word1;
-    end else if (ack_taken && acc_read_q) begin
-      snapshot_q <= unit_rsp.rdata[FcoefWord1Low+:ApbDataWidth];
+    end else if (ack_taken && two_word_read_q) begin
+      unique case (table_q)
+        TBL_COR:  snapshot_q <= unit_cor_word1;
+        TBL_FACC: snapshot_q <= unit_rsp.rdata[FcoefWord1Low+:ApbDataWidth];
+        default:  snapshot_q <= unit_word1;
+      endcase
     end
   end
 
@@ -262,5 +273,6 @@ module gmb_ctl_tbl
   assign ctl_fload_tbl_valid = valid_q[TBL_FLOAD];
   assign ctl_fgain_tbl_valid = valid_q[TBL_FGAIN];
   assign ctl_facc_tbl_valid  = valid_q[TBL_FACC];
+  assign ctl_cor_tbl_valid   = valid_q[TBL_COR];
 
 endmodule

@@ -122,9 +122,9 @@ module gmb_feq_adapt
   logic signed   [               ToneWidth-1:0] y_re_q;
   logic signed   [               ToneWidth-1:0] y_im_q;
   gmb_feq_acc_t                                 acc_next;
-  logic          [          TrainLog2Width-1:0] read_log2;
-  logic          [          ScaleMantWidth-1:0] read_mant;
-  logic          [           ScaleExpWidth-1:0] read_exp;
+  logic          [       FeqTrainLog2Width-1:0] read_log2;
+  logic          [       FeqScaleMantWidth-1:0] read_mant;
+  logic          [        FeqScaleExpWidth-1:0] read_exp;
 
   // Error path
   logic signed   [       ErrorProductWidth-1:0] product_er_dr_q;

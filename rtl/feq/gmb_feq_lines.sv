@@ -50,7 +50,7 @@ module gmb_feq_lines
   // A tone writes at most 35 cycles after it starts and tones start every
   // second cycle at most, so 18 writes per line can be in flight.
   localparam int unsigned PendingWidth = 5;
-  localparam int unsigned WindowCountWidth = 1 << EpowerLog2Width;
+  localparam int unsigned WindowCountWidth = 1 << FeqEpowerLog2Width;
 
   typedef enum logic [1:0] {
     TRAIN_IDLE,
@@ -65,16 +65,16 @@ module gmb_feq_lines
     EPOWER_CLOSE
   } epower_state_e;
 
-  train_state_e  [NUM_LINES-1:0]                        train_state_q;
-  epower_state_e [NUM_LINES-1:0]                        epower_state_q;
-  logic          [NUM_LINES-1:0][TrainSymbolsWidth-1:0] train_count_q;
-  logic          [NUM_LINES-1:0][ WindowCountWidth-1:0] window_count_q;
-  logic          [NUM_LINES-1:0][   ZeroCountWidth-1:0] zero_count_q;
-  logic          [NUM_LINES-1:0][     PendingWidth-1:0] pending_q;
-  logic          [NUM_LINES-1:0]                        acc_sums_q;
-  logic          [NUM_LINES-1:0]                        train_done_q;
-  logic          [NUM_LINES-1:0]                        epower_done_q;
-  logic          [NUM_LINES-1:0]                        sym_hit;
+  train_state_e  [NUM_LINES-1:0]                           train_state_q;
+  epower_state_e [NUM_LINES-1:0]                           epower_state_q;
+  logic          [NUM_LINES-1:0][FeqTrainSymbolsWidth-1:0] train_count_q;
+  logic          [NUM_LINES-1:0][    WindowCountWidth-1:0] window_count_q;
+  logic          [NUM_LINES-1:0][   FeqZeroCountWidth-1:0] zero_count_q;
+  logic          [NUM_LINES-1:0][        PendingWidth-1:0] pending_q;
+  logic          [NUM_LINES-1:0]                           acc_sums_q;
+  logic          [NUM_LINES-1:0]                           train_done_q;
+  logic          [NUM_LINES-1:0]                           epower_done_q;
+  logic          [NUM_LINES-1:0]                           sym_hit;
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_hit
     assign sym_hit[line] = (sym_line == LineWidth'(line));
@@ -126,7 +126,7 @@ module gmb_feq_lines
       end else if (start_here && sym_flags.train_sum) begin
         train_count_q[line] <= train_count_q[line] + 1'b1;
         if (train_count_q[line] ==
-            (TrainSymbolsWidth'(1) << ctl_feq_cfg[line].train_log2) - 1'b1) begin
+            (FeqTrainSymbolsWidth'(1) << ctl_feq_cfg[line].train_log2) - 1'b1) begin
           train_state_q[line] <= TRAIN_WAIT_REFERENCE;
         end
       end else if (start_here && sym_flags.train_calc) begin

@@ -32,16 +32,9 @@ package gmb_feq_pkg;
   // Adaptation and training
   localparam int unsigned GuardBits = 16;
   localparam int unsigned CoefExtWidth = FeqCoefWidth + GuardBits;
-  localparam int unsigned StepWidth = 4;
-  localparam int unsigned EpowerLog2Width = 4;
-  localparam int unsigned TrainLog2Width = 3;
-  localparam int unsigned ScaleMantWidth = 16;
-  localparam int unsigned ScaleExpWidth = 6;
-  localparam int unsigned TrainLog2Max = (1 << TrainLog2Width) - 1;
+  localparam int unsigned TrainLog2Max = (1 << FeqTrainLog2Width) - 1;
   localparam int unsigned AccSumWidth = ToneWidth + TrainLog2Max;
   localparam int unsigned PowerWidth = 48;
-  localparam int unsigned ZeroCountWidth = 16;
-  localparam int unsigned TrainSymbolsWidth = 8;
 
   // One coefficient RAM word, mantissas with guard bits below the data path's 18
   typedef struct packed {
@@ -60,47 +53,18 @@ package gmb_feq_pkg;
 
   localparam int unsigned AccEntryWidth = $bits(gmb_feq_acc_t);
 
-  // Per-line FEQ registers
-  typedef struct packed {
-    logic [StepWidth-1:0]       step;
-    logic [EpowerLog2Width-1:0] epower_log2;
-    logic [TrainLog2Width-1:0]  train_log2;
-    logic [EpochWidth-1:0]      train_epoch;
-    logic [ScaleMantWidth-1:0]  scale_mant;
-    logic [ScaleExpWidth-1:0]   scale_exp;
-  } gmb_feq_line_cfg_t;
-
-  typedef struct packed {
-    logic train_start;
-    logic epower_start;
-  } gmb_feq_line_cmd_t;
-
-  typedef struct packed {
-    logic                         train_busy;
-    logic                         train_averaged;
-    logic                         epower_busy;
-    logic                         coef_busy;
-    logic [ZeroCountWidth-1:0]    zero_count;
-    logic [TrainSymbolsWidth-1:0] train_symbols;
-  } gmb_feq_line_status_t;
-
-  typedef struct packed {
-    logic train_done;
-    logic epower_done;
-  } gmb_feq_line_event_t;
-
   // What a symbol does besides equalizing, fixed at its start
   typedef struct packed {
-    logic                 reference_symbol;
-    logic                 writes;
-    logic                 adapt;
-    logic [StepWidth-1:0] step;
-    logic                 epower;
-    logic                 epower_first;
-    logic                 epower_last;
-    logic                 train_sum;
-    logic                 train_first;
-    logic                 train_calc;
+    logic                    reference_symbol;
+    logic                    writes;
+    logic                    adapt;
+    logic [FeqStepWidth-1:0] step;
+    logic                    epower;
+    logic                    epower_first;
+    logic                    epower_last;
+    logic                    train_sum;
+    logic                    train_first;
+    logic                    train_calc;
   } gmb_feq_flags_t;
 
   // Tone handed from the framing logic to the pipeline

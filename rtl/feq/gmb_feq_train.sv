@@ -14,13 +14,13 @@ module gmb_feq_train
     input logic clk,
     input logic rst_n,
 
-    input logic                              calc_start,
-    input gmb_feq_acc_t                      calc_sum,
-    input logic         [     ToneWidth-1:0] calc_x_re,
-    input logic         [     ToneWidth-1:0] calc_x_im,
-    input logic         [TrainLog2Width-1:0] calc_log2,
-    input logic         [ScaleMantWidth-1:0] calc_mant,
-    input logic         [ ScaleExpWidth-1:0] calc_exp,
+    input logic                                 calc_start,
+    input gmb_feq_acc_t                         calc_sum,
+    input logic         [        ToneWidth-1:0] calc_x_re,
+    input logic         [        ToneWidth-1:0] calc_x_im,
+    input logic         [FeqTrainLog2Width-1:0] calc_log2,
+    input logic         [FeqScaleMantWidth-1:0] calc_mant,
+    input logic         [ FeqScaleExpWidth-1:0] calc_exp,
 
     output logic                    calc_valid,
     output logic [FeqCoefWidth-1:0] calc_re,
@@ -58,7 +58,7 @@ module gmb_feq_train
   localparam int unsigned NumProductWidth = ToneWidth + NormWidth;
   localparam int unsigned NumAccSumWidth = NumProductWidth + 1;
   localparam int unsigned RecipWidth = 18;
-  localparam int unsigned ScaleProductWidth = RecipWidth + 1 + ScaleMantWidth + 1;
+  localparam int unsigned ScaleProductWidth = RecipWidth + 1 + FeqScaleMantWidth + 1;
   localparam int unsigned FinalProductWidth = NormWidth + ScaleNormWidth + 1;
   localparam int unsigned ExpWidth = 9;
   localparam int signed ExpBias = 65;
@@ -109,7 +109,7 @@ module gmb_feq_train
   // Reciprocal and scale
   logic        [              RecipWidth-1:0] recip_value;
   logic        [          BitLengthWidth-1:0] recip_length;
-  logic        [          ScaleMantWidth-1:0] mant_q           [                   StageRecip:1];
+  logic        [       FeqScaleMantWidth-1:0] mant_q           [                   StageRecip:1];
   logic        [       ScaleProductWidth-1:0] product_scale;
   logic        [       ScaleProductWidth-1:0] scale_q;
   logic        [          BitLengthWidth-1:0] scale_length_q;
@@ -129,8 +129,8 @@ module gmb_feq_train
   logic signed [                ExpWidth-1:0] exp_q            [      StageMantissa:StageLength];
   logic        [   StageMantissa:StageLength] zero_counted_q;
   logic        [StageMantissa:StageNumLength] zero_quiet_q;
-  logic        [          TrainLog2Width-1:0] log2_q;
-  logic        [           ScaleExpWidth-1:0] exp_field_q;
+  logic        [       FeqTrainLog2Width-1:0] log2_q;
+  logic        [        FeqScaleExpWidth-1:0] exp_field_q;
 
   logic                                       out_valid_q;
   logic        [            FeqCoefWidth-1:0] out_re_q;
@@ -355,7 +355,7 @@ module gmb_feq_train
   // Scale K = R1 M, normalized to 17 bits
   gmb_feq_mul #(
       .A_WIDTH(RecipWidth + 1),
-      .B_WIDTH(ScaleMantWidth + 1)
+      .B_WIDTH(FeqScaleMantWidth + 1)
   ) u_mul_scale (
       .clk        (clk),
       .rst_n      (rst_n),

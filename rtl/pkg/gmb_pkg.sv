@@ -8,6 +8,7 @@ package gmb_pkg;
     int unsigned log2n_max;
     int unsigned samples_per_beat;
     int unsigned teq_mults;
+    int unsigned cor_lanes;
     int unsigned desc_depth;
   } gmb_build_t;
 
@@ -16,6 +17,7 @@ package gmb_pkg;
       log2n_max: 14,
       samples_per_beat: 2,
       teq_mults: 8,
+      cor_lanes: 8,
       desc_depth: 8
   };
 
@@ -24,6 +26,7 @@ package gmb_pkg;
       log2n_max: 13,
       samples_per_beat: 1,
       teq_mults: 16,
+      cor_lanes: 16,
       desc_depth: 8
   };
 
@@ -60,6 +63,30 @@ package gmb_pkg;
   localparam int unsigned SlopeWidth = 32;
   localparam int unsigned VcxoWidth = 16;
 
+  // FEQ adaptation and training registers
+  localparam int unsigned FeqStepWidth = 4;
+  localparam int unsigned FeqEpowerLog2Width = 4;
+  localparam int unsigned FeqTrainLog2Width = 3;
+  localparam int unsigned FeqScaleMantWidth = 16;
+  localparam int unsigned FeqScaleExpWidth = 6;
+  localparam int unsigned FeqZeroCountWidth = 16;
+  localparam int unsigned FeqTrainSymbolsWidth = 8;
+
+  // Correlator jobs and memory
+  localparam int unsigned CorTapsMin = 8;
+  localparam int unsigned CorTapsMax = 32;
+  localparam int unsigned CorWindowMax = 128;
+  localparam int unsigned CorDelaysMax = 32;
+  localparam int unsigned CorTapsWidth = 6;
+  localparam int unsigned CorWindowWidth = 8;
+  localparam int unsigned CorDelaysWidth = 6;
+  localparam int unsigned CorDelay0Width = 10;
+  localparam int unsigned CorPeriodsWidth = 4;
+  localparam int unsigned CorShiftWidth = 4;
+  localparam int unsigned CorWordWidth = 48;
+  localparam int unsigned CorWordAddrWidth = 9;
+  localparam int unsigned CorWords = 350;
+
   localparam int unsigned ApbAddrWidth = 21;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned TableAddrWidth = 16;
@@ -89,9 +116,9 @@ package gmb_pkg;
 
   // Symbol tag sent in TUSER and echoed by the FFT engine
   typedef struct packed {
-    logic                 ref_sym;
-    logic [GenWidth-1:0]  gen;
-    logic [SeqWidth-1:0]  seq;
+    logic                ref_sym;
+    logic [GenWidth-1:0] gen;
+    logic [SeqWidth-1:0] seq;
   } gmb_sym_tag_t;
 
   localparam int unsigned SymTagWidth = $bits(gmb_sym_tag_t);
@@ -114,14 +141,14 @@ package gmb_pkg;
 
   // Input beat: up to two samples of one line, sample 0 first
   typedef struct packed {
-    gmb_sample_tag_t [SamplesPerBeatMax-1:0]                      tag;
-    logic            [SamplesPerBeatMax-1:0][AfeSampleWidth-1:0] sample;
+    gmb_sample_tag_t [SamplesPerBeatMax-1:0]                  tag;
+    logic [SamplesPerBeatMax-1:0][AfeSampleWidth-1:0] sample;
   } gmb_in_beat_t;
 
   // TEQ output beat, same tags, 24-bit samples
   typedef struct packed {
-    gmb_sample_tag_t [SamplesPerBeatMax-1:0]                   tag;
-    logic            [SamplesPerBeatMax-1:0][TeqOutWidth-1:0] sample;
+    gmb_sample_tag_t [SamplesPerBeatMax-1:0]               tag;
+    logic [SamplesPerBeatMax-1:0][TeqOutWidth-1:0] sample;
   } gmb_teq_beat_t;
 
   // Per-line configuration from the register file
@@ -181,6 +208,45 @@ package gmb_pkg;
     logic sym_long;
     logic rec_missing;
   } gmb_feq_event_t;
+
+  // Per-line FEQ adaptation and training configuration
+  typedef struct packed {
+    logic [FeqStepWidth-1:0]       step;
+    logic [FeqEpowerLog2Width-1:0] epower_log2;
+    logic [FeqTrainLog2Width-1:0]  train_log2;
+    logic [EpochWidth-1:0]         train_epoch;
+    logic [FeqScaleMantWidth-1:0]  scale_mant;
+    logic [FeqScaleExpWidth-1:0]   scale_exp;
+  } gmb_feq_line_cfg_t;
+
+  typedef struct packed {
+    logic train_start;
+    logic epower_start;
+  } gmb_feq_line_cmd_t;
+
+  typedef struct packed {
+    logic                            train_busy;
+    logic                            train_averaged;
+    logic                            epower_busy;
+    logic                            coef_busy;
+    logic [FeqZeroCountWidth-1:0]    zero_count;
+    logic [FeqTrainSymbolsWidth-1:0] train_symbols;
+  } gmb_feq_line_status_t;
+
+  typedef struct packed {
+    logic train_done;
+    logic epower_done;
+  } gmb_feq_line_event_t;
+
+  // Per-line correlation job configuration
+  typedef struct packed {
+    logic [CorTapsWidth-1:0]    taps;
+    logic [CorWindowWidth-1:0]  window;
+    logic [CorDelaysWidth-1:0]  delays;
+    logic [CorDelay0Width-1:0]  delay0;
+    logic [CorPeriodsWidth-1:0] periods_log2;
+    logic [CorShiftWidth-1:0]   shift;
+  } gmb_cor_cfg_t;
 
   // Table window access, held until acknowledged
   typedef struct packed {

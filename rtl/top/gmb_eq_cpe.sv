@@ -55,6 +55,7 @@ module gmb_eq_cpe
       .LOG2N_MAX       (BuildCpe.log2n_max),
       .SAMPLES_PER_BEAT(BuildCpe.samples_per_beat),
       .TEQ_MULTS       (BuildCpe.teq_mults),
+      .COR_LANES       (BuildCpe.cor_lanes),
       .DESC_DEPTH      (BuildCpe.desc_depth)
   ) u_core (
       .clk         (clk),

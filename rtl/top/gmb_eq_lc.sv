@@ -56,6 +56,7 @@ module gmb_eq_lc
       .LOG2N_MAX       (BuildLineCard.log2n_max),
       .SAMPLES_PER_BEAT(BuildLineCard.samples_per_beat),
       .TEQ_MULTS       (BuildLineCard.teq_mults),
+      .COR_LANES       (BuildLineCard.cor_lanes),
       .DESC_DEPTH      (BuildLineCard.desc_depth)
   ) u_core (
       .clk         (clk),
