@@ -5,8 +5,8 @@ The control unit (``gmb_ctl``) is where firmware meets the block. It holds the
 APB4 slave, the per-line and global registers, the table windows, the
 interrupt logic and the source of the timing records. Every refusal listed in
 the interface specification is decided here, before anything reaches a unit,
-so the framer, TEQ and FEQ only ever see commands and table accesses that
-they must carry out.
+so the framer, TEQ, FEQ and correlator only ever see commands and table
+accesses that they must carry out.
 
 The unit is split into small modules:
 
@@ -19,6 +19,9 @@ The unit is split into small modules:
      - APB protocol, address decode, response multiplexer
    * - ``gmb_ctl_line``
      - one line's registers, commands, pending flags, interrupts, counters
+   * - ``gmb_ctl_train``
+     - one line's FEQ adaptation, error power and training registers and its
+       correlation job registers, with their refusals and busy flags
    * - ``gmb_ctl_global``
      - ``ID``, ``BUILD``, ``SCRATCH``, global interrupts and counters, ``irq``
    * - ``gmb_ctl_tbl``
@@ -46,7 +49,7 @@ build's size are all unmapped.
      - ``pready``
    * - register, unmapped
      - first access cycle
-   * - coefficient word 1 read, word 0 write, refused table write
+   * - word 1 read or word 0 write of a two-word entry, refused table write
      - first access cycle
    * - other table access
      - cycle after the owning unit's ack
@@ -76,19 +79,38 @@ applied to the old value first, and any range check looks at the merged value.
      - Inputs used
    * - ``CMD``
      - ``pstrb`` not 4'b1111, or (without SOFT_RESET) SLIP and STUFF
-       together, SLIP or STUFF while either is pending, BANK_SWITCH while
-       BANK_PENDING, REF_SEND while REF_PENDING
+       together, SLIP or STUFF while either is pending or while the
+       correlator is busy, BANK_SWITCH while BANK_PENDING, REF_SEND while
+       REF_PENDING, TRAIN_START together with EPOWER_START, TRAIN_START or
+       EPOWER_START while TRAIN_BUSY or EPOWER_BUSY
      - ``tim_ctl_status``, ``tim_ctl_event``, ``teq_ctl_bank_done``,
-       ``buf_ctl_ref_pending`` and our own flags
+       ``buf_ctl_ref_pending``, ``feq_ctl_status``, ``cor_ctl_busy`` and our
+       own flags
    * - ``OFFSET``
-     - ``pstrb`` not 4'b1111, or OFFSET_PENDING
-     - ``tim_ctl_status.offset_pending`` and our own flag
+     - ``pstrb`` not 4'b1111, OFFSET_PENDING, or the correlator busy
+     - ``tim_ctl_status.offset_pending``, ``cor_ctl_busy`` and our own flags
    * - ``LOAD_SWAP``
      - ``pstrb`` not 4'b1111, or LOAD_ARMED
      - ``feq_ctl_load_armed`` and our own flag
    * - ``FRAME``
-     - LOG2N outside 9 to log2 N_max, or CE above 1,280
-     - register value only
+     - LOG2N outside 9 to log2 N_max, CE above 1,280, or the correlator busy
+     - register value, ``cor_ctl_busy`` and our own flag
+   * - ``FEQ_TRAIN``, ``FEQ_SCALE``
+     - TRAIN_BUSY
+     - ``feq_ctl_status.train_busy`` and our own flag
+   * - ``FEQ_EPOWER``
+     - EPOWER_BUSY
+     - ``feq_ctl_status.epower_busy`` and our own flag
+   * - ``COR_CFG0``
+     - TAPS outside 8 to 32, WINDOW outside 1 to 128, DELAYS outside 1 to
+       32, or the correlator busy
+     - register value, ``cor_ctl_busy`` and our own flag
+   * - ``COR_CFG1``
+     - the correlator busy
+     - ``cor_ctl_busy`` and our own flag
+   * - ``COR_CMD``
+     - ``pstrb`` not 4'b1111, or the line's solver job in flight
+     - ``slv_ctl_busy``
    * - read-only registers
      - always
      - none
@@ -97,6 +119,13 @@ Bits outside a register's fields are ignored on writes and read as zero. In
 particular, ``OFFSET`` takes bits [14:0] and ignores the rest. A soft reset
 is never refused for its content, and the other bits of its write are
 dropped. ``LOAD_SWAP`` reads back the last accepted target.
+
+The training registers of a line (``FEQ_ADAPT`` to ``FEQ_TRAIN_STATUS`` and
+``COR_CFG0`` to ``COR_STATUS``) and the TRAIN_START and EPOWER_START bits of
+``CMD`` are judged in ``gmb_ctl_train``. The line block passes it every write
+and ORs its verdict into its own. A ``CMD`` write that carries SLIP and
+TRAIN_START while a slip is pending is therefore refused as a whole, and
+neither command goes out.
 
 Pending flags
 ~~~~~~~~~~~~~
@@ -110,6 +139,16 @@ whichever comes first. STATUS and the refusals use the OR of our flag and the
 unit's. The four-cycle limit also covers a unit that applies a command at once
 and never shows it as pending. Units must show a command's pending flag within
 three cycles of the pulse, or have applied it by then.
+
+TRAIN_BUSY, EPOWER_BUSY and the correlator's busy flag (``COR_STATUS.BUSY``)
+are built the same way from ``CMD.TRAIN_START``, ``CMD.EPOWER_START`` and
+``COR_CMD.START`` with ``feq_ctl_status`` and ``cor_ctl_busy``. The correlator
+shows busy two cycles after our start pulse, so our own flag is what refuses
+a slip written right after a start. The correlator's busy flag is the hold on
+sample timing: while it is set, slips, stuffs, offsets and frame changes are
+refused so that no pass sees its samples move. The solver's
+``slv_ctl_busy`` has no flag of ours, because the solver is not yet in the
+core and the port is tied low.
 
 BANK_PENDING lasts longer than the timing stage's own ``bank_pending``, because
 the samples computed with the old bank are still in the TEQ after the period
@@ -125,7 +164,9 @@ Commands and configuration
 ``ctl_line_cmd`` carries one-cycle pulses from flops. The offset and the swap
 target are valid with their pulses and hold their value in between.
 ``ctl_line_cfg`` is wired straight from the register flops, so a new value is
-seen by the units in the cycle after the write.
+seen by the units in the cycle after the write. ``ctl_feq_cmd`` and
+``ctl_cor_start`` are pulses from flops like ``ctl_line_cmd``, and
+``ctl_feq_cfg`` and ``ctl_cor_cfg`` come straight from their registers.
 
 Table router
 ------------
@@ -145,28 +186,50 @@ write is refused with ``pslverr`` in its first access cycle when:
      - the bank is the active one (``feq_ctl_load_bank``) and the line is
        enabled, or the bank is the inactive one and LOAD_ARMED
    * - ``fcoef``
-     - ``CTRL.ADAPT`` is set (word 0 and word 1 alike)
+     - ``CTRL.ADAPT`` or COEF_BUSY is set (word 0 and word 1 alike)
+   * - ``facc``
+     - always, the window is read-only
    * - ``ref``
      - REF_PENDING
+   * - ``cor``
+     - the correlator is busy, or the line's solver job is in flight (word 0
+       and word 1 alike)
    * - any
      - ``pstrb`` not 4'b1111
 
 Reads are never refused. A legal access registers ``ctl_tbl_req`` and the one
 ``ctl_X_tbl_valid``, and holds both until the unit's ack. The read data is
 formatted into the APB word in the ack cycle: 18-bit values (TEQ taps, FEQ
-gains, FEQ real mantissa) are sign-extended, and the reference and loading
-words are passed as they are.
+gains, FEQ real mantissa) are sign-extended, and the reference, loading,
+accumulator and correlation low words are passed as they are.
 
-Two-word coefficient entries
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Two-word entries
+~~~~~~~~~~~~~~~~
 
-A coefficient entry travels to and from the FEQ as one 64-bit word, word 1 in
-[63:32] and word 0 in [31:0]. Reading word 0 reads the entry and keeps word 1
-in the snapshot register, already formatted (imaginary mantissa sign-extended
-to bit 23, shift in [29:24]). Reading word 1 returns the snapshot at once,
-without a table access. Writing word 0 only loads the staging register.
-Writing word 1 sends ``{word 1, staging}`` to the FEQ in one table write. Both
-registers are shared by all lines and are reset to zero.
+FEQ coefficients, FEQ accumulator pairs and correlations are two-word entries.
+An entry travels to and from its unit as one 64-bit word, word 1 in [63:32]
+and word 0 in [31:0]. Reading word 0 reads the entry and keeps word 1 in the
+snapshot register, already formatted. Reading word 1 returns the snapshot at
+once, without a table access. Writing word 0 only loads the staging register.
+Writing word 1 sends ``{word 1, staging}`` to the unit in one table write.
+Both registers are shared by all lines and all three tables and are reset to
+zero.
+
+.. list-table:: Word 1 as kept in the snapshot
+   :header-rows: 1
+
+   * - Table
+     - Word 1
+   * - ``fcoef``
+     - imaginary mantissa sign-extended to bit 23, shift in [29:24]
+   * - ``facc``
+     - bits [63:32] of the pair as the FEQ returns them
+   * - ``cor``
+     - bits [47:32] of the correlation, sign-extended to 32 bits
+
+A correlation write sends the whole word 1, and the correlator keeps bits
+[47:0]. Every accumulator write is refused, so its staging path is never
+used.
 
 For example, to set tone 100 of line 2 firmware writes word 0, then word 1.
 The first write completes at once, the second waits for the FEQ. If ADAPT is
@@ -200,6 +263,10 @@ two cycles after its pulse.
      - ``buf_ctl_event.ref_sent``
    * - LOAD_SWAPPED
      - ``feq_ctl_load_swapped``
+   * - TRAIN_DONE, EPOWER_DONE
+     - ``feq_ctl_line_event``
+   * - COR_DONE
+     - ``cor_ctl_done``
    * - global framing bits and counters
      - ``feq_ctl_event``
    * - AFE_OVERRUN, AFE_OVERRUN_COUNT

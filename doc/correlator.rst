@@ -216,73 +216,18 @@ A new start while a job runs restarts the job from the ryy pass and clears the
 memory again. A soft reset of the line ends its job at once, with no done
 pulse, and leaves the memory as it is. Global reset ends every job.
 
-Registers
-~~~~~~~~~
+Registers and table window
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These are line registers, in the same line region as the others.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Access
-     - Reset
-     - Fields
-   * - 0x050
-     - ``COR_CFG0``
-     - RW
-     - 0x0001_0108
-     - [5:0] TAPS (L, 8 .. 32), [15:8] WINDOW (Nb, 1 .. 128), [21:16] DELAYS
-       (D, 1 .. 32)
-   * - 0x054
-     - ``COR_CFG1``
-     - RW
-     - 0
-     - [9:0] DELAY0, [19:16] PERIODS_LOG2 (K), [27:24] SHIFT
-   * - 0x058
-     - ``COR_CMD``
-     - WO
-     - 0
-     - [0] START
-   * - 0x05C
-     - ``COR_STATUS``
-     - RO
-     - 0
-     - [0] BUSY, [1] DONE, [2] SATURATED
-
-Line ``IRQ_STATUS`` bit 7, COR_DONE, is set by the done pulse. DONE in
-``COR_STATUS`` is set by the done pulse and cleared by the next start.
-
-.. list-table:: Refusals (PSLVERR, no effect)
-   :header-rows: 1
-
-   * - Access
-     - Refused when
-   * - ``COR_CFG0`` write
-     - a field out of range, or BUSY
-   * - ``COR_CFG1`` write
-     - BUSY
-   * - ``COR_CMD`` write
-     - ``pstrb`` not 4'b1111, or the line's solver job is in flight
-   * - ``CMD.SLIP``, ``CMD.STUFF``, ``OFFSET``, ``FRAME`` writes
-     - BUSY
-   * - correlation table write (either word)
-     - BUSY, or the line's solver job is in flight
-
-Table window
-~~~~~~~~~~~~
-
-The correlations of line l are the ``cor`` table at line offset 0x01000,
-two words per entry, 350 entries. Word 0 of entry e holds bits [31:0] and
-word 1 holds bits [47:32] sign-extended to 32 bits. The entry moves through
-the same snapshot and staging registers as an FEQ coefficient: reading word
-0 reads the whole entry, and writing word 1 writes ``{word 1 [15:0], staging}``.
-Entries 350 and up return PSLVERR. For example, ryy(0) of line 1 is read at
-0x41000 then 0x41004, and c(0) at 0x41500 then 0x41504.
-
-Reads are allowed during a job and return the last value written, which is
-zero or a whole pass sum.
+``COR_CFG0``, ``COR_CFG1``, ``COR_CMD`` and ``COR_STATUS`` are line registers
+at offsets 0x050 to 0x05C, and the line's 350 words are the ``cor`` table
+window at line offset 0x01000, two APB words per entry. Their fields, the
+refusals and the COR_DONE interrupt (line ``IRQ_STATUS`` bit 9) are specified
+in the interface specification (sections "Line registers", "Two-word
+entries", "Interrupts" and "Meeting requests"). DONE in ``COR_STATUS`` is set
+by the done pulse and cleared by the next start. Table reads are allowed
+during a job and return the last value written, which is zero or a whole pass
+sum.
 
 Ports
 -----

@@ -42,6 +42,9 @@ parameters, and two thin tops fix them.
    * - TEQ multipliers
      - 8
      - 16
+   * - Correlator lanes
+     - 8
+     - 16
 
 Every line runs any FFT size N = 2^L with L from 9 to the build's largest. The
 sample rate scales with N, so the rates above are the most the logic carries.
@@ -60,8 +63,9 @@ rises, one cycle after the logic leaves reset.
 
 Global reset clears every register to its reset value, empties every buffer and
 FIFO, and sets the generation, epoch and sequence number of every line to zero.
-RAM contents (reference symbol, FEQ coefficients and bit loading) are not
-cleared and must be loaded by firmware before use.
+RAM contents (reference symbol, FEQ coefficients, bit loading and
+accumulators, correlations) are not cleared. Firmware must load the tables it
+uses before use, and a correlation job clears its own line's words.
 
 Each line also has a soft reset (``CMD.SOFT_RESET``), described under
 `Soft reset`_.
@@ -490,6 +494,31 @@ A lost TLAST therefore merges two returned symbols into one long symbol, the
 second symbol is lost, and its descriptor is retired as skipped when the next
 one matches. Every later symbol is processed normally.
 
+Correlator
+----------
+
+The correlator sums the statistics that train a line's TEQ: the
+autocorrelation ryy of the received samples, their cross-correlation c with
+the line's reference symbol, and the autocorrelation rxx of the reference
+symbol. It taps the samples of the timing stage before the TEQ and never
+slows them down. Firmware sets up a job in ``COR_CFG0`` and ``COR_CFG1`` and
+starts it with ``COR_CMD.START``, which clears the line's 350 correlation
+words. The job then runs its passes over whole training periods, and
+``COR_DONE`` fires once the last sum is in the ``cor`` table. Training runs
+with CE = 0 on a periodic training signal. The passes, the period rules that
+restart a pass, the exact arithmetic with its rounding shift and saturation,
+and the word layout are given in the correlator unit document (sections
+"Passes", "Period rules", "Arithmetic" and "Memory layout"), and the C model
+follows them.
+
+While a job runs (``COR_STATUS.BUSY``), the line's sample timing must stay
+still, so slips, stuffs, offsets and frame changes are refused (see
+`Meeting requests`_). A slip, stuff, offset or frame change that still takes
+effect during a pass, such as one that was pending at the start, restarts
+that pass. Any clamp in a sum sets ``COR_STATUS.SATURATED`` until the next
+start. A saturated job still runs to its end, and software must treat it as
+failed.
+
 Soft reset
 ----------
 
@@ -508,7 +537,9 @@ wrapping), and:
   end,
 * returned symbols and timing records of the older generation are discarded
   by the FEQ,
-* a pending reference send and an armed loading swap are cancelled.
+* a pending reference send and an armed loading swap are cancelled,
+* a running correlation job ends without ``COR_DONE``, and its words keep
+  what they held.
 
 Registers, the TEQ banks and the active bank, the loading banks and the active
 loading bank, tables and counters are kept. Other lines are not disturbed.
@@ -551,6 +582,10 @@ Inside a line region:
    * - 0x00500
      - 16 words
      - FEQ gain per bit loading b, at word b
+   * - 0x01000
+     - 700 words
+     - correlations, two words per entry (350 entries), see
+       `Two-word entries`_
    * - 0x04000
      - N_max / 16 words
      - loading bank 0, tone 8w + j in bits [4j+3:4j] of word w
@@ -581,8 +616,8 @@ is raised, and a write has no effect, for: an unmapped or unaligned address, a
 write with ``pstrb`` other than 4'b1111 to a table or command register, a write
 to a read-only register, a value out of range, and a refused write as listed
 below. Register writes honour ``pstrb`` byte by byte, except that ``CMD``,
-``OFFSET`` and ``LOAD_SWAP`` are command registers and refuse a write with
-partial strobes. Reserved bits are ignored on writes and read as 0. Reads of
+``OFFSET``, ``LOAD_SWAP`` and ``COR_CMD`` are command registers and refuse a
+write with partial strobes. Reserved bits are ignored on writes and read as 0. Reads of
 write-only registers return 0.
 
 Table words
@@ -615,6 +650,16 @@ snapshot register. While the line's accumulator holds training sums (from
 sum and pair 1 the imaginary sum, each a 39-bit value sign-extended to 64
 bits. Otherwise pair 0 is the 48-bit error power and pair 1 is zero. After
 global reset the accumulator holds error power.
+
+A correlation entry is two words and uses the same snapshot and staging
+registers. Word 0 holds bits [31:0] of the 48-bit value, and word 1 holds bits
+[47:32] sign-extended to 32 bits. Writing word 1 writes the entry as
+{word 1 [15:0], staging}. Entry e is word e of the line's correlation memory:
+ryy(m) at entry m, rxx(m) at entry 32 + m and c(m) at entry 160 + m. For
+example, ryy(0) of line 1 is read at 0x41000 and then 0x41004, and c(0) at
+0x41500 and then 0x41504. Entries 350 and up return PSLVERR. Reads are
+allowed during a job and return the last value written, which is zero or a
+whole pass sum.
 
 Line registers
 ~~~~~~~~~~~~~~
@@ -703,6 +748,28 @@ Line registers
      - RO
      - 0
      - stuffs refused for lack of discarded samples
+   * - 0x050
+     - ``COR_CFG0``
+     - RW
+     - 0x0001_0108
+     - [5:0] TAPS (L, 8 to 32), [15:8] WINDOW (Nb, 1 to 128), [21:16]
+       DELAYS (D, 1 to 32)
+   * - 0x054
+     - ``COR_CFG1``
+     - RW
+     - 0
+     - [9:0] DELAY0, [19:16] PERIODS_LOG2 (K, 2^K periods per pass),
+       [27:24] SHIFT (rounding shift of every product)
+   * - 0x058
+     - ``COR_CMD``
+     - WO
+     - 0
+     - [0] START
+   * - 0x05C
+     - ``COR_STATUS``
+     - RO
+     - 0
+     - [0] BUSY, [1] DONE, [2] SATURATED
    * - 0x060
      - ``FEQ_ADAPT``
      - RW
@@ -731,11 +798,16 @@ Line registers
      - [15:0] ZERO_COUNT, [23:16] SYMBOLS
 
 ``FRAME`` accepts LOG2N from 9 to the build's largest and CE from 0 to 1,280,
-and refuses other values. ``FEQ_TRAIN`` and ``FEQ_SCALE`` are refused while
-TRAIN_BUSY, and ``FEQ_EPOWER`` while EPOWER_BUSY. ``FEQ_TRAIN_STATUS`` counts
-the data symbols added so far (SYMBOLS) and the tones zeroed by the reference
-symbol (ZERO_COUNT), and both are cleared by ``CMD.TRAIN_START``. Counters are 32 bits, saturate, and are cleared only
-by global reset.
+and refuses other values. ``COR_CFG0`` refuses a field out of its range.
+``FEQ_TRAIN`` and ``FEQ_SCALE`` are refused while TRAIN_BUSY, ``FEQ_EPOWER``
+while EPOWER_BUSY, and ``COR_CFG0`` and ``COR_CFG1`` while
+``COR_STATUS.BUSY``. ``FEQ_TRAIN_STATUS`` counts the data symbols added so far
+(SYMBOLS) and the tones zeroed by the reference symbol (ZERO_COUNT), and both
+are cleared by ``CMD.TRAIN_START``. In ``COR_STATUS``, BUSY is set from an
+accepted start until the job ends, DONE is set when a job ends and cleared by
+the next start, and SATURATED is set by any clamp and cleared by the next
+start. Counters are 32 bits, saturate, and are cleared only by global
+reset.
 
 .. list-table:: ``STATUS``
    :header-rows: 1
@@ -902,6 +974,9 @@ cycle, the bit stays set.
    * - 8
      - EPOWER_DONE
      - an error power window is complete
+   * - 9
+     - COR_DONE
+     - a correlation job ended with its last sum in the table
 
 .. list-table:: Global ``IRQ_STATUS``
    :header-rows: 1
@@ -941,6 +1016,22 @@ follows.
      - Outcome
    * - ``CMD.SLIP`` or ``CMD.STUFF`` while one is pending, or both in one write
      - refused with PSLVERR, pending request kept
+   * - ``CMD.SLIP``, ``CMD.STUFF``, ``OFFSET`` or ``FRAME`` write while
+       ``COR_STATUS.BUSY``
+     - refused with PSLVERR
+   * - ``COR_CFG0`` or ``COR_CFG1`` write while ``COR_STATUS.BUSY``
+     - refused with PSLVERR
+   * - ``COR_CMD`` write while the line's solver job is in flight
+     - refused with PSLVERR
+   * - ``COR_CMD.START`` while ``COR_STATUS.BUSY``
+     - the job restarts from its first pass and clears the line's words again
+   * - Slip, stuff, offset or frame change taking effect during a pass
+     - the pass restarts, and the job ends later
+   * - Correlation table write (either word) while ``COR_STATUS.BUSY`` or
+       while the line's solver job is in flight
+     - refused with PSLVERR, staging register unchanged
+   * - Correlation table read during a job
+     - returns the last value written, zero or a whole pass sum
    * - ``CMD.BANK_SWITCH`` while BANK_PENDING
      - refused with PSLVERR
    * - ``OFFSET`` write while OFFSET_PENDING
@@ -975,6 +1066,8 @@ follows.
      - refused with PSLVERR
    * - Soft reset during training or an error power window
      - both end without an event, tones already in the FEQ still write
+   * - Soft reset during a correlation job
+     - the job ends without ``COR_DONE``, the words keep what they held
    * - ADAPT cleared in the middle of a symbol
      - the symbol adapts to its end, and COEF_BUSY stays set until its last
        write
@@ -1106,6 +1199,49 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - control
      - ``gmb_feq_line_event_t`` per line
      - TRAIN_DONE and EPOWER_DONE pulses
+   * - ``ctl_cor_cfg``
+     - control
+     - correlator ``gmb_cor``
+     - ``gmb_cor_cfg_t`` per line
+     - ``COR_CFG0`` and ``COR_CFG1`` fields
+   * - ``ctl_cor_start``
+     - control
+     - correlator
+     - per line
+     - start pulse, refused ones never appear
+   * - ``cor_ctl_busy``, ``cor_ctl_done``, ``cor_ctl_saturated``
+     - correlator
+     - control
+     - per line
+     - job running (the hold on timing changes), done pulse, sticky
+       saturation
+   * - ``cor_ref_rd_valid``, ``cor_ref_rd_line``, ``cor_ref_rd_word``
+     - correlator
+     - buffer
+     - 1, 2, log2 N_max - 1
+     - reference read, word index in the line's window
+   * - ``ref_cor_rd_data``
+     - buffer
+     - correlator
+     - 32
+     - the word, exactly two cycles after the request, which goes ahead of a
+       table access and of the framer's own reference reads
+   * - ``slv_cor_rd_valid``, ``slv_cor_rd_line``, ``slv_cor_rd_addr``
+     - solver
+     - correlator
+     - 1, 2, 9
+     - correlation word read, tied low until the solver is in the core
+   * - ``cor_slv_rd_data``
+     - correlator
+     - solver
+     - 48
+     - the word, exactly two cycles after the request
+   * - ``slv_ctl_busy``
+     - solver
+     - control
+     - per line
+     - the line's solver job is in flight, tied low until the solver is in
+       the core
    * - ``afe_ctl_overrun``
      - input FIFO
      - control
@@ -1130,6 +1266,9 @@ The tables and their owners are: ``teq`` (TEQ, entry = 32 bank + tap, data
 [17:0]), ``ref`` (buffer, entry = word, data [31:0]), ``fcoef`` (FEQ, entry =
 tone, data [63:0] as word 1 and word 0), ``fload`` (FEQ, entry =
 bank x N_max/16 + word, data [31:0]), ``fgain`` (FEQ, entry = b, data
-[17:0]) and ``facc`` (FEQ, entry = 2 x tone + pair, data [63:0], read-only).
-The FEQ types are in ``gmb_feq_pkg``. A unit acknowledges within 16 cycles. Control decides every refusal
-before it forwards an access, so units see only accesses they must serve.
+[17:0]), ``facc`` (FEQ, entry = 2 x tone + pair, data [63:0], read-only) and
+``cor`` (correlator, entry = word, data [47:0] sign-extended to 64 bits). The
+types that cross unit boundaries, the FEQ and correlator ones among them, are
+in ``gmb_pkg``. A unit acknowledges within 16 cycles. Control decides every
+refusal before it forwards an access, so units see only accesses they must
+serve.
