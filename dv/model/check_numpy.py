@@ -14,6 +14,7 @@ MODEL = ROOT / "dv" / "model"
 MODEL_SOURCES = [
     "gmb_arith.c",
     "gmb_channel.c",
+    "gmb_cor_model.c",
     "gmb_feq.c",
     "gmb_fft.c",
     "gmb_framer.c",

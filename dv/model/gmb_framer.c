@@ -3,6 +3,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "gmb_cor_model.h"
 #include "gmb_model_int.h"
 
 /* Symbol on its way out of the FFT-out port */
@@ -188,7 +189,9 @@ static void period_start(int line) {
                           GMB_FIELD_PUT(state->ce, GMB_FRAME_CE);
   int epoch_step = 0;
 
+  state->period_moved = 0;
   if (state->frame != frame_in_use) {
+    state->period_moved = 1;
     state->log2n = (int)GMB_FIELD_GET(state->frame, GMB_FRAME_LOG2N);
     state->ce = (int)GMB_FIELD_GET(state->frame, GMB_FRAME_CE);
     gmb_irq_event(&state->irq[GMB_IRQ_FRAME_APPLIED], state->irq[GMB_IRQ_FRAME_APPLIED].clears);
@@ -198,6 +201,7 @@ static void period_start(int line) {
   if (state->offset_pending) {
     state->discard += state->offset_value;
     state->offset_pending = 0;
+    state->period_moved = 1;
     epoch_step = 1;
     gmb_irq_event(&state->irq[GMB_IRQ_OFFSET_APPLIED],
                   state->irq[GMB_IRQ_OFFSET_APPLIED].clears);
@@ -206,10 +210,12 @@ static void period_start(int line) {
   if (state->slip_pending) {
     state->discard++;
     state->slip_pending = 0;
+    state->period_moved = 1;
   } else if (state->stuff_pending) {
     state->stuff_pending = 0;
     if (state->discard > 0) {
       state->discard--;
+      state->period_moved = 1;
     } else {
       state->stuff_refused_count = gmb_sat_inc(state->stuff_refused_count);
       gmb_irq_event(&state->irq[GMB_IRQ_STUFF_REFUSED],
@@ -238,10 +244,18 @@ static void take_sample(int line, int sample) {
   int kept_index;
   int teq;
   double exact;
+  gmb_cor_sample_t tagged;
 
-  if (!state->in_period || state->pos >= state->discard + (1 << state->log2n))
-    period_start(line);
+  tagged.period_start = !state->in_period || state->pos >= state->discard + (1 << state->log2n);
+  if (tagged.period_start) period_start(line);
   n = 1 << state->log2n;
+
+  tagged.value = sample;
+  tagged.pos = state->pos;
+  tagged.log2n = state->log2n;
+  tagged.last_kept = state->pos - state->discard == n - 1;
+  tagged.moved = state->period_moved;
+  gmb_cor_sample(line, &tagged);
 
   memmove(&state->delay[1], &state->delay[0], sizeof(int) * (GMB_M_TEQ_TAPS - 1));
   state->delay[0] = sample;

@@ -5,6 +5,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "gmb_cor_model.h"
 #include "gmb_model_int.h"
 
 gmb_model_t gmb_m;
@@ -19,6 +20,8 @@ static const char *const skip_reason[GMB_SKIP_REASONS] = {
     "refusal racing a soft reset, outcome taken from the block",
     "reference window word never written",
     "drop count with an open symbol whose admission is not visible",
+    "FEQ command or register change racing the line's own symbols",
+    "correlator state that the block reaches after the model",
 };
 
 /* Messages */
@@ -90,6 +93,7 @@ void gmb_m_init(int num_lines, int log2n_max, int samples_per_beat) {
     memset(state->load_known, 0, sizeof state->load_known);
     memset(state->ref_known, 0, sizeof state->ref_known);
     memset(state->coef_known, 0, sizeof state->coef_known);
+    memset(state->acc_known, 0, sizeof state->acc_known);
   }
   gmb_m_reset();
 }
@@ -100,6 +104,7 @@ void gmb_m_reset(void) {
 
   gmb_framer_reset();
   gmb_feq_reset();
+  gmb_cor_reset();
 
   gmb_m.scratch = 0;
   gmb_m.girq_enable = 0;
@@ -109,9 +114,9 @@ void gmb_m_reset(void) {
   gmb_m.sym_short_count = 0;
   gmb_m.sym_long_count = 0;
   gmb_m.rec_missing_count = 0;
-  gmb_m.staging_re = 0;
-  gmb_m.snapshot = 0;
-  gmb_m.snapshot_known = 1;
+  gmb_m.staging = 0;
+  gmb_m.snapshot[0] = 0;
+  gmb_m.snapshot_count = 1;
 
   for (line = 0; line < GMB_M_LINES_MAX; line++) {
     gmb_line_t *state = &gmb_m.line[line];
@@ -123,12 +128,17 @@ void gmb_m_reset(void) {
     state->vcxo = 0;
     state->load_swap = 0;
     state->irq_enable = 0;
-    state->adapt_seen = 0;
+    state->feq_adapt = 0;
+    state->feq_epower = 0;
+    state->feq_train = 0;
+    state->feq_scale = 0;
+    state->cor_cfg0 = GMB_COR_CFG0_RESET;
+    state->cor_cfg1 = 0;
     for (bit = 0; bit < GMB_IRQ_LINE_BITS; bit++) state->irq[bit].state = GMB_BIT_CLEAR;
 
-    /* TEQ banks and gains are flops, cleared like any register */
+    /* TEQ banks and gains are flops, reset like any register, gains to unity */
     memset(state->teq_tap, 0, sizeof state->teq_tap);
-    memset(state->gain, 0, sizeof state->gain);
+    for (bit = 0; bit < 16; bit++) state->gain[bit] = (int)GMB_FEQ_GAIN_UNITY;
 
     state->drop_count = 0;
     state->sent_count = 0;
@@ -143,7 +153,10 @@ void gmb_m_reset(void) {
 
 void gmb_m_quiescent(int yes) {
   gmb_m.quiescent = yes != 0;
-  if (gmb_m.quiescent) gmb_framer_resolve();
+  if (!gmb_m.quiescent) return;
+  gmb_framer_resolve();
+  gmb_feq_quiescent();
+  gmb_cor_quiescent();
 }
 
 int gmb_m_checks(void) { return gmb_m.checks > INT32_MAX ? INT32_MAX : (int)gmb_m.checks; }
@@ -152,8 +165,7 @@ int gmb_m_checks(void) { return gmb_m.checks > INT32_MAX ? INT32_MAX : (int)gmb_
 int gmb_m_final(const int *drop_count_per_line) {
   int reason;
 
-  gmb_m.quiescent = 1;
-  gmb_framer_resolve();
+  gmb_m_quiescent(1);
   gmb_framer_final(drop_count_per_line);
   gmb_feq_final();
 

@@ -56,6 +56,18 @@ void gmb_ch_feq_coef(int line, int tone, const int *teq_taps, int teq_shift, int
 /* Channel statistics: samples clipped to 16 bits so far */
 int gmb_ch_clip_count(int line);
 
+/* Periodic training source per line: one fixed 16-QAM symbol with its cyclic
+   extension, repeated through a short loop, until gmb_trn_data switches it
+   to random symbols from the next symbol on. gmb_trn_ref_word gives the
+   reference window word that holds the fixed symbol. gmb_trn_constant sends
+   one value for ever. Symbols are numbered from 0 as for the channel. */
+void gmb_trn_config(int line, int log2n, int ce, int loop_id, double snr_db, int seed);
+void gmb_trn_constant(int line, int log2n, int value);
+void gmb_trn_data(int line, int on);
+int gmb_trn_next_sample(int line);
+int gmb_trn_ref_word(int line, int word);
+int gmb_trn_tx_point(int line, int seq, int tone, int *re, int *im);
+
 /* FFT engine: unitary DFT of N samples, tones 0 .. N/2-1 */
 void gmb_fft_symbol(int log2n, const int *samples, int *re, int *im);
 

@@ -34,27 +34,49 @@ extern "C" {
 #define GMB_FRAME_ALL_MASK (GMB_FRAME_LOG2N_MASK | GMB_FRAME_CE_MASK)
 #define GMB_FCOEF_WORD1_USED 0x3FFFFFFFu
 
-/* Interrupt bits */
-enum {
-  GMB_IRQ_SYM_DROP,
-  GMB_IRQ_STUFF_REFUSED,
-  GMB_IRQ_BANK_SWITCHED,
-  GMB_IRQ_LOAD_SWAPPED,
-  GMB_IRQ_FRAME_APPLIED,
-  GMB_IRQ_OFFSET_APPLIED,
-  GMB_IRQ_REF_SENT,
-  GMB_IRQ_LINE_BITS
-};
+/* FEQ coefficient and accumulator storage */
+#define GMB_COEF_GUARD_BITS 16
+#define GMB_COEF_EXT_WIDTH 34
+#define GMB_COEF_EXP_MAX 63
+#define GMB_EPOWER_MAX ((INT64_C(1) << 48) - 1)
+#define GMB_TRAIN_SUM_WIDTH 39
 
-enum {
-  GMB_GIRQ_AFE_OVERRUN,
-  GMB_GIRQ_DESC_SKIPPED,
-  GMB_GIRQ_SYM_UNMATCHED,
-  GMB_GIRQ_SYM_SHORT,
-  GMB_GIRQ_SYM_LONG,
-  GMB_GIRQ_REC_MISSING,
-  GMB_GIRQ_BITS
-};
+/* Stored coefficient: extended mantissas with guard bits, and the right shift */
+typedef struct {
+  int64_t re;
+  int64_t im;
+  int exp;
+} gmb_coef_t;
+
+/* Accumulator entry as last written: training sums (a = Sr, b = Si) or error power (a = P) */
+enum { GMB_ACC_SUMS, GMB_ACC_POWER };
+
+typedef struct {
+  int64_t a;
+  int64_t b;
+  int kind;
+} gmb_acc_t;
+
+/* Interrupt bits, numbered as the register header numbers them */
+#define GMB_IRQ_SYM_DROP GMB_LINE_IRQ_SYM_DROP_SHIFT
+#define GMB_IRQ_STUFF_REFUSED GMB_LINE_IRQ_STUFF_REFUSED_SHIFT
+#define GMB_IRQ_BANK_SWITCHED GMB_LINE_IRQ_BANK_SWITCHED_SHIFT
+#define GMB_IRQ_LOAD_SWAPPED GMB_LINE_IRQ_LOAD_SWAPPED_SHIFT
+#define GMB_IRQ_FRAME_APPLIED GMB_LINE_IRQ_FRAME_APPLIED_SHIFT
+#define GMB_IRQ_OFFSET_APPLIED GMB_LINE_IRQ_OFFSET_APPLIED_SHIFT
+#define GMB_IRQ_REF_SENT GMB_LINE_IRQ_REF_SENT_SHIFT
+#define GMB_IRQ_TRAIN_DONE GMB_LINE_IRQ_TRAIN_DONE_SHIFT
+#define GMB_IRQ_EPOWER_DONE GMB_LINE_IRQ_EPOWER_DONE_SHIFT
+#define GMB_IRQ_COR_DONE GMB_LINE_IRQ_COR_DONE_SHIFT
+#define GMB_IRQ_LINE_BITS 32
+
+#define GMB_GIRQ_AFE_OVERRUN GMB_GLOBAL_IRQ_AFE_OVERRUN_SHIFT
+#define GMB_GIRQ_DESC_SKIPPED GMB_GLOBAL_IRQ_DESC_SKIPPED_SHIFT
+#define GMB_GIRQ_SYM_UNMATCHED GMB_GLOBAL_IRQ_SYM_UNMATCHED_SHIFT
+#define GMB_GIRQ_SYM_SHORT GMB_GLOBAL_IRQ_SYM_SHORT_SHIFT
+#define GMB_GIRQ_SYM_LONG GMB_GLOBAL_IRQ_SYM_LONG_SHIFT
+#define GMB_GIRQ_REC_MISSING GMB_GLOBAL_IRQ_REC_MISSING_SHIFT
+#define GMB_GIRQ_BITS 32
 
 enum { GMB_BIT_CLEAR, GMB_BIT_SET, GMB_BIT_UNKNOWN };
 
@@ -95,7 +117,12 @@ typedef struct {
   uint32_t load_swap;
   uint32_t irq_enable;
   gmb_irq_bit_t irq[GMB_IRQ_LINE_BITS];
-  int adapt_seen;
+  uint32_t feq_adapt;
+  uint32_t feq_epower;
+  uint32_t feq_train;
+  uint32_t feq_scale;
+  uint32_t cor_cfg0;
+  uint32_t cor_cfg1;
 
   /* tables */
   int teq_tap[2][GMB_M_TEQ_TAPS];
@@ -104,10 +131,18 @@ typedef struct {
   uint8_t load_known[2][GMB_LOAD_WORDS_MAX];
   uint32_t ref[GMB_REF_WORDS_MAX];
   uint8_t ref_known[GMB_REF_WORDS_MAX];
-  int coef_re[GMB_TONES_MAX];
-  int coef_im[GMB_TONES_MAX];
-  int coef_exp[GMB_TONES_MAX];
+  gmb_coef_t coef[GMB_TONES_MAX];
   uint8_t coef_known[GMB_TONES_MAX];
+  gmb_acc_t acc[GMB_TONES_MAX];
+  uint8_t acc_known[GMB_TONES_MAX];
+
+  /* value before the latest FEQ write, which a read may still see until the next quiescent point */
+  gmb_coef_t coef_prev[GMB_TONES_MAX];
+  uint8_t coef_prev_known[GMB_TONES_MAX];
+  uint8_t coef_recent[GMB_TONES_MAX];
+  gmb_acc_t acc_prev[GMB_TONES_MAX];
+  uint8_t acc_prev_known[GMB_TONES_MAX];
+  uint8_t acc_recent[GMB_TONES_MAX];
 
   /* timing stage */
   int in_period;
@@ -129,6 +164,7 @@ typedef struct {
   int ref_pending;
   int ref_pending_unsure;
   int ref_count_unsure;
+  int period_moved;
   int delay[GMB_M_TEQ_TAPS];
 
   /* buffer and expected stream */
@@ -140,6 +176,16 @@ typedef struct {
   int load_bank;
   int load_armed;
   int load_target;
+  int acc_sums;
+  int train_busy;
+  int train_averaged;
+  int train_symbols;
+  int train_zero_count;
+  int train_unsure;
+  int epower_busy;
+  int epower_symbols;
+  int epower_unsure;
+  int adapt_recent;
 
   /* timing records */
   struct {
@@ -170,6 +216,8 @@ enum {
   GMB_SKIP_REFUSAL_RACE,
   GMB_SKIP_REF_WINDOW,
   GMB_SKIP_DROP_OPEN,
+  GMB_SKIP_FEQ_RACE,
+  GMB_SKIP_COR_TIMING,
   GMB_SKIP_REASONS
 };
 
@@ -190,9 +238,9 @@ typedef struct {
   uint32_t sym_long_count;
   uint32_t rec_missing_count;
 
-  int staging_re;
-  uint32_t snapshot;
-  int snapshot_known;
+  uint32_t staging;
+  uint32_t snapshot[2];
+  int snapshot_count;
 
   long checks;
   long errors;
@@ -215,6 +263,11 @@ void gmb_feq_tone(int yr, int yi, int cr, int ci, int e, int g, uint32_t slope, 
                   int bits, int *zr, int *zi, int *er, int *ei);
 int gmb_constellation(int bits, int *xs, int *ys);
 int gmb_teq_out(const int *taps, const int *delay_newest_first, int shift, double *exact);
+int gmb_bitlen(uint64_t value);
+void gmb_lms_update(gmb_coef_t *coef, int er, int ei, int dr, int di, int step);
+int gmb_train_coef(int64_t sum_re, int64_t sum_im, int xr, int xi, int log2_symbols,
+                   uint32_t scale_reg, gmb_coef_t *coef);
+int gmb_train_seed(int index);
 
 /* Model internals */
 void gmb_model_error(const char *format, ...);
@@ -238,6 +291,8 @@ void gmb_feq_soft_reset(int line);
 void gmb_feq_push_desc(int line, int tag, int log2n, int epoch, const gmb_sym_t *sym);
 void gmb_feq_add_record(int line, int gen, int seq, uint32_t slope, int known);
 int gmb_feq_final(void);
+void gmb_feq_quiescent(void);
+int gmb_feq_coef_busy(int line);
 
 /* FFT in double precision, unitary scale, all N bins */
 void gmb_fft_double(int log2n, const double *in_re, const double *in_im, double *out_re,

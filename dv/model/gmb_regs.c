@@ -2,6 +2,7 @@
 
 #include <string.h>
 
+#include "gmb_cor_model.h"
 #include "gmb_model_int.h"
 
 /* What the model expects of one APB response */
@@ -10,6 +11,12 @@ typedef struct {
   uint32_t data;  /* read data */
   uint32_t known; /* bits of data the model can predict */
   int drop_range; /* DROP_COUNT: data or data + 1 */
+
+  /* two-word entries: the low words a read may return, each with the high word it keeps */
+  int choices;
+  int keeps_snapshot;
+  uint32_t choice[2];
+  uint32_t choice_high[2];
 } expect_t;
 
 static uint32_t strobe_mask(int strb) {
@@ -28,6 +35,33 @@ static uint32_t merge(uint32_t old, uint32_t wdata, int strb) {
 static void expect_value(expect_t *expect, uint32_t data) {
   expect->data = data;
   expect->known = 0xFFFFFFFFu;
+}
+
+static void expect_choice(expect_t *expect, uint32_t low, uint32_t high) {
+  if (expect->choices < 2) {
+    expect->choice[expect->choices] = low;
+    expect->choice_high[expect->choices] = high;
+    expect->choices++;
+  }
+}
+
+/* Low word of a two-word entry: an unknown one leaves the snapshot unknown */
+static void expect_unknown_entry(expect_t *expect, int reason) {
+  expect->keeps_snapshot = 1;
+  expect->choices = 0;
+  expect->known = 0;
+  gmb_model_skip(reason);
+}
+
+/* High word: whatever the last low-word read kept */
+static void expect_snapshot(expect_t *expect, int reason) {
+  int index;
+  if (gmb_m.snapshot_count == 0) {
+    gmb_model_skip(reason);
+    return;
+  }
+  for (index = 0; index < gmb_m.snapshot_count; index++)
+    expect_choice(expect, gmb_m.snapshot[index], gmb_m.snapshot[index]);
 }
 
 static void timed_read(expect_t *expect) {
@@ -79,10 +113,55 @@ static uint32_t line_status(int line) {
          GMB_FIELD_PUT(state->ref_pending, GMB_STATUS_REF_PENDING) |
          GMB_FIELD_PUT(state->load_armed, GMB_STATUS_LOAD_ARMED) |
          GMB_FIELD_PUT(state->load_bank, GMB_STATUS_ACTIVE_LOAD_BANK) |
+         GMB_FIELD_PUT(state->train_busy, GMB_STATUS_TRAIN_BUSY) |
+         GMB_FIELD_PUT(state->train_averaged, GMB_STATUS_TRAIN_AVERAGED) |
+         GMB_FIELD_PUT(state->epower_busy, GMB_STATUS_EPOWER_BUSY) |
+         GMB_FIELD_PUT(gmb_feq_coef_busy(line) == 1, GMB_STATUS_COEF_BUSY) |
          GMB_FIELD_PUT(state->gen, GMB_STATUS_GEN) | GMB_FIELD_PUT(state->epoch, GMB_STATUS_EPOCH);
 }
 
+/* A refusal the model may not be able to decide: 1, 0 or -1 for either */
+static int refusal(int refuse, int unsure) {
+  if (refuse) return 1;
+  if (unsure) {
+    gmb_model_skip(GMB_SKIP_FEQ_RACE);
+    return -1;
+  }
+  return 0;
+}
+
+/* Outcome of a write that -1 leaves to the block */
+static int accepted(expect_t *expect, int outcome, int pslverr_seen) {
+  expect->error = outcome;
+  if (outcome < 0) return !pslverr_seen;
+  return !outcome;
+}
+
 static int line_enabled(int line) { return (gmb_m.line[line].ctrl & GMB_CTRL_ENABLE_MASK) != 0; }
+
+/* Correlator hold: slips, stuffs, offsets and frames wait while a job runs */
+static int cor_hold(int line) {
+  int busy = gmb_cor_busy(line);
+  if (busy < 0) gmb_model_skip(GMB_SKIP_COR_TIMING);
+  return busy;
+}
+
+static void feq_start(int line, int train, int epower) {
+  gmb_line_t *state = &gmb_m.line[line];
+
+  if (train) {
+    state->train_busy = 1;
+    state->train_averaged = 0;
+    state->train_symbols = 0;
+    state->train_zero_count = 0;
+    state->acc_sums = 1;
+  }
+  if (epower) {
+    state->epower_busy = 1;
+    state->epower_symbols = 0;
+    state->acc_sums = 0;
+  }
+}
 
 /* Line registers */
 static void line_register(int line, uint32_t offset, int write, uint32_t wdata, int strb,
@@ -99,11 +178,12 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         state->ctrl = merge(old, wdata, strb) & GMB_CTRL_ALL_MASK;
         if ((state->ctrl ^ old) & GMB_CTRL_ENABLE_MASK)
           gmb_framer_enable(line, (state->ctrl & GMB_CTRL_ENABLE_MASK) != 0);
-        if (state->ctrl & GMB_CTRL_ADAPT_MASK) {
-          /* adaptation rewrites the coefficients in a way the model does not follow */
+        if ((state->ctrl ^ old) & GMB_CTRL_ADAPT_MASK && !gmb_m.quiescent) {
+          /* a symbol starting around the write may or may not adapt */
           memset(state->coef_known, 0, sizeof state->coef_known);
-          state->adapt_seen = 1;
+          gmb_model_skip(GMB_SKIP_FEQ_RACE);
         }
+        if (state->ctrl & GMB_CTRL_ADAPT_MASK) state->adapt_recent = 1;
       } else {
         expect_value(expect, state->ctrl);
       }
@@ -121,6 +201,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
       if (wdata & GMB_CMD_SOFT_RESET_MASK) {
         gmb_framer_soft_reset(line);
         gmb_feq_soft_reset(line);
+        gmb_cor_soft_reset(line);
         return;
       }
       {
@@ -128,24 +209,33 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         int stuff = (wdata & GMB_CMD_STUFF_MASK) != 0;
         int bank = (wdata & GMB_CMD_BANK_SWITCH_MASK) != 0;
         int ref = (wdata & GMB_CMD_REF_SEND_MASK) != 0;
+        int train = (wdata & GMB_CMD_TRAIN_START_MASK) != 0;
+        int epower = (wdata & GMB_CMD_EPOWER_START_MASK) != 0;
         int refuse = 0;
+        int unsure = 0;
 
         if ((slip || stuff) && (state->slip_pending || state->stuff_pending)) refuse = 1;
         if (slip && stuff) refuse = 1;
         if (bank && state->bank_pending) refuse = 1;
         if (ref && state->ref_pending && !state->ref_pending_unsure) refuse = 1;
-        if (!refuse && ref && state->ref_pending_unsure) {
-          gmb_model_skip(GMB_SKIP_REFUSAL_RACE);
-          expect->error = -1;
-          refuse = pslverr_seen;
-        } else {
-          expect->error = refuse;
+        if (slip || stuff) {
+          int hold = cor_hold(line);
+          if (hold > 0) refuse = 1;
+          if (hold < 0) unsure = 1;
         }
-        if (refuse) return;
+        if (train || epower) {
+          int busy = state->train_busy || state->epower_busy;
+          if (busy || (train && epower)) refuse = 1;
+          if (state->train_unsure || state->epower_unsure) unsure = 1;
+        }
+        if (ref && state->ref_pending_unsure) unsure = 1;
+        if (!accepted(expect, refusal(refuse, unsure), pslverr_seen)) return;
+
         if (slip) state->slip_pending = 1;
         if (stuff) state->stuff_pending = 1;
         if (bank) state->bank_pending = 1;
         if (ref) gmb_framer_ref_send(line);
+        feq_start(line, train, epower);
       }
       return;
 
@@ -161,6 +251,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         expect->error = 1;
         return;
       }
+      if (!accepted(expect, refusal(cor_hold(line) > 0, cor_hold(line) < 0), pslverr_seen)) return;
       state->frame = value;
       return;
 
@@ -173,6 +264,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         expect->error = 1;
         return;
       }
+      if (!accepted(expect, refusal(cor_hold(line) > 0, cor_hold(line) < 0), pslverr_seen)) return;
       state->offset_pending = 1;
       state->offset_value = (int)GMB_FIELD_GET(wdata, GMB_OFFSET_VALUE);
       return;
@@ -239,7 +331,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
 
     case GMB_LINE_IRQ_STATUS:
       if (write) {
-        irq_write(state->irq, GMB_IRQ_LINE_BITS, wdata & strobe_mask(strb));
+        irq_write(state->irq, GMB_IRQ_LINE_BITS, wdata & strobe_mask(strb) & GMB_LINE_IRQ_ALL_MASK);
         return;
       }
       line_irq_read(line, &value, &known);
@@ -276,9 +368,167 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
       timed_read(expect);
       return;
 
+    case GMB_COR_CFG0:
+    case GMB_COR_CFG1: {
+      uint32_t *reg = offset == GMB_COR_CFG0 ? &state->cor_cfg0 : &state->cor_cfg1;
+      uint32_t fields = offset == GMB_COR_CFG0 ? GMB_COR_CFG0_ALL_MASK : GMB_COR_CFG1_ALL_MASK;
+      int busy;
+      if (!write) {
+        expect_value(expect, *reg);
+        return;
+      }
+      value = merge(*reg, wdata, strb) & fields;
+      if (offset == GMB_COR_CFG0 && !gmb_cor_cfg0_valid(value)) {
+        expect->error = 1;
+        return;
+      }
+      busy = cor_hold(line);
+      if (!accepted(expect, refusal(busy > 0, busy < 0), pslverr_seen)) return;
+      *reg = value;
+      return;
+    }
+
+    case GMB_COR_CMD:
+      if (!write) {
+        expect_value(expect, 0);
+        return;
+      }
+      if (!full) {
+        expect->error = 1;
+        return;
+      }
+      if (wdata & GMB_COR_CMD_START_MASK) gmb_cor_start(line, state->cor_cfg0, state->cor_cfg1);
+      return;
+
+    case GMB_COR_STATUS:
+      if (write) {
+        expect->error = 1;
+        return;
+      }
+      expect->data = gmb_cor_status(line, &expect->known);
+      if (expect->known != 0xFFFFFFFFu) gmb_model_skip(GMB_SKIP_COR_TIMING);
+      return;
+
+    case GMB_FEQ_ADAPT:
+      if (write) {
+        uint32_t old = state->feq_adapt;
+        state->feq_adapt = merge(old, wdata, strb) & GMB_FEQ_ADAPT_STEP_MASK;
+        if (state->feq_adapt != old && (state->ctrl & GMB_CTRL_ADAPT_MASK) && !gmb_m.quiescent) {
+          memset(state->coef_known, 0, sizeof state->coef_known);
+          gmb_model_skip(GMB_SKIP_FEQ_RACE);
+        }
+      } else {
+        expect_value(expect, state->feq_adapt);
+      }
+      return;
+
+    case GMB_FEQ_EPOWER:
+      if (!write) {
+        expect_value(expect, state->feq_epower);
+        return;
+      }
+      if (!accepted(expect, refusal(state->epower_busy, state->epower_unsure), pslverr_seen))
+        return;
+      state->feq_epower = merge(state->feq_epower, wdata, strb) & GMB_FEQ_EPOWER_LOG2_SYMBOLS_MASK;
+      return;
+
+    case GMB_FEQ_TRAIN:
+    case GMB_FEQ_SCALE: {
+      uint32_t *reg = offset == GMB_FEQ_TRAIN ? &state->feq_train : &state->feq_scale;
+      uint32_t fields = offset == GMB_FEQ_TRAIN
+                            ? (GMB_FEQ_TRAIN_LOG2_SYMBOLS_MASK | GMB_FEQ_TRAIN_EPOCH_MASK)
+                            : (GMB_FEQ_SCALE_MANTISSA_MASK | GMB_FEQ_SCALE_EXPONENT_MASK);
+      if (!write) {
+        expect_value(expect, *reg);
+        return;
+      }
+      if (!accepted(expect, refusal(state->train_busy, state->train_unsure), pslverr_seen)) return;
+      *reg = merge(*reg, wdata, strb) & fields;
+      return;
+    }
+
+    case GMB_FEQ_TRAIN_STATUS:
+      if (write) {
+        expect->error = 1;
+        return;
+      }
+      expect_value(expect,
+                   GMB_FIELD_PUT(state->train_zero_count < 0 ? 0 : state->train_zero_count,
+                                 GMB_FEQ_TRAIN_STATUS_ZERO_COUNT) |
+                       GMB_FIELD_PUT(state->train_symbols, GMB_FEQ_TRAIN_STATUS_SYMBOLS));
+      if (state->train_zero_count < 0) expect->known &= ~GMB_FEQ_TRAIN_STATUS_ZERO_COUNT_MASK;
+      timed_read(expect);
+      return;
+
     default:
       expect->error = 1;
       return;
+  }
+}
+
+/* Coefficient entry as the register view shows it */
+static void coef_words(const gmb_coef_t *coef, uint32_t *low, uint32_t *high) {
+  int cr = (int)(coef->re >> GMB_COEF_GUARD_BITS);
+  int ci = (int)(coef->im >> GMB_COEF_GUARD_BITS);
+  *low = (uint32_t)cr;
+  *high = ((uint32_t)ci & 0x00FFFFFFu) | GMB_FIELD_PUT(coef->exp, GMB_FCOEF_EXP);
+}
+
+static void coef_read(const gmb_line_t *state, int tone, expect_t *expect) {
+  uint32_t low;
+  uint32_t high;
+
+  if (!state->coef_known[tone] ||
+      (state->coef_recent[tone] && !gmb_m.quiescent && !state->coef_prev_known[tone])) {
+    expect_unknown_entry(expect, GMB_SKIP_UNKNOWN_TABLE);
+    return;
+  }
+  expect->keeps_snapshot = 1;
+  coef_words(&state->coef[tone], &low, &high);
+  expect_choice(expect, low, high);
+  if (state->coef_recent[tone] && !gmb_m.quiescent) {
+    coef_words(&state->coef_prev[tone], &low, &high);
+    expect_choice(expect, low, high);
+  }
+}
+
+/* Accumulator pair as the current view shows it, or 0 when the entry was
+   written in the other view */
+static int acc_pair(const gmb_line_t *state, const gmb_acc_t *acc, int pair, uint64_t *value) {
+  if (!state->acc_sums) {
+    if (pair == 1) {
+      *value = 0;
+      return 1;
+    }
+    *value = (uint64_t)acc->a;
+    return acc->kind == GMB_ACC_POWER;
+  }
+  *value = (uint64_t)(pair == 0 ? acc->a : acc->b);
+  return acc->kind == GMB_ACC_SUMS;
+}
+
+static void acc_read(const gmb_line_t *state, int tone, int pair, expect_t *expect) {
+  uint64_t value;
+  int fresh = state->acc_recent[tone] && !gmb_m.quiescent;
+
+  if (!state->acc_sums && pair == 1) {
+    expect->keeps_snapshot = 1;
+    expect_choice(expect, 0, 0);
+    return;
+  }
+  if (!state->acc_known[tone] || !acc_pair(state, &state->acc[tone], pair, &value) ||
+      (fresh && !state->acc_prev_known[tone])) {
+    expect_unknown_entry(expect, GMB_SKIP_UNKNOWN_TABLE);
+    return;
+  }
+  expect->keeps_snapshot = 1;
+  expect_choice(expect, (uint32_t)value, (uint32_t)(value >> 32));
+  if (fresh) {
+    if (!acc_pair(state, &state->acc_prev[tone], pair, &value)) {
+      expect_unknown_entry(expect, GMB_SKIP_UNKNOWN_TABLE);
+      return;
+    }
+    expect_choice(expect, (uint32_t)value, (uint32_t)(value >> 32));
   }
 }
 
@@ -288,7 +538,6 @@ static void line_table(int line, uint32_t offset, int write, uint32_t wdata, int
   gmb_line_t *state = &gmb_m.line[line];
   int n_max = gmb_n_max();
   int enabled = line_enabled(line);
-  uint32_t word;
 
   if (write && strb != 0xF) {
     expect->error = 1;
@@ -372,37 +621,83 @@ static void line_table(int line, uint32_t offset, int write, uint32_t wdata, int
 
     if (!write) {
       if (second) {
-        if (gmb_m.snapshot_known)
-          expect_value(expect, gmb_m.snapshot);
-        else
-          gmb_model_skip(state->adapt_seen ? GMB_SKIP_ADAPT_COEF : GMB_SKIP_UNKNOWN_TABLE);
+        expect_snapshot(expect, GMB_SKIP_UNKNOWN_TABLE);
         return;
       }
-      gmb_m.snapshot_known = state->coef_known[tone];
-      if (!state->coef_known[tone]) {
-        gmb_model_skip(state->adapt_seen ? GMB_SKIP_ADAPT_COEF : GMB_SKIP_UNKNOWN_TABLE);
-        return;
-      }
-      gmb_m.snapshot = GMB_FIELD_PUT(state->coef_im[tone], GMB_FCOEF_CI) |
-                       ((uint32_t)gmb_sext((uint32_t)state->coef_im[tone], 18) & 0x00FC0000u) |
-                       GMB_FIELD_PUT(state->coef_exp[tone], GMB_FCOEF_EXP);
-      expect_value(expect, (uint32_t)state->coef_re[tone]);
+      coef_read(state, tone, expect);
       return;
     }
 
-    if (state->ctrl & GMB_CTRL_ADAPT_MASK) {
+    {
+      int busy = gmb_feq_coef_busy(line);
+      int adapt = (state->ctrl & GMB_CTRL_ADAPT_MASK) != 0;
+      if (!accepted(expect, refusal(adapt || busy > 0, busy < 0), pslverr_seen)) return;
+    }
+    if (!second) {
+      gmb_m.staging = wdata;
+      return;
+    }
+    state->coef[tone].re = (int64_t)gmb_sext(gmb_m.staging, GMB_FCOEF_MANTISSA_WIDTH)
+                           << GMB_COEF_GUARD_BITS;
+    state->coef[tone].im = (int64_t)gmb_sext(wdata, GMB_FCOEF_MANTISSA_WIDTH)
+                           << GMB_COEF_GUARD_BITS;
+    state->coef[tone].exp = (int)GMB_FIELD_GET(wdata, GMB_FCOEF_EXP);
+    state->coef_known[tone] = 1;
+    state->coef_recent[tone] = 0;
+    return;
+  }
+
+  /* FEQ accumulators, four words per tone, read-only */
+  if (offset >= GMB_FACC && offset < GMB_FACC + 8u * (uint32_t)n_max) {
+    int word_index = (int)((offset - GMB_FACC) / 4);
+    if (write) {
       expect->error = 1;
       return;
     }
-    if (!second) {
-      gmb_m.staging_re = gmb_sext(wdata, GMB_FCOEF_MANTISSA_WIDTH);
+    if (word_index & 1) {
+      expect_snapshot(expect, GMB_SKIP_UNKNOWN_TABLE);
       return;
     }
-    word = wdata & 0x00FFFFFFu;
-    state->coef_re[tone] = gmb_m.staging_re;
-    state->coef_im[tone] = gmb_sext(word, GMB_FCOEF_MANTISSA_WIDTH);
-    state->coef_exp[tone] = (int)GMB_FIELD_GET(wdata, GMB_FCOEF_EXP);
-    state->coef_known[tone] = 1;
+    acc_read(state, word_index / 4, (word_index / 2) & 1, expect);
+    return;
+  }
+
+  /* Correlations, two words per entry */
+  if (offset >= GMB_COR_TABLE && offset < GMB_COR_TABLE + 8u * GMB_COR_WORDS) {
+    int entry = (int)((offset - GMB_COR_TABLE) / 8);
+    int second = ((offset - GMB_COR_TABLE) / 4) & 1;
+    int64_t values[2];
+    int count;
+    int index;
+
+    if (!write) {
+      if (second) {
+        expect_snapshot(expect, GMB_SKIP_UNKNOWN_TABLE);
+        return;
+      }
+      count = gmb_cor_word(line, entry, values);
+      if (count == 0) {
+        expect_unknown_entry(expect, GMB_SKIP_COR_TIMING);
+        return;
+      }
+      expect->keeps_snapshot = 1;
+      for (index = 0; index < count; index++)
+        expect_choice(expect, (uint32_t)values[index], (uint32_t)(values[index] >> 32));
+      return;
+    }
+    {
+      int busy = gmb_cor_busy(line);
+      if (!accepted(expect, refusal(busy > 0, busy < 0), pslverr_seen)) return;
+    }
+    if (!second) {
+      gmb_m.staging = wdata;
+      return;
+    }
+    {
+      uint64_t raw = ((uint64_t)(wdata & 0xFFFFu) << 32) | gmb_m.staging;
+      uint64_t sign = (uint64_t)1 << 47;
+      gmb_cor_write(line, entry, (int64_t)(raw ^ sign) - (int64_t)sign);
+    }
     return;
   }
 
@@ -506,10 +801,11 @@ static void global_register(uint32_t offset, int write, uint32_t wdata, int strb
 
 int gmb_m_apb(int write, int addr, int wdata, int strb, int prdata_seen, int pslverr_seen) {
   uint32_t address = (uint32_t)addr & 0x1FFFFFu;
-  expect_t expect = {0, 0, 0, 0};
+  expect_t expect;
   uint32_t seen = (uint32_t)prdata_seen;
   int mismatch = 0;
 
+  memset(&expect, 0, sizeof expect);
   strb &= 0xF;
   write = write != 0;
   pslverr_seen = pslverr_seen != 0;
@@ -536,6 +832,27 @@ int gmb_m_apb(int write, int addr, int wdata, int strb, int prdata_seen, int psl
     return 1;
   }
   if (write || pslverr_seen) return 0;
+
+  /* a read of a two-word entry must be one of the values the model allows */
+  if (expect.choices > 0) {
+    int index;
+    int kept = 0;
+    for (index = 0; index < expect.choices; index++)
+      if (expect.choice[index] == seen) {
+        if (expect.keeps_snapshot) gmb_m.snapshot[kept++] = expect.choice_high[index];
+        else kept++;
+      }
+    if (kept == 0) {
+      gmb_model_error("APB read 0x%06x: prdata 0x%08x, expected 0x%08x%s", address, seen,
+                      expect.choice[0], expect.choices > 1 ? " or the value before the last write"
+                                                           : "");
+      if (expect.keeps_snapshot) gmb_m.snapshot_count = 0;
+      return 1;
+    }
+    if (expect.keeps_snapshot) gmb_m.snapshot_count = kept;
+    return 0;
+  }
+  if (expect.keeps_snapshot) gmb_m.snapshot_count = 0;
 
   if (expect.drop_range)
     mismatch = seen != expect.data && seen != expect.data + 1;

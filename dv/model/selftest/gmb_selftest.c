@@ -5,6 +5,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "gmb_cor_model.h"
 #include "gmb_model_int.h"
 
 static int failures;
@@ -25,6 +26,10 @@ static int random_range(int low, int high) {
 static void fail(const char *what) {
   failures++;
   printf("FAIL %s\n", what);
+}
+
+static uint64_t magnitude64(int64_t value) {
+  return value < 0 ? (uint64_t)0 - (uint64_t)value : (uint64_t)value;
 }
 
 /* FFT against a direct DFT in long double */
@@ -404,6 +409,176 @@ static void check_framer(void) {
   if (mismatches || position) fail("framer and TEQ end to end");
 }
 
+/* Training arithmetic: the worked example of the FEQ document, and the
+   chain against the exact quotient in long double */
+static void check_training_arith(void) {
+  gmb_coef_t coef;
+  int outcome;
+  int index;
+  int checked = 0;
+  int worst_bits = 99;
+  int wrong = 0;
+
+  outcome = gmb_train_coef(16000, 0, 0, 2000, 4, 32768, &coef);
+  if (outcome != 0 || coef.re != 0 || coef.im != (int64_t)65535 << 16 || coef.exp != 16) {
+    printf("training example: outcome %d, C (%lld, %lld) >> 16, e %d\n", outcome,
+           (long long)coef.re, (long long)coef.im, coef.exp);
+    fail("training worked example");
+  }
+  for (index = 0; index < 256; index++) {
+    long double exact = ldexpl(1.0L, 26) / (513 + 2 * index);
+    if (gmb_train_seed(index) != (int)llroundl(exact) || gmb_train_seed(index) >= (1 << 17)) {
+      printf("training seed %d: %d, 2^26 / (513 + 2i) = %.3Lf\n", index, gmb_train_seed(index),
+             exact);
+      fail("training seed table");
+      break;
+    }
+  }
+
+  for (index = 0; index < 200000; index++) {
+    int sum_bits = random_range(1, 38);
+    int64_t sr = (int64_t)(next_random() % ((uint64_t)1 << sum_bits)) - ((int64_t)1 << (sum_bits - 1));
+    int64_t si = (int64_t)(next_random() % ((uint64_t)1 << sum_bits)) - ((int64_t)1 << (sum_bits - 1));
+    int x_bits = random_range(1, 31);
+    int xr = (int)((int64_t)(next_random() % ((uint64_t)1 << x_bits)) - ((int64_t)1 << (x_bits - 1)));
+    int xi = (int)((int64_t)(next_random() % ((uint64_t)1 << x_bits)) - ((int64_t)1 << (x_bits - 1)));
+    int log2_symbols = random_range(0, 7);
+    int mantissa = random_range(0, 65535);
+    int exponent = random_range(-32, 31);
+    uint32_t scale = (uint32_t)mantissa | (((uint32_t)exponent & 63u) << 16);
+    long double power = (long double)sr * sr + (long double)si * si;
+    long double factor = ldexpl((long double)mantissa, exponent - 16 + log2_symbols);
+    long double wanted_re;
+    long double wanted_im;
+    long double size;
+
+    if (random_range(0, 99) == 0) si = sr = 0;
+    if (random_range(0, 99) == 0) xr = xi = 0;
+    power = (long double)sr * sr + (long double)si * si;
+    outcome = gmb_train_coef(sr, si, xr, xi, log2_symbols, scale, &coef);
+    if (power == 0.0L) {
+      if (outcome != 1 || coef.re || coef.im || coef.exp) wrong++;
+      continue;
+    }
+    wanted_re = factor * ((long double)xr * sr + (long double)xi * si) / power;
+    wanted_im = factor * ((long double)xi * sr - (long double)xr * si) / power;
+    size = sqrtl(wanted_re * wanted_re + wanted_im * wanted_im);
+    if ((xr == 0 && xi == 0) || mantissa == 0) {
+      if (outcome != 2 || coef.re || coef.im || coef.exp) wrong++;
+      continue;
+    }
+    if (outcome == 1) {
+      /* too large for any shift: the mantissa would need e below 0 */
+      if (size < ldexpl(1.0L, 15)) {
+        printf("training: zeroed as too large, |C| = %.3Lg\n", size);
+        wrong++;
+      }
+      continue;
+    }
+    if (outcome == 2) {
+      if (size > ldexpl(1.0L, 17 - GMB_COEF_EXP_MAX)) {
+        printf("training: zeroed as too small, |C| = %.3Lg\n", size);
+        wrong++;
+      }
+      continue;
+    }
+    {
+      long double got_re = ldexpl((long double)(coef.re >> 16), -coef.exp);
+      long double got_im = ldexpl((long double)(coef.im >> 16), -coef.exp);
+      long double error = sqrtl((got_re - wanted_re) * (got_re - wanted_re) +
+                                (got_im - wanted_im) * (got_im - wanted_im)) / size;
+      int bits = error > 0.0L ? (int)floorl(-log2l(error)) : 64;
+      uint64_t larger = magnitude64(coef.re >> 16) > magnitude64(coef.im >> 16)
+                            ? magnitude64(coef.re >> 16)
+                            : magnitude64(coef.im >> 16);
+      if (bits < worst_bits) worst_bits = bits;
+      if (bits < 12 || larger < (1u << 15) || larger > (1u << 16)) {
+        if (wrong < 5)
+          printf("training: S (%lld, %lld) X (%d, %d) A %d scale 0x%06x: C (%lld, %lld) e %d, "
+                 "error 2^-%d\n",
+                 (long long)sr, (long long)si, xr, xi, log2_symbols, scale,
+                 (long long)(coef.re >> 16), (long long)(coef.im >> 16), coef.exp, bits);
+        wrong++;
+      }
+      checked++;
+    }
+  }
+  printf("training: %d initial coefficients against the exact quotient, worst error 2^-%d, %d "
+         "wrong\n",
+         checked, worst_bits, wrong);
+  if (wrong) fail("training coefficients");
+}
+
+/* LMS: the update against mu C E conj(D) / 2^L in long double, and the
+   renormalization range */
+static void check_lms(void) {
+  int index;
+  int wrong = 0;
+
+  for (index = 0; index < 200000; index++) {
+    gmb_coef_t before;
+    gmb_coef_t after;
+    int bits = random_range(1, 15);
+    int xs[1 << 15];
+    int ys[1 << 15];
+    int count = gmb_constellation(bits, xs, ys);
+    int pick = random_range(0, count - 1);
+    int dr = xs[pick];
+    int di = ys[pick];
+    int er = random_range(-32768, 32767) >> random_range(0, 14);
+    int ei = random_range(-32768, 32767) >> random_range(0, 14);
+    int step = random_range(0, 15);
+    int size = gmb_bitlen((uint64_t)(dr * dr + di * di));
+    long double cr;
+    long double ci;
+    long double pr = (long double)er * dr + (long double)ei * di;
+    long double pi = (long double)ei * dr - (long double)er * di;
+    long double scale = ldexpl(1.0L, 2 - step - size);
+    long double want_re;
+    long double want_im;
+    long double got_re;
+    long double got_im;
+    int64_t mant_re;
+    int64_t mant_im;
+    uint64_t larger;
+
+    before.re = (int64_t)random_range(-131072, 131071) * 65536 + random_range(0, 65535);
+    before.im = (int64_t)random_range(-131072, 131071) * 65536 + random_range(0, 65535);
+    before.exp = random_range(0, 63);
+    after = before;
+    gmb_lms_update(&after, er, ei, dr, di, step);
+
+    /* mu C E conj(D) / 2^L with mu = 2^-(STEP + 4), in units of the extended mantissa */
+    cr = (long double)(before.re >> 16);
+    ci = (long double)(before.im >> 16);
+    want_re = (long double)before.re - (cr * pr - ci * pi) * scale;
+    want_im = (long double)before.im - (cr * pi + ci * pr) * scale;
+    if (want_re > ldexpl(1.0L, 33) - 1) want_re = ldexpl(1.0L, 33) - 1;
+    if (want_re < -ldexpl(1.0L, 33)) want_re = -ldexpl(1.0L, 33);
+    if (want_im > ldexpl(1.0L, 33) - 1) want_im = ldexpl(1.0L, 33) - 1;
+    if (want_im < -ldexpl(1.0L, 33)) want_im = -ldexpl(1.0L, 33);
+    got_re = ldexpl((long double)after.re, before.exp - after.exp);
+    got_im = ldexpl((long double)after.im, before.exp - after.exp);
+    if (fabsl(got_re - want_re) > 2.5L || fabsl(got_im - want_im) > 2.5L) {
+      if (wrong < 5)
+        printf("lms: C (%lld, %lld) e %d, E (%d, %d), D (%d, %d), step %d: C' (%lld, %lld) e %d, "
+               "wanted (%.1Lf, %.1Lf)\n",
+               (long long)before.re, (long long)before.im, before.exp, er, ei, dr, di, step,
+               (long long)after.re, (long long)after.im, after.exp, want_re, want_im);
+      wrong++;
+    }
+
+    mant_re = after.re >> 16;
+    mant_im = after.im >> 16;
+    larger = magnitude64(mant_re) > magnitude64(mant_im) ? magnitude64(mant_re) : magnitude64(mant_im);
+    if (after.exp < before.exp - 1 || after.exp > before.exp + 1) wrong++;
+    if (after.exp < before.exp && larger >= (1u << 17)) wrong++;
+    if (after.exp > before.exp && larger >= (1u << 15)) wrong++;
+  }
+  printf("lms: 200000 updates against the exact step, %d wrong\n", wrong);
+  if (wrong) fail("LMS update");
+}
+
 /* Whole chain on a clean loop: channel, framer, FFT engine and FEQ with the
    ideal coefficients must land every tone on its transmitted point */
 static void long_double_tone(int yr, int yi, int cr, int ci, int e, int g, int bits, int *out) {
@@ -501,7 +676,7 @@ static void check_chain(int loop_id, int ce, const int *taps, int shift) {
       int x;
       int y;
       long_double_tone(re[tone], im[tone], coef[tone][0], coef[tone][1], coef[tone][2],
-                       bits[tone] ? 65536 : 0, bits[tone], out);
+                       65536, bits[tone], out);
       mismatches += gmb_m_dmp_beat(0, bits[tone] | (tone << 5), out[0] & 0xFFFFF,
                                    out[1] & 0xFFFFF, out[2] & 0xFFFF, out[3] & 0xFFFF,
                                    tone == n / 2 - 1);
@@ -548,7 +723,7 @@ static int expect_tones(const int *re, const int *im, int count, int short_symbo
     int out[6];
     int last = tone == count - 1;
     long_double_tone(re[tone], im[tone], coef[tone][0], coef[tone][1], coef[tone][2],
-                     bits[tone] ? 65536 : 0, bits[tone], out);
+                     65536, bits[tone], out);
     mismatches += gmb_m_dmp_beat(0, bits[tone] | ((short_symbol && last) << 4) | (tone << 5),
                                  out[0] & 0xFFFFF, out[1] & 0xFFFFF, out[2] & 0xFFFF,
                                  out[3] & 0xFFFF, last);
@@ -673,7 +848,7 @@ static void check_registers(void) {
   expect_read(GMB_FRAME, 14, 0);
   expect_read(GMB_STATUS, 0, 0);
   expect_read(GMB_SEQ, 0, 0);
-  expect_read(0x050, 0, 1);
+  expect_read(0x04C, 0, 1);
   expect_read(0x002, 0, 1);
   expect_read(GMB_LINE_STRIDE + GMB_CTRL, 0, 1);
   expect_read(global + 0x038, 0, 1);
@@ -768,7 +943,7 @@ static void check_registers(void) {
 
   /* interrupt enables and W1C */
   expect_write(GMB_LINE_IRQ_ENABLE, -1, 0xF, 0);
-  expect_read(GMB_LINE_IRQ_ENABLE, 0x7F, 0);
+  expect_read(GMB_LINE_IRQ_ENABLE, (int)GMB_LINE_IRQ_ALL_MASK, 0);
   expect_write(global + GMB_GLOBAL_IRQ_ENABLE, -1, 0xF, 0);
   expect_read(global + GMB_GLOBAL_IRQ_ENABLE, 0x3F, 0);
   expect_read(GMB_LINE_IRQ_STATUS, 0, 0);
@@ -995,6 +1170,8 @@ int main(int argc, char **argv) {
     check_chain(3, 300, three_taps, 12);
   }
   check_framing();
+  check_training_arith();
+  check_lms();
   check_soft_reset();
   check_line_card();
   check_header(root);
