@@ -165,6 +165,9 @@ package gmb_tb_agents_pkg;
     int          min_spacing;
     longint      forced_period_q16[4];
 
+    // Lines fed by the periodic training source instead of the channel
+    bit          training_source  [4];
+
     function new(gmb_vif_t vif, gmb_tb_rng rng, gmb_tb_state state, gmb_tb_build build);
       this.vif = vif;
       this.rng = rng;
@@ -180,6 +183,7 @@ package gmb_tb_agents_pkg;
         urgent[line] = 0;
         period_q16[line] = 11 * 65536;
         forced_period_q16[line] = 0;
+        training_source[line] = 0;
         next_due_q16[line] = 0;
         last_taken[line] = -min_spacing;
       end
@@ -216,6 +220,10 @@ package gmb_tb_agents_pkg;
 
     function void stop(int line);
       running[line] = 0;
+    endfunction
+
+    function int next_sample(int line);
+      return training_source[line] ? gmb_trn_next_sample(line) : gmb_ch_next_sample(line);
     endfunction
 
     function int pending_of(int line);
@@ -266,9 +274,8 @@ package gmb_tb_agents_pkg;
         for (int source = 0; source < build.num_lines; source++) begin
           if (!running[source]) continue;
           while (next_due_q16[source] <= state.cycle * 65536) begin
-            queue_s0[source].push_back(gmb_ch_next_sample(source));
-            queue_s1[source].push_back((build.samples_per_beat > 1) ? gmb_ch_next_sample(source
-                                       ) : 0);
+            queue_s0[source].push_back(next_sample(source));
+            queue_s1[source].push_back((build.samples_per_beat > 1) ? next_sample(source) : 0);
             queue_due[source].push_back(next_due_q16[source]);
             next_due_q16[source] += period_q16[source];
           end
@@ -323,6 +330,7 @@ package gmb_tb_agents_pkg;
     bit          open;
 
     gmb_fft_item waiting         [          $];
+    gmb_fft_item last_data       [          4];
     longint      last_due;
     int          returned;
     gmb_fault_e  fault_plan[int];
@@ -423,6 +431,7 @@ package gmb_tb_agents_pkg;
         item.re[tone] = re_buffer[tone];
         item.im[tone] = im_buffer[tone];
       end
+      if (((tag >> 20) & 1) == 0) last_data[line] = item;
       item.due = state.cycle + rng.range(latency_min, latency_max);
       if (item.due < last_due) item.due = last_due;
       last_due = item.due;
@@ -603,6 +612,7 @@ package gmb_tb_agents_pkg;
 
     // Decisions against the transmitted points
     bit                     decision_check         [4];
+    bit                     decision_training      [4];
     int                     decision_seq_base      [4];
     int                     fft_data_seq           [4] [$];
     int                     dmp_seq;
@@ -637,6 +647,7 @@ package gmb_tb_agents_pkg;
         dmp_symbols[line] = 0;
         dmp_beats[line] = 0;
         decision_check[line] = 0;
+        decision_training[line] = 0;
         decision_seq_base[line] = 0;
         line_decisions[line] = 0;
         first_cycle_line[line] = -1;
@@ -787,7 +798,9 @@ package gmb_tb_agents_pkg;
       if (er == 32767 || er == -32768 || ei == 32767 || ei == -32768) return;
       dr = (zr - er) / 1024;
       di = (zi - ei) / 1024;
-      void'(gmb_ch_tx_point(line, dmp_seq - decision_seq_base[line], tone, tx_re, tx_im));
+      if (decision_training[line])
+        void'(gmb_trn_tx_point(line, dmp_seq - decision_seq_base[line], tone, tx_re, tx_im));
+      else void'(gmb_ch_tx_point(line, dmp_seq - decision_seq_base[line], tone, tx_re, tx_im));
       decisions++;
       line_decisions[line]++;
       gmb_tb_cover::hit("decision_against_transmitter");

@@ -88,6 +88,37 @@ package gmb_tb_model_pkg;
   );
   import "DPI-C" function int gmb_ch_clip_count(input int line);
 
+  // Periodic training source
+  import "DPI-C" function void gmb_trn_config(
+    input int  line,
+    input int  log2n,
+    input int  ce,
+    input int  loop_id,
+    input real snr_db,
+    input int  seed
+  );
+  import "DPI-C" function void gmb_trn_constant(
+    input int line,
+    input int log2n,
+    input int value
+  );
+  import "DPI-C" function void gmb_trn_data(
+    input int line,
+    input int on
+  );
+  import "DPI-C" function int gmb_trn_next_sample(input int line);
+  import "DPI-C" function int gmb_trn_ref_word(
+    input int line,
+    input int word
+  );
+  import "DPI-C" function int gmb_trn_tx_point(
+    input  int line,
+    input  int seq,
+    input  int tone,
+    output int re,
+    output int im
+  );
+
   // FFT engine
   import "DPI-C" function void gmb_fft_symbol(
     input  int log2n,

@@ -25,5 +25,14 @@ TESTS_COMMON := \
 	overrun:1 \
 	noise:1
 
-TESTS_CPE := $(TESTS_COMMON)
-TESTS_LC := $(TESTS_COMMON)
+# FEQ training, adaptation and error power, and the correlator
+TESTS_TRAIN := \
+	regs_train:1 \
+	feq_train:1 \
+	feq_adapt:1 \
+	epower:1 \
+	train_epoch:1 \
+	cor:1
+
+TESTS_CPE := $(TESTS_COMMON) $(TESTS_TRAIN)
+TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN)
