@@ -47,6 +47,9 @@ test, drawn from that seed.
    * - tests
      - ``gmb_tb_tests_pkg.sv``
      - one class per test
+   * - training tests
+     - ``gmb_tb_train_tests_pkg.sv``
+     - tests of FEQ training, adaptation, error power and the correlator
 
 The monitor samples every port at the rising edge and calls the model in a
 fixed order: AFE, APB, FFT out, FFT return, demapper. It also checks the
@@ -64,6 +67,17 @@ latency. It applies random backpressure, stalls of a set length, and one fault
 per planned symbol on the return stream: a missing TLAST, an early TLAST,
 extra tones, a wrong tag or a lost symbol. The demapper sink applies random
 backpressure and stalls.
+
+A line can also be fed by the model's periodic training source in place of
+the channel. It sends one fixed 16-QAM symbol on tones 1 to N/2 - 2 with its
+cyclic extension, over and over, through a short loop with optional noise.
+The same symbol, as 16-bit samples, is what the tests write into the line's
+reference window. A point P leaves the source as a tone of 1024 P, a power of
+two, so an ``FEQ_SCALE`` of 2^-8 (M = 2^15, F = -7) gives coefficients of
+1/H that land the received tones on the grid. After training the source
+switches to random 16-QAM symbols, numbered like the channel's, so the
+monitor can compare decisions with the transmitted points. It can also send
+a constant value, which the correlator test uses to saturate a sum.
 
 Timing rules of the stimulus
 ----------------------------
@@ -84,6 +98,22 @@ model can check it.
   compare decisions with the transmitted points.
 * Table writes under traffic go only where the datapath does not read: the
   inactive TEQ bank, the inactive loading bank and the reference window.
+* ``CTRL.ADAPT``, ``FEQ_ADAPT`` and ``CMD.EPOWER_START`` are written at a
+  quiescent point, so the first symbol they apply to is fixed. If ADAPT or
+  STEP changes while traffic runs, the model stops predicting that line's
+  coefficients. ``CMD.TRAIN_START`` may be written under traffic when every
+  symbol in flight belongs to another TEQ epoch, because such symbols are not
+  averaged either way.
+
+The model handles the FEQ's own writes and the correlator's pass sums as
+follows. The block writes a tone's coefficient or accumulator about 35
+cycles after the model has seen the tone, and a correlation word a few
+hundred cycles after the pass has ended. While traffic runs, a read of a
+two-word entry may therefore return the value before the latest write or the
+value after it, and the high word must come from the same value as the low
+word. Status bits that the block sets after the model (TRAIN_AVERAGED, the
+end of training, error power or a correlation job, SATURATED) are checked
+only at quiescent points.
 
 The block starts from a random state. At power-on a reset net can start at
 its asserted value and then gets no falling edge, so in simulation its flops
@@ -118,7 +148,8 @@ Tests
 
 The test list runs each test on both builds. Every test uses the maximum
 contracted AFE rate (one beat per line per 11 cycles) at every N, which keeps
-small-N tests short. The whole list takes about half a minute on 8 cores.
+small-N tests short. The whole list of both builds takes about a minute on 8 cores, most of it
+in ``cor``, whose saturating job needs 2^17 samples.
 
 .. list-table::
    :header-rows: 1
@@ -239,14 +270,86 @@ small-N tests short. The whole list takes about half a minute on 8 cores.
        keeps running.
      - ``frame_changed_running``
      - configuration applied at the next period boundary
+   * - ``regs_train``
+     - Reset values, field masks and byte strobes of the FEQ and correlator
+       registers, write refusals of the read-only ones, every new interrupt
+       enable bit, the accumulator window as read-only, the end of the
+       accumulator and correlation windows, a correlation entry written and
+       read back with bit 47 sign-extended, and the refusals of
+       ``CMD.TRAIN_START`` and ``CMD.EPOWER_START`` against each other,
+       ``FEQ_TRAIN`` and ``FEQ_SCALE`` while training, and ``FEQ_EPOWER``
+       while a window is open. A soft reset ends training without
+       TRAIN_DONE, and a correlator start without samples stays busy, holds
+       slips and ends with a soft reset.
+     - ``apb_pslverr``
+     - "Meeting requests" of training, error power and the correlator
+   * - ``feq_train``
+     - Training end to end at N = 512 and 1,024 from the periodic source
+       through a four-tap loop at 45 dB: an average of four symbols, COEF_BUSY
+       and the refused writes while waiting for the reference, the sums read
+       during the wait, the reference symbol sent between data symbols, every
+       initial coefficient read back bit for bit, then three data symbols
+       whose decisions must all equal the transmitted points.
+     - ``feq_trained_log2n_9``, ``feq_trained_log2n_10``,
+       ``decision_against_transmitter``
+     - initial coefficients from averaged training tones, DR-2 (reference
+       symbol between data symbols)
+   * - ``feq_adapt``
+     - Channel coefficients turned by about 5 degrees and scaled by 1.08, then
+       40 symbols of LMS with STEP 0. Coefficient writes are refused and
+       reads may meet a write-back while the line adapts. After freezing at a
+       quiescent point every coefficient is read back bit for bit and a write
+       is accepted. The mean error power of symbols 36 to 39 must be below a
+       quarter of that of the first two.
+     - ``lms_converged``
+     - decision-directed LMS, DR-8 (refused coefficient write while
+       adapting)
+   * - ``epower``
+     - A window of 16 symbols on a line where every third tone is eight times
+       too strong, so its error power passes 2^32. The window's refusals, 150
+       pairs read while the FEQ adds into them (each pair whole), EPOWER_DONE,
+       and every pair read back afterwards.
+     - ``epower_read_during_window``
+     - per-tone error power, DR-8 (48-bit read during accumulation)
+   * - ``train_epoch``
+     - A noise-free periodic line whose two newest symbols are held in the FFT
+       engine while ``CMD.TRAIN_START`` (epoch 1), an offset of 5 and a bank
+       switch are written in one period. The sums must equal four times the
+       last symbol of the new epoch, which the testbench takes from the FFT
+       engine, as well as the model's. The reference symbol then sets the
+       coefficients, read back bit for bit.
+     - ``old_epoch_symbols_held``
+     - DR-3
+   * - ``cor``
+     - A correlator job with L = 8, Nb = 20, D = 4, K = 1 and a shift of 6 on
+       a periodic line at N = 512 and CE = 0, refused configurations, the
+       refused slip, stuff, offset, frame, configuration and table writes
+       during the job, reads during it, COR_DONE, and all 350 entries read
+       back. Then a constant signal of -32768 with K = 8 and no shift, which
+       saturates every ryy sum at the last of 2^17 samples. The job is ended
+       by a soft reset, and the ryy words must hold 2^47 - 1.
+     - ``slip_refused_during_pass``, ``correlations_read_back``,
+       ``correlator_saturated``
+     - correlator 48-bit sums, the hold on timing changes
+
+Open failures
+-------------
+
+``feq_train`` and ``train_epoch`` fail on both builds. After TRAIN_DONE only
+tone 0 of the line holds a new coefficient, and with a value other than the
+model's, while tones 1 and up keep the coefficients written before training.
+The averages read back bit for bit before the reference symbol, so the fault
+lies in the reference symbol's coefficient write.
 
 Not yet covered
 ---------------
 
-The specification does not yet define the correlator, the eigen-solver, the
-pilot tracker, FEQ training or LMS adaptation at the ports, so no top-level
-test covers them. This leaves out the shortening SNR and solver budget
-targets, the lock target, and DR-3, DR-9, DR-10, DR-11 and DR-12. The parts of
-DR-1, DR-2, DR-4, DR-5, DR-7 and DR-8 that need those units are open as well.
-The outcome of a status event and a W1C write meeting in one cycle cannot be
-placed at the ports with certainty, so it is left to a bound assertion.
+The specification does not yet define the eigen-solver or the pilot tracker
+at the ports, so no top-level test covers them. This leaves out the
+shortening SNR and solver budget targets, the lock target, and DR-9, DR-10,
+DR-11 and DR-12. The parts of DR-1, DR-2, DR-4, DR-5 and DR-7 that need those
+units are open as well, and so is the refusal of ``COR_CMD`` while a solver
+job is in flight. An error power sum reaching 2^48 - 1 needs about 2^17
+symbols and is left to the unit's own checks. The outcome of a status event
+and a W1C write meeting in one cycle cannot be placed at the ports with
+certainty, so it is left to a bound assertion.
