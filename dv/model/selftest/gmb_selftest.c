@@ -579,6 +579,89 @@ static void check_lms(void) {
   if (wrong) fail("LMS update");
 }
 
+/* Correlator: a job on a random stream against sums taken straight from the
+   definitions, with the pass schedule worked out by hand */
+static int64_t cor_shifted(int64_t product, int shift) {
+  return (product + ((int64_t)1 << (shift - 1))) >> shift;
+}
+
+static void check_correlator(void) {
+  const int n = 512;
+  const int taps = 8;
+  const int window = 50;
+  const int delays = 8;
+  const int lags = taps + window + delays - 2;
+  const int delay0 = 5;
+  const int shift = 3;
+  const int total = 15 * n;
+  /* first sample of each pass: ryy, c groups 0 and 1, rxx groups 0 and 1 */
+  const int pass_start[5] = {2 * n, 5 * n, 8 * n, 11 * n, 13 * n};
+  const int pass_length[5] = {2 * n, 2 * n, 2 * n, n, n};
+  int *stream = GMB_ALLOC(int, total);
+  int reference[512];
+  int64_t expected[GMB_COR_WORDS];
+  int mismatches = 0;
+  int index;
+  int pass;
+
+  gmb_m_init(1, GMB_M_LOG2N_MAX, 2);
+  for (index = 0; index < n; index += 2) {
+    reference[index] = random_range(-32768, 32767);
+    reference[index + 1] = random_range(-32768, 32767);
+    apb_write((int)(GMB_REF + 2u * (unsigned)index),
+              (int)(((uint32_t)reference[index] & 0xFFFFu) | ((uint32_t)reference[index + 1] << 16)));
+  }
+  apb_write(GMB_FRAME, 9);
+  apb_write(GMB_COR_CFG0, taps | (window << 8) | (delays << 16));
+  apb_write(GMB_COR_CFG1, delay0 | (1 << 16) | (shift << 24));
+  apb_write(GMB_CTRL, 1);
+  apb_write(GMB_COR_CMD, 1);
+  for (index = 0; index < total; index++) stream[index] = random_range(-32768, 32767);
+  for (index = 0; index < total; index += 2) {
+    if (index == 3 * n) mismatches += gmb_m_apb(1, GMB_CMD, GMB_CMD_SLIP_MASK, 0xF, 0, 1);
+    gmb_m_afe_beat(0, stream[index], stream[index + 1]);
+  }
+
+  memset(expected, 0, sizeof expected);
+  for (pass = 0; pass < 5; pass++) {
+    int first = pass_start[pass];
+    int last = first + pass_length[pass];
+    int k;
+    int lag;
+    for (k = first; k < last; k++) {
+      int pos = k % n;
+      if (pass == 0) {
+        for (lag = 0; lag < taps; lag++)
+          expected[GMB_COR_RYY_BASE + lag] += cor_shifted((int64_t)stream[k] * stream[k - lag], shift);
+      } else if (pass <= 2) {
+        int group = pass - 1;
+        int offset = delay0 - taps + 40 * (group + 1);
+        int x = reference[((pos - offset) % n + n) % n];
+        for (lag = 40 * group; lag < 40 * group + 40 && lag < lags; lag++)
+          expected[GMB_COR_C_BASE + lag] +=
+              cor_shifted((int64_t)x * stream[k - (40 * group + 39 - lag)], shift);
+      } else {
+        int group = pass - 3;
+        for (lag = 40 * group; lag < 40 * group + 40 && lag < window; lag++)
+          expected[GMB_COR_RXX_BASE + lag] +=
+              cor_shifted((int64_t)reference[pos] * reference[((k - lag) % n + n) % n], shift);
+      }
+    }
+  }
+
+  gmb_m_quiescent(1);
+  mismatches += gmb_m_apb(0, GMB_COR_STATUS, 0, 0xF, (int)GMB_COR_STATUS_DONE_MASK, 0);
+  for (index = 0; index < GMB_COR_WORDS; index++) {
+    mismatches += gmb_m_apb(0, (int)GMB_COR_WORD0(index), 0, 0xF, (int)(uint32_t)expected[index], 0);
+    mismatches += gmb_m_apb(0, (int)GMB_COR_WORD1(index), 0, 0xF,
+                            (int)(uint32_t)(expected[index] >> 32), 0);
+  }
+  printf("correlator: 350 words of a job against sums from the definitions, %d mismatches\n",
+         mismatches);
+  if (mismatches) fail("correlator sums");
+  free(stream);
+}
+
 /* Whole chain on a clean loop: channel, framer, FFT engine and FEQ with the
    ideal coefficients must land every tone on its transmitted point */
 static void long_double_tone(int yr, int yi, int cr, int ci, int e, int g, int bits, int *out) {
@@ -1172,6 +1255,7 @@ int main(int argc, char **argv) {
   check_framing();
   check_training_arith();
   check_lms();
+  check_correlator();
   check_soft_reset();
   check_line_card();
   check_header(root);
