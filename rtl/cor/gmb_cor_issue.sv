@@ -29,6 +29,8 @@ module gmb_cor_issue
 
   localparam int unsigned PtrWidth = $clog2(CorQueueDepth);
   localparam logic [CorItemWidth-1:0] LastItem = CorItemWidth'(CorItemsPerSample - 1);
+  localparam int unsigned HistoryIndexWidth = $clog2(CorHistory);
+  localparam int unsigned HistorySlots = 1 << HistoryIndexWidth;
 
   cor_entry_t queue_q[CorQueueDepth];
   logic [PtrWidth-1:0] read_ptr_q;
@@ -54,9 +56,19 @@ module gmb_cor_issue
   function automatic cor_item_t make_item(
       input cor_entry_t entry, input logic [CorItemWidth-1:0] item,
       input logic [NUM_LINES-1:0][CorHistory-1:0][AfeSampleWidth-1:0] history);
-    cor_item_t                     result;
-    logic        [CorLagWidth-1:0] lag;
-    int unsigned                   position;
+    cor_item_t                                          result;
+    logic        [ CorLagWidth-1:0]                     lag;
+    int unsigned                                        position;
+    logic        [HistorySlots-1:0][AfeSampleWidth-1:0] line_history;
+
+    // The top slot stays zero and is never selected. It only lets a full-width
+    // index address the history.
+    line_history = '0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      line_history[CorHistory-1:0] = line_history[CorHistory-1:0] |
+          ({(CorHistory * AfeSampleWidth) {entry.record.line == LineWidth'(line)}} &
+           history[line]);
+    end
 
     result         = '0;
     result.line    = entry.record.line;
@@ -73,7 +85,7 @@ module gmb_cor_issue
       if (position == 0) begin
         result.window[lane] = entry.feed;
       end else if (position <= CorHistory) begin
-        result.window[lane] = history[entry.record.line][position-1];
+        result.window[lane] = line_history[HistoryIndexWidth'(position-1)];
       end else begin
         result.window[lane] = '0;
       end

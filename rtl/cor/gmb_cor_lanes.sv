@@ -34,7 +34,6 @@ module gmb_cor_lanes
     output logic [NUM_LINES-1:0] lanes_line_saturated
 );
 
-  localparam int unsigned LineIndexWidth = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1;
   localparam int unsigned SumWidth = CorWordWidth + 1;
   localparam logic signed [CorWordWidth-1:0] AccMax = {1'b0, {(CorWordWidth - 1) {1'b1}}};
   localparam logic signed [CorWordWidth-1:0] AccMin = {1'b1, {(CorWordWidth - 1) {1'b0}}};
@@ -62,6 +61,7 @@ module gmb_cor_lanes
   lane_ctl_t [Groups-1:0] add_ctl_q;
   logic [Groups-1:0][CorLanesPerGroup-1:0][CorProductWidth-1:0] add_value_q;
   logic [Groups-1:0][CorLanesPerGroup-1:0][CorWordWidth-1:0] add_acc_q;
+  logic [Groups-1:0][CorLanesPerGroup-1:0][CorWordWidth-1:0] shifted_acc;
 
   logic [Groups-1:0][CorLanesPerGroup-1:0][CorWordWidth-1:0] add_result;
   logic [Groups-1:0][CorLanesPerGroup-1:0] add_clamped;
@@ -140,6 +140,20 @@ module gmb_cor_lanes
     // Accumulator read
     // The same accumulator is never touched by items two cycles apart, so the
     // value read here cannot be one that the add stage is still writing.
+    always_comb begin
+      shifted_acc[group] = '0;
+      for (int line = 0; line < NUM_LINES; line++) begin
+        for (int item = 0; item < CorItemsPerSample; item++) begin
+          for (int lane = 0; lane < CorLanesPerGroup; lane++) begin
+            shifted_acc[group][lane] = shifted_acc[group][lane] |
+                ({CorWordWidth{(shifted_line[group] == LineWidth'(line)) &&
+                  (shifted_item[group] == CorItemWidth'(item))}} &
+                 acc_q[line][item*CorLanesPerGroup+lane]);
+          end
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         add_valid_q[group] <= 1'b0;
@@ -152,10 +166,7 @@ module gmb_cor_lanes
       if (shifted_valid_q[group]) begin
         add_ctl_q[group]   <= shifted_ctl_q[group];
         add_value_q[group] <= shifted_q[group];
-        for (int lane = 0; lane < CorLanesPerGroup; lane++) begin
-          add_acc_q[group][lane] <= acc_q[LineIndexWidth'(shifted_line[group])]
-              [32'(shifted_item[group])*CorLanesPerGroup+lane];
-        end
+        add_acc_q[group]   <= shifted_acc[group];
       end
     end
 
@@ -181,16 +192,15 @@ module gmb_cor_lanes
 
   // Accumulators
   // Two lane groups never hold the same line and item in one cycle.
-  for (genvar line = 0; line < NUM_LINES; line++) begin : g_acc_line
-    for (genvar lag = 0; lag < CorLags; lag++) begin : g_acc_lag
-      localparam int unsigned Item = lag / CorLanesPerGroup;
-      localparam int unsigned Lane = lag % CorLanesPerGroup;
-
-      always_ff @(posedge clk) begin
-        for (int group = 0; group < Groups; group++) begin
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < Groups; group++) begin
+      for (int line = 0; line < NUM_LINES; line++) begin
+        for (int item = 0; item < CorItemsPerSample; item++) begin
           if (add_valid_q[group] && (add_line[group] == LineWidth'(line)) &&
-              (add_item[group] == CorItemWidth'(Item))) begin
-            acc_q[line][lag] <= add_result[group][Lane];
+              (add_item[group] == CorItemWidth'(item))) begin
+            for (int lane = 0; lane < CorLanesPerGroup; lane++) begin
+              acc_q[line][item*CorLanesPerGroup+lane] <= add_result[group][lane];
+            end
           end
         end
       end
@@ -233,12 +243,17 @@ module gmb_cor_lanes
 
   assign lanes_mem_marker_valid = marker_valid_q[CorLanePipeDepth-1];
   assign lanes_mem_marker = marker_q[CorLanePipeDepth-1];
-  // Accumulator read port of the write-back
-  // Only the low line bits select, so the upper bits of a narrow build stay
-  // unread.
-  logic line_high_unused;
 
-  assign line_high_unused = ^mem_lanes_line;
-  assign lanes_mem_acc = acc_q[LineIndexWidth'(mem_lanes_line)][mem_lanes_lag];
+  // Accumulator read port of the write-back
+  always_comb begin
+    lanes_mem_acc = '0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      for (int lag = 0; lag < CorLags; lag++) begin
+        lanes_mem_acc = lanes_mem_acc |
+            ({CorWordWidth{(mem_lanes_line == LineWidth'(line)) &&
+              (mem_lanes_lag == CorLagWidth'(lag))}} & acc_q[line][lag]);
+      end
+    end
+  end
 
 endmodule

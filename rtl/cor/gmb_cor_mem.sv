@@ -41,7 +41,6 @@ module gmb_cor_mem
     output logic [NUM_LINES-1:0]                    mem_line_saturated
 );
 
-  localparam int unsigned LineIndexWidth = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1;
   localparam int unsigned Banks = 2;
   localparam int unsigned BankWords = 1 << (CorWordAddrWidth - 1);
   localparam int unsigned BankDepth = NUM_LINES * BankWords;
@@ -102,6 +101,9 @@ module gmb_cor_mem
   logic          [       NUM_LINES-1:0]                    clear_pending_q;
   logic          [       NUM_LINES-1:0]                    wb_pending_q;
   cor_pass_t     [       NUM_LINES-1:0]                    wb_pass_q;
+  logic          [   CorJobIdWidth-1:0]                    engine_line_job;
+  logic          [   CorJobIdWidth-1:0]                    pick_line_job;
+  cor_pass_t                                               pick_line_pass;
   logic          [       NUM_LINES-1:0][CorJobIdWidth-1:0] wb_job_q;
   logic          [       NUM_LINES-1:0]                    wb_live;
   logic                                                    pick_valid;
@@ -257,8 +259,23 @@ module gmb_cor_mem
     end
   end
 
+  // Line selects by compare, which also covers line numbers the build lacks
+  always_comb begin
+    engine_line_job = '0;
+    pick_line_job   = '0;
+    pick_line_pass  = '0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      engine_line_job = engine_line_job |
+          ({CorJobIdWidth{engine_line_q == LineWidth'(line)}} & seq_line_job[line]);
+      pick_line_job = pick_line_job |
+          ({CorJobIdWidth{pick_line == LineWidth'(line)}} & seq_line_job[line]);
+      pick_line_pass = pick_line_pass |
+          ({$bits(cor_pass_t) {pick_line == LineWidth'(line)}} & wb_pass_q[line]);
+    end
+  end
+
   // Engine request
-  assign engine_stale   = (engine_job_q != seq_line_job[LineIndexWidth'(engine_line_q)]);
+  assign engine_stale   = (engine_job_q != engine_line_job);
   assign engine_wb_word = pass_word(engine_pass_q.kind, engine_pass_q.group, engine_lag_q);
 
   always_comb begin
@@ -346,10 +363,10 @@ module gmb_cor_mem
           if (pick_valid) begin
             engine_state_q <= pick_clear ? ENG_CLEAR : ENG_READ;
             engine_line_q  <= pick_line;
-            engine_job_q   <= seq_line_job[LineIndexWidth'(pick_line)];
-            engine_pass_q  <= wb_pass_q[LineIndexWidth'(pick_line)];
+            engine_job_q   <= pick_line_job;
+            engine_pass_q  <= pick_line_pass;
             engine_word_q  <= '0;
-            engine_lag_q   <= wb_pass_q[LineIndexWidth'(pick_line)].lag_low;
+            engine_lag_q   <= pick_line_pass.lag_low;
           end
         end
         ENG_CLEAR: begin

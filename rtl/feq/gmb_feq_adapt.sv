@@ -119,6 +119,10 @@ module gmb_feq_adapt
   side_t         [                StageWrite:1] side_q;
   slot_t                                        slot_q            [                       Slots];
   logic          [               SlotWidth-1:0] slot_next_q;
+  logic          [            FeqCoefWidth-1:0] slot_top_re;
+  logic          [            FeqCoefWidth-1:0] slot_top_im;
+  gmb_feq_coef_t                                slot_coef;
+  gmb_feq_acc_t                                 slot_acc;
   logic signed   [               ToneWidth-1:0] y_re_q;
   logic signed   [               ToneWidth-1:0] y_im_q;
   gmb_feq_acc_t                                 acc_next;
@@ -316,6 +320,26 @@ module gmb_feq_adapt
     end
   end
 
+  // Slot buffer reads
+  // Each read is an AND-OR over the slots, so an index past the last slot
+  // gives zero instead of an undefined value.
+  always_comb begin
+    slot_top_re = '0;
+    slot_top_im = '0;
+    slot_coef   = '0;
+    slot_acc    = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_top_re = slot_top_re | ({FeqCoefWidth{side_q[StageStepLength].slot == SlotWidth'(slot)}} &
+                                   slot_q[slot].coef.re[CoefExtWidth-1:GuardBits]);
+      slot_top_im = slot_top_im | ({FeqCoefWidth{side_q[StageStepLength].slot == SlotWidth'(slot)}} &
+                                   slot_q[slot].coef.im[CoefExtWidth-1:GuardBits]);
+      slot_coef = slot_coef | ({CoefEntryWidth{side_q[StageUpdate].slot == SlotWidth'(slot)}} &
+                               slot_q[slot].coef);
+      slot_acc = slot_acc | ({AccEntryWidth{side_q[StageSaturated].slot == SlotWidth'(slot)}} &
+                             slot_q[slot].acc);
+    end
+  end
+
   // Step shift s = L + STEP - 2, and the 18-bit view of C
   always_ff @(posedge clk) begin
     if (valid_q[StageErrorSum]) begin
@@ -327,8 +351,8 @@ module gmb_feq_adapt
     if (valid_q[StageStepLength]) begin
       step_shift_q[StageStep] <= ShiftWidth'(decision_length_q) +
           ShiftWidth'(side_q[StageStepLength].flags.step) - ShiftWidth'(StepOffset);
-      c_top_re_q <= slot_q[side_q[StageStepLength].slot].coef.re[CoefExtWidth-1:GuardBits];
-      c_top_im_q <= slot_q[side_q[StageStepLength].slot].coef.im[CoefExtWidth-1:GuardBits];
+      c_top_re_q <= slot_top_re;
+      c_top_im_q <= slot_top_im;
     end
   end
 
@@ -413,7 +437,7 @@ module gmb_feq_adapt
         round_re_q <= g_re_half[0];
         round_im_q <= g_im_half[0];
       end
-      coef_old_q[StageRounded] <= slot_q[side_q[StageUpdate].slot].coef;
+      coef_old_q[StageRounded] <= slot_coef;
     end
   end
 
@@ -470,14 +494,13 @@ module gmb_feq_adapt
   // Error power or training sum
   always_ff @(posedge clk) begin
     if (valid_q[StageSaturated]) begin
-      acc_new_q <= slot_q[side_q[StageSaturated].slot].acc;
+      acc_new_q <= slot_acc;
       if (side_q[StageSaturated].flags.epower) begin
         if (side_q[StageSaturated].flags.epower_first) begin
           acc_new_q <= AccEntryWidth'(error_power_q[StageSaturated]);
         end else begin
-          acc_new_q <=
-              AccEntryWidth'(saturate_power(slot_q[side_q[StageSaturated].slot].acc[PowerWidth-1:0],
-                                            error_power_q[StageSaturated]));
+          acc_new_q <= AccEntryWidth
+              '(saturate_power(slot_acc[PowerWidth-1:0], error_power_q[StageSaturated]));
         end
       end
     end
