@@ -121,14 +121,20 @@ static uint32_t line_status(int line) {
 }
 
 /* A refusal the model may not be able to decide: 1, 0 or -1 for either */
-static int refusal(int refuse, int unsure) {
+static int refusal_for(int refuse, int unsure, int reason) {
   if (refuse) return 1;
   if (unsure) {
-    gmb_model_skip(GMB_SKIP_FEQ_RACE);
+    gmb_model_skip(reason);
     return -1;
   }
   return 0;
 }
+
+static int refusal(int refuse, int unsure) {
+  return refusal_for(refuse, unsure, GMB_SKIP_FEQ_RACE);
+}
+
+static int cor_refusal(int busy) { return refusal_for(busy > 0, busy < 0, GMB_SKIP_COR_TIMING); }
 
 /* Outcome of a write that -1 leaves to the block */
 static int accepted(expect_t *expect, int outcome, int pslverr_seen) {
@@ -138,13 +144,6 @@ static int accepted(expect_t *expect, int outcome, int pslverr_seen) {
 }
 
 static int line_enabled(int line) { return (gmb_m.line[line].ctrl & GMB_CTRL_ENABLE_MASK) != 0; }
-
-/* Correlator hold: slips, stuffs, offsets and frames wait while a job runs */
-static int cor_hold(int line) {
-  int busy = gmb_cor_busy(line);
-  if (busy < 0) gmb_model_skip(GMB_SKIP_COR_TIMING);
-  return busy;
-}
 
 static void feq_start(int line, int train, int epower) {
   gmb_line_t *state = &gmb_m.line[line];
@@ -218,8 +217,9 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         if (slip && stuff) refuse = 1;
         if (bank && state->bank_pending) refuse = 1;
         if (ref && state->ref_pending && !state->ref_pending_unsure) refuse = 1;
+        /* the correlator holds the line's timing while a job runs */
         if (slip || stuff) {
-          int hold = cor_hold(line);
+          int hold = gmb_cor_busy(line);
           if (hold > 0) refuse = 1;
           if (hold < 0) unsure = 1;
         }
@@ -229,7 +229,8 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
           if (state->train_unsure || state->epower_unsure) unsure = 1;
         }
         if (ref && state->ref_pending_unsure) unsure = 1;
-        if (!accepted(expect, refusal(refuse, unsure), pslverr_seen)) return;
+        if (!accepted(expect, refusal_for(refuse, unsure, GMB_SKIP_REFUSAL_RACE), pslverr_seen))
+          return;
 
         if (slip) state->slip_pending = 1;
         if (stuff) state->stuff_pending = 1;
@@ -251,7 +252,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         expect->error = 1;
         return;
       }
-      if (!accepted(expect, refusal(cor_hold(line) > 0, cor_hold(line) < 0), pslverr_seen)) return;
+      if (!accepted(expect, cor_refusal(gmb_cor_busy(line)), pslverr_seen)) return;
       state->frame = value;
       return;
 
@@ -264,7 +265,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         expect->error = 1;
         return;
       }
-      if (!accepted(expect, refusal(cor_hold(line) > 0, cor_hold(line) < 0), pslverr_seen)) return;
+      if (!accepted(expect, cor_refusal(gmb_cor_busy(line)), pslverr_seen)) return;
       state->offset_pending = 1;
       state->offset_value = (int)GMB_FIELD_GET(wdata, GMB_OFFSET_VALUE);
       return;
@@ -382,8 +383,8 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         expect->error = 1;
         return;
       }
-      busy = cor_hold(line);
-      if (!accepted(expect, refusal(busy > 0, busy < 0), pslverr_seen)) return;
+      busy = gmb_cor_busy(line);
+      if (!accepted(expect, cor_refusal(busy), pslverr_seen)) return;
       *reg = value;
       return;
     }
@@ -686,8 +687,7 @@ static void line_table(int line, uint32_t offset, int write, uint32_t wdata, int
       return;
     }
     {
-      int busy = gmb_cor_busy(line);
-      if (!accepted(expect, refusal(busy > 0, busy < 0), pslverr_seen)) return;
+      if (!accepted(expect, cor_refusal(gmb_cor_busy(line)), pslverr_seen)) return;
     }
     if (!second) {
       gmb_m.staging = wdata;
