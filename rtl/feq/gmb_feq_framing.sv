@@ -343,7 +343,7 @@ module gmb_feq_framing
     end else if (sym_start) begin
       index_q <= '0;
       phase_q <= '0;
-    end else if (tone_valid) begin
+    end else if (tone_valid || reference_valid) begin
       index_q <= index_q + 1'b1;
       phase_q <= phase_q + slope_q;
     end
