@@ -63,9 +63,11 @@ rises, one cycle after the logic leaves reset.
 
 Global reset clears every register to its reset value, empties every buffer and
 FIFO, and sets the generation, epoch and sequence number of every line to zero.
-RAM contents (reference symbol, FEQ coefficients, bit loading and
-accumulators, correlations) are not cleared. Firmware must load the tables it
-uses before use, and a correlation job clears its own line's words.
+The FEQ gains are registers, and every ``GAIN[b]`` of every line resets to
+65536 (unity gain), which reads back as 0x00010000. RAM contents (reference
+symbol, FEQ coefficients, bit loading and accumulators, correlations) are not
+cleared. Firmware must load the tables it uses before use, and a correlation
+job clears its own line's words.
 
 Each line also has a soft reset (``CMD.SOFT_RESET``), described under
 `Soft reset`_.
@@ -468,6 +470,31 @@ processed only by a line that waits for one after its average, and they never
 use a timing record. A line whose ADAPT is clear and which neither trains nor
 measures error power behaves exactly as without these features.
 
+A tone accepted on the FFT return port in cycle t writes its sum, error power
+or coefficient in cycle t + 35. An averaged symbol counts as added once the sum
+of its last tone is written, and TRAIN_AVERAGED rises on the clock edge of that
+write for the 2^A-th symbol. COEF_BUSY is set exactly while one of these holds:
+
+* the FEQ receives a symbol of the line that adapts or sets initial
+  coefficients, from its start (before its first tone is accepted) until its
+  last tone is accepted,
+* a coefficient write of such a symbol is still to come,
+* TRAIN_AVERAGED is set, or the reference symbol has started and its last
+  coefficient write is still to come.
+
+Training sums and error power never set COEF_BUSY. Without ADAPT, COEF_BUSY
+therefore stays clear during the average and rises on the same edge as
+TRAIN_AVERAGED. For example, with A = 2 and the last tone of the fourth
+averaged symbol accepted in cycle t, both bits are clear up to cycle t + 35,
+both are set from cycle t + 36, and every sum read after a STATUS read that
+shows TRAIN_AVERAGED is final. ``FEQ_TRAIN_STATUS.SYMBOLS`` counts an averaged
+symbol when the FEQ starts it, so it already reads 4 while the fourth symbol's
+tones arrive. A reference symbol of the line that returns after the fourth
+symbol's last tone is held at the port until that symbol's last write and then
+processed. TRAIN_AVERAGED falls when the reference symbol starts. Its last
+coefficient write clears TRAIN_BUSY and COEF_BUSY on its clock edge, and
+``IRQ_STATUS.TRAIN_DONE`` is set one cycle later.
+
 FEQ framing
 ~~~~~~~~~~~
 
@@ -535,8 +562,12 @@ wrapping), and:
   reaches it in the commit order,
 * a symbol of the line that has started toward the FFT engine is sent to its
   end,
-* returned symbols and timing records of the older generation are discarded
-  by the FEQ,
+* a returned symbol of the line whose first tone the FEQ accepted by the cycle
+  in which the CMD write completes is processed to its end with the duties it
+  started with. One whose first tone was waiting at the return port
+  (``s_fft_tvalid`` high) in that cycle is either processed whole in the same
+  way or discarded whole. Later returned symbols and timing records of the
+  older generation are discarded by the FEQ,
 * a pending reference send and an armed loading swap are cancelled,
 * a running correlation job ends without ``COR_DONE``, and its words keep
   what they held.
@@ -650,6 +681,15 @@ snapshot register. While the line's accumulator holds training sums (from
 sum and pair 1 the imaginary sum, each a 39-bit value sign-extended to 64
 bits. Otherwise pair 0 is the 48-bit error power and pair 1 is zero. After
 global reset the accumulator holds error power.
+
+The view is the line's, not the entry's, so an entry last written in the other
+view (a tone that the current average or window has not reached yet, for
+example) shows its stored bits. The entry is 78 bits: sums are stored as the
+real sum in bits [38:0] and the imaginary sum in bits [77:39], and error power
+in bits [47:0] with zeros above. Pair 0 of the sums view is bits [38:0]
+sign-extended and pair 1 is bits [77:39] sign-extended, and pair 0 of the
+error power view is bits [47:0]. For example, an error power of 2^39 + 5 reads
+as the sums (5, 1), and the sums (-1, 1) read as the error power 2^40 - 1.
 
 A correlation entry is two words and uses the same snapshot and staging
 registers. Word 0 holds bits [31:0] of the 48-bit value, and word 1 holds bits
@@ -801,9 +841,9 @@ Line registers
 and refuses other values. ``COR_CFG0`` refuses a field out of its range.
 ``FEQ_TRAIN`` and ``FEQ_SCALE`` are refused while TRAIN_BUSY, ``FEQ_EPOWER``
 while EPOWER_BUSY, and ``COR_CFG0`` and ``COR_CFG1`` while
-``COR_STATUS.BUSY``. ``FEQ_TRAIN_STATUS`` counts the data symbols added so far
-(SYMBOLS) and the tones zeroed by the reference symbol (ZERO_COUNT), and both
-are cleared by ``CMD.TRAIN_START``. In ``COR_STATUS``, BUSY is set from an
+``COR_STATUS.BUSY``. ``FEQ_TRAIN_STATUS`` counts the averaged data symbols that
+the FEQ has started (SYMBOLS) and the tones zeroed by the reference symbol
+(ZERO_COUNT), and both are cleared by ``CMD.TRAIN_START``. In ``COR_STATUS``, BUSY is set from an
 accepted start until the job ends, DONE is set when a job ends and cleared by
 the next start, and SATURATED is set by any clamp and cleared by the next
 start. Counters are 32 bits, saturate, and are cleared only by global
@@ -847,13 +887,15 @@ reset.
      - training started and not yet done
    * - 10
      - TRAIN_AVERAGED
-     - the average is complete and the line waits for its reference symbol
+     - every averaged sum is written and the line waits for its reference
+       symbol
    * - 11
      - EPOWER_BUSY
      - an error power window is open
    * - 12
      - COEF_BUSY
-     - the FEQ may still write the line's coefficients
+     - the FEQ may still write the line's coefficients, see
+       `Adaptation, error power and training`_
    * - [19:16]
      - GEN
      - generation
@@ -1065,7 +1107,12 @@ follows.
    * - ``CMD.EPOWER_START`` while EPOWER_BUSY or TRAIN_BUSY
      - refused with PSLVERR
    * - Soft reset during training or an error power window
-     - both end without an event, tones already in the FEQ still write
+     - both end without an event. A symbol of the line that the FEQ has
+       started is processed to its end as it started, so its later tones
+       still add their sums or error power, adapt, or set their initial
+       coefficients (zeroed ones counted in ZERO_COUNT), and COEF_BUSY stays
+       set until its last coefficient write. See `Soft reset`_ for which
+       symbols have started
    * - Soft reset during a correlation job
      - the job ends without ``COR_DONE``, the words keep what they held
    * - ADAPT cleared in the middle of a symbol

@@ -125,7 +125,8 @@ module gmb_feq
   logic           [    EpochWidth-1:0] sym_epoch;
   gmb_feq_flags_t                      sym_flags;
   logic                                sym_active;
-  logic                                active_adapt;
+  logic                                active_coef_writes;
+  logic                                tone_coef_writes;
   logic           [     NUM_LINES-1:0] line_writes_pending;
   logic           [     NUM_LINES-1:0] line_wants_reference;
   logic           [     NUM_LINES-1:0] line_acc_sums;
@@ -227,7 +228,7 @@ module gmb_feq
       .sym_epoch           (sym_epoch),
       .sym_flags           (sym_flags),
       .sym_active          (sym_active),
-      .active_adapt        (active_adapt),
+      .active_coef_writes  (active_coef_writes),
       .tone_valid          (tone_valid),
       .reference_valid     (reference_valid),
       .tone                (tone),
@@ -239,6 +240,8 @@ module gmb_feq
   );
 
   // Line state
+  assign tone_coef_writes = tone.flags.adapt || tone.flags.train_calc;
+
   gmb_feq_lines #(
       .NUM_LINES(NUM_LINES)
   ) u_lines (
@@ -254,10 +257,11 @@ module gmb_feq
       .sym_epoch           (sym_epoch),
       .sym_flags           (sym_flags),
       .sym_active          (sym_active),
-      .active_adapt        (active_adapt),
+      .active_coef_writes  (active_coef_writes),
       .tone_issue          (tone_read),
       .tone_line           (tone.line),
       .tone_writes         (tone.flags.writes),
+      .tone_coef_writes    (tone_coef_writes),
       .done_valid          (done_valid),
       .done                (done),
       .line_writes_pending (line_writes_pending),

@@ -56,7 +56,7 @@ module gmb_feq_framing
     output logic           [EpochWidth-1:0] sym_epoch,
     input  gmb_feq_flags_t                  sym_flags,
     output logic                            sym_active,
-    output logic                            active_adapt,
+    output logic                            active_coef_writes,
 
     // Tones to the pipeline, and reference tones to training
     output logic          tone_valid,
@@ -390,7 +390,7 @@ module gmb_feq_framing
   assign sym_reference        = sym_reference_q;
   assign sym_epoch            = sym_epoch_q;
   assign sym_active           = (state_q == FRAME_TONES);
-  assign active_adapt         = sym_flags_q.adapt;
+  assign active_coef_writes   = sym_flags_q.adapt || sym_flags_q.train_calc;
 
   assign tone_bank            = sym_bank_q;
   assign feq_ctl_event        = event_q;

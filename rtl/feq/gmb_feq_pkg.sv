@@ -64,6 +64,7 @@ package gmb_feq_pkg;
     logic                    epower_last;
     logic                    train_sum;
     logic                    train_first;
+    logic                    train_last;
     logic                    train_calc;
   } gmb_feq_flags_t;
 
