@@ -335,11 +335,16 @@ in ``cor``, whose saturating job needs 2^17 samples.
 Open failures
 -------------
 
-``feq_train`` and ``train_epoch`` fail on both builds. After TRAIN_DONE only
-tone 0 of the line holds a new coefficient, and with a value other than the
-model's, while tones 1 and up keep the coefficients written before training.
-The averages read back bit for bit before the reference symbol, so the fault
-lies in the reference symbol's coefficient write.
+``feq_train`` fails on both builds on its decision check alone. Every
+coefficient, sum and demapper beat matches the model, but a few decisions
+differ from the transmitted points (7 of 2,292 in the CPE and 5 in the line
+card), all on tones 506 to 510 at N = 1,024 and tone 254 at N = 512. The
+test's four-tap loop (0.8, 0.45, -0.25, 0.1) has h0 - h1 + h2 - h3 = 0, so
+its response has a null at N/2, and at 45 dB the tones next to it are left
+with 3 to 12 dB of SNR, where an exact equalizer makes about six 16-QAM
+errors over these symbols. With the same seed the test passes on both builds
+without noise, and in the CPE with the six-tap loop at 45 dB. The check needs
+a loop without a null at N/2, or no loading on the tones near it.
 
 Not yet covered
 ---------------
