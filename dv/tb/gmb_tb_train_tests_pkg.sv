@@ -135,7 +135,7 @@ package gmb_tb_train_tests_pkg;
       int value;
       int half = 1 << (line_log2n - 1);
       if (!first) env.global_reset(4);
-      training_line(line, line_log2n, 16, 1, 45.0);
+      training_line(line, line_log2n, 16, 2, 45.0);
       write_training(line, 2, 0);
       env.line_wr(line, env.regs.line_irq_enable, env.regs.line_irq_train_done);
       bystanders(line);
