@@ -79,6 +79,14 @@ switches to random 16-QAM symbols, numbered like the channel's, so the
 monitor can compare decisions with the transmitted points. It can also send
 a constant value, which the correlator test uses to saturate a sum.
 
+The source's SNR is set against full scale over a crest factor of 5, which
+is 6 dB above the real power of its symbols, and the loop then shapes it per
+tone. For a test that compares decisions, the source also reports how many
+standard deviations of equalized noise separate a transmitted point from the
+nearest decision boundary at its worst loaded tone. This figure takes the
+noise of the training average into account, scaled by the largest data point
+over the tone's own training point.
+
 Timing rules of the stimulus
 ----------------------------
 
@@ -285,11 +293,15 @@ in ``cor``, whose saturating job needs 2^17 samples.
      - "Meeting requests" of training, error power and the correlator
    * - ``feq_train``
      - Training end to end at N = 512 and 1,024 from the periodic source
-       through a four-tap loop at 45 dB: an average of four symbols, COEF_BUSY
-       and the refused writes while waiting for the reference, the sums read
-       during the wait, the reference symbol sent between data symbols, every
-       initial coefficient read back bit for bit, then three data symbols
-       whose decisions must all equal the transmitted points.
+       through the six-tap loop (0.6, -0.5, 0.35, 0.2, -0.1, 0.05) at 60 dB:
+       an average of four symbols, COEF_BUSY and the refused writes while
+       waiting for the reference, the sums read during the wait, the
+       reference symbol sent between data symbols, every initial coefficient
+       read back bit for bit, then three data symbols whose decisions must
+       all equal the transmitted points. The loop has a notch of -21 dB at
+       0.156 of the sample rate, so the test first requires at least 7
+       standard deviations at the worst loaded tone. At 45 dB the notch tones
+       keep only about 2, and 16-QAM misses there by noise alone.
      - ``feq_trained_log2n_9``, ``feq_trained_log2n_10``,
        ``decision_against_transmitter``
      - initial coefficients from averaged training tones, DR-2 (reference
@@ -331,20 +343,6 @@ in ``cor``, whose saturating job needs 2^17 samples.
      - ``slip_refused_during_pass``, ``correlations_read_back``,
        ``correlator_saturated``
      - correlator 48-bit sums, the hold on timing changes
-
-Open failures
--------------
-
-``feq_train`` fails on both builds on its decision check alone. Every
-coefficient, sum and demapper beat matches the model, but a few decisions
-differ from the transmitted points (7 of 2,292 in the CPE and 5 in the line
-card), all on tones 506 to 510 at N = 1,024 and tone 254 at N = 512. The
-test's four-tap loop (0.8, 0.45, -0.25, 0.1) has h0 - h1 + h2 - h3 = 0, so
-its response has a null at N/2, and at 45 dB the tones next to it are left
-with 3 to 12 dB of SNR, where an exact equalizer makes about six 16-QAM
-errors over these symbols. With the same seed the test passes on both builds
-without noise, and in the CPE with the six-tap loop at 45 dB. The check needs
-a loop without a null at N/2, or no loading on the tones near it.
 
 Not yet covered
 ---------------

@@ -543,3 +543,51 @@ int gmb_trn_tx_point(int line, int seq, int tone, int *re, int *im) {
   *im = state->points[(size_t)slot * n + 2 * tone + 1];
   return (tone >= 1 && tone <= n / 2 - 2) ? SOURCE_BITS : 0;
 }
+
+/* Distance from a transmitted point to the nearest decision boundary, in
+   standard deviations of the equalized noise, at the line's worst loaded
+   tone. Coefficients trained on an average of 2^log2_symbols symbols carry
+   the average's noise times the data point over the training point, so we
+   take the largest 16-QAM point for the data. */
+double gmb_trn_decision_margin(int line, int log2_symbols, int *worst_tone) {
+  const double largest_point_power = 18.0;
+  const double rounding_power = 1.0 / 12.0;
+  source_t *state;
+  int n;
+  int tone;
+  int tap;
+  double worst = HUGE_VAL;
+
+  *worst_tone = -1;
+  if (line < 0 || line >= GMB_M_LINES_MAX || !source[line].configured || log2_symbols < 0)
+    return 0.0;
+  state = &source[line];
+  n = 1 << state->log2n;
+  for (tone = 1; tone <= n / 2 - 2; tone++) {
+    double gain_re = 0.0;
+    double gain_im = 0.0;
+    double gain_power;
+    double training_power;
+    double noise_power;
+    double margin;
+    for (tap = 0; tap < state->loop_taps; tap++) {
+      gain_re += state->loop[tap] * cos(2.0 * GMB_PI * tone * tap / n);
+      gain_im -= state->loop[tap] * sin(2.0 * GMB_PI * tone * tap / n);
+    }
+    gain_power = gain_re * gain_re + gain_im * gain_im;
+    training_power = (double)state->training_points[2 * tone] * state->training_points[2 * tone] +
+                     (double)state->training_points[2 * tone + 1] *
+                         state->training_points[2 * tone + 1];
+
+    /* per dimension, in grid units */
+    noise_power = (state->sigma * state->sigma + rounding_power) /
+                  (2.0 * SOURCE_SCALE * SOURCE_SCALE * gain_power) *
+                  (1.0 + largest_point_power / ((double)(1 << log2_symbols) * training_power));
+    margin = 1.0 / sqrt(noise_power);
+    if (margin < worst) {
+      worst = margin;
+      *worst_tone = tone;
+    }
+  }
+  return worst;
+}

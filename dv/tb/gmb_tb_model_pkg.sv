@@ -118,6 +118,11 @@ package gmb_tb_model_pkg;
     output int re,
     output int im
   );
+  import "DPI-C" function real gmb_trn_decision_margin(
+    input  int line,
+    input  int log2_symbols,
+    output int worst_tone
+  );
 
   // FFT engine
   import "DPI-C" function void gmb_fft_symbol(

@@ -15,6 +15,13 @@ package gmb_tb_train_tests_pkg;
   localparam int TrainMantissa = 32768;
   localparam int TrainExponent = -7;
 
+  // The six-tap loop's notch (-21 dB near 0.156 of the sample rate) leaves a 16-QAM tone about
+  // 19 dB at 45 dB, where it misses now and then. Decisions are compared at 60 dB, and only once
+  // every loaded tone keeps 7 standard deviations to its nearest boundary.
+  localparam real TrainSnrDb = 60.0;
+  localparam real DecisionMargin = 7.0;
+  localparam int TrainSymbolsLog2 = 2;
+
   // Mean error power of the loaded tones in every demapper symbol of one line
   class gmb_error_observer extends gmb_dmp_observer;
     int  watched_line;
@@ -132,11 +139,29 @@ package gmb_tb_train_tests_pkg;
     endfunction
 
     task segment(int line, int line_log2n, bit first);
-      int value;
-      int half = 1 << (line_log2n - 1);
+      int  value;
+      int  half = 1 << (line_log2n - 1);
+      int  worst_tone;
+      real margin;
       if (!first) env.global_reset(4);
-      training_line(line, line_log2n, 16, 2, 45.0);
-      write_training(line, 2, 0);
+      training_line(line, line_log2n, 16, 2, TrainSnrDb);
+      write_training(line, TrainSymbolsLog2, 0);
+
+      // Stimulus must leave room for exact decisions
+      margin = gmb_trn_decision_margin(line, TrainSymbolsLog2, worst_tone);
+      gmb_tb_log::note($sformatf(
+                       "N = %0d: worst loaded tone %0d is %0.1f standard deviations from a boundary",
+                       2 * half,
+                       worst_tone,
+                       margin
+                       ));
+      if (margin < DecisionMargin)
+        gmb_tb_log::error($sformatf(
+                          "tone %0d keeps only %0.1f standard deviations, %0.1f are needed",
+                          worst_tone,
+                          margin,
+                          DecisionMargin
+                          ));
       env.line_wr(line, env.regs.line_irq_enable, env.regs.line_irq_train_done);
       bystanders(line);
       expect_accepted(line, env.regs.cmd, env.regs.cmd_train_start, "training start");
