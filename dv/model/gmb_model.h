@@ -67,6 +67,7 @@ void gmb_trn_data(int line, int on);
 int gmb_trn_next_sample(int line);
 int gmb_trn_ref_word(int line, int word);
 int gmb_trn_tx_point(int line, int seq, int tone, int *re, int *im);
+double gmb_trn_decision_margin(int line, int log2_symbols, int *worst_tone);
 
 /* FFT engine: unitary DFT of N samples, tones 0 .. N/2-1 */
 void gmb_fft_symbol(int log2n, const int *samples, int *re, int *im);
