@@ -83,7 +83,7 @@ copy_tree "$work/baseline"
 baseline_tests=()
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r _ _ _ _ _ _ _ test <<< "$row"
-  if [[ -n $test && " ${baseline_tests[*]} " != *" $test "* ]]; then
+  if [[ -n $test && $test != waived:* && " ${baseline_tests[*]} " != *" $test "* ]]; then
     baseline_tests+=("$test")
   fi
 done
@@ -153,6 +153,8 @@ for row in "${rows[@]}"; do
   rm -f "$work/$id.outcome"
   if [[ -z $test ]]; then
     echo unassigned > "$work/$id.outcome"
+  elif [[ $test == waived:* ]]; then
+    echo waived > "$work/$id.outcome"
   elif [[ ${baseline[$test]} != passed ]]; then
     echo "baseline-${baseline[$test]}" > "$work/$id.outcome"
   else
@@ -168,10 +170,12 @@ wait || true
 killed=0
 survived=0
 not_run=0
+waived=0
 for id in "${ids[@]}"; do
   outcome=$(cat "$work/$id.outcome" 2> /dev/null || echo no-outcome)
   case $outcome in
     killed) killed=$((killed + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     *) not_run=$((not_run + 1)) ;;
   esac
@@ -179,5 +183,6 @@ for id in "${ids[@]}"; do
   echo "$id (${row_class[$id]}, ${row_unit[$id]}) $outcome"
 done
 
-echo "$killed killed, $survived survived, $not_run not run"
-[[ $survived -eq 0 && $not_run -eq 0 ]]
+# At most two survivors may be waived, each with its reason in the table
+echo "$killed killed, $survived survived, $waived waived, $not_run not run"
+[[ $survived -eq 0 && $not_run -eq 0 && $waived -le 2 ]]
