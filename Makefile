@@ -211,6 +211,14 @@ test-summary:
 	echo "$$passed passed, $$failed failed" $(if $(SUMMARY),| tee $(SUMMARY)); \
 	[[ $$failed == 0 ]]
 
+# Implementation noise per FFT size, from the noise test of each build
+.PHONY: noise
+noise: $(foreach build,$(BUILDS),$(TEST_DIR)/$(build)/noise-1.result)
+	@for build in $(BUILDS); do \
+		grep -h 'GMB-NOISE' $(TEST_DIR)/$$build/noise-1.log | sed "s/^/$$build: /"; \
+	done
+	@for result in $^; do [[ "$$(cat $$result)" == passed ]] || { echo "FAIL $$result"; exit 1; }; done
+
 # Synthesis at full size
 SYNTH_DIR := $(BUILD)/synth
 synth: $(addprefix synth-,$(BUILDS))
