@@ -227,6 +227,16 @@ synth-%:
 	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
 	cd $(SYNTH_DIR)/$* && $(call synth_cmd,$(TOP_$*),$(RTL_LIST_$*),$(SYNTH_DIR)/$*) 2>&1 | tee synth.log
 
+# Solver model against SciPy's double-precision eigenpairs on synthesized loops
+ACCURACY_LOOPS ?= 200
+ACCURACY_DIR := $(BUILD)/accuracy
+
+.PHONY: accuracy
+accuracy: $(MODEL_LIB)
+	@mkdir -p $(ACCURACY_DIR)
+	python3 $(ROOT)/scripts/accuracy/gmb_slv_accuracy.py --library $(MODEL_LIB) \
+		--loops $(ACCURACY_LOOPS) | tee $(ACCURACY_DIR)/accuracy.log
+
 # Deliberate RTL faults, each run on a copy
 mutants:
 	$(ROOT)/scripts/mutants/run.sh
