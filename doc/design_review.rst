@@ -3,9 +3,10 @@ Gambrel-EQ design review
 
 The architecture plan was reviewed before any design work by reviewers who
 had only the requirements and the plan. They worked concrete cases through
-it and reported twelve faults, each with a failing case. The plan carries every
-fix below. The last column names the test or run that covers the case, as
-listed in the Gambrel-EQ test plan.
+it and reported twelve faults, each with a failing case. A second review of
+the plan found five more (DR-13 to DR-17). The plan carries every fix below.
+The last column names the test or run that covers the case, as listed in the
+Gambrel-EQ test plan.
 
 .. list-table::
    :header-rows: 1
@@ -110,3 +111,47 @@ listed in the Gambrel-EQ test plan.
      - The MSE is computed as b^T Rxx b - \|Z b\|^2, and Z is formed again
        for the winner.
      - not yet covered
+   * - DR-13
+     - A tone trained at 4 bits and swapped to 6 at the same transmit power
+       keeps a coefficient at the 4-bit scale, so 7 + 7j arrives near
+       3.4 + 3.4j and is sliced to 3 + 3j.
+     - data corruption
+     - Coefficients stay independent of the loading, and a per-loading gain
+       ``GAIN[b]`` is applied after the coefficient, so it changes with the
+       swap.
+     - ``gain_swap`` (4 to 6 and 6 to 2 bits at constant power) and the
+       model selftest, where the old gain misses most swapped points.
+   * - DR-14
+     - Ryy of a DC-only line factors without complaint once the diagonal
+       loading is added, so the solver commits meaningless taps and raises no
+       flag.
+     - missed requirement
+     - The conditioning test runs on the unloaded Ryy, and only the
+       factorization that is used carries the loading.
+     - not built yet, ``train_singular`` is planned.
+   * - DR-15
+     - A stuff refused at D = 0 left its request pending, so the next slip
+       or stuff was refused as well and the tracker waited for good.
+     - hang
+     - A refused stuff clears STUFF_PENDING, counts in
+       ``STUFF_REFUSED_COUNT``, raises ``STUFF_REFUSED`` and is reported in
+       the tag, which also clears the tracker's own pending request.
+     - ``stuff_refused`` at the top level. The tracker's side is in its
+       unit testbench.
+   * - DR-16
+     - After ``CMD.BANK_SWITCH`` the bank about to go live could still be
+       written, and right after the flip the old bank looked inactive while
+       the TEQ was still filtering with it.
+     - data corruption
+     - BANK_PENDING lasts until the switch has left the TEQ, and writes to
+       either TEQ bank of the line are refused while it is set.
+     - ``bank_pending`` for APB writes. The solver-start half waits for
+       ``train_bank_pending``.
+   * - DR-17
+     - Training began correlating before the sampling clock was locked, and
+       slips or stuffs during correlation moved the window under the
+       accumulators.
+     - data corruption
+     - The training sequence waits for pilot lock, holds slips and stuffs
+       while it correlates, and restarts correlation on a loss of lock.
+     - not built yet, ``train_lock`` is planned.

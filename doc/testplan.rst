@@ -118,7 +118,8 @@ Tests
 
 The test list runs each test on both builds. Every test uses the maximum
 contracted AFE rate (one beat per line per 11 cycles) at every N, which keeps
-small-N tests short. The whole list takes about half a minute on 8 cores.
+small-N tests short. The whole list of both builds takes about four minutes
+on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -176,11 +177,11 @@ small-N tests short. The whole list takes about half a minute on 8 cores.
      - DR-6
    * - ``reset``
      - Global reset in mid-traffic with ``irq`` high, a beat waiting and an
-       APB read begun in reset. The beat is taken in the first cycle after
-       reset ends. Then a soft reset of one line with its symbols in the
-       buffer and in the FFT engine, a beat of that line in the first cycle
-       after the write and a read started back to back. The other lines must
-       be undisturbed.
+       APB read begun in reset. Then a soft reset of one line with its
+       symbols in the buffer and in the FFT engine, a beat of that line
+       waiting and a read started back to back with the write. Each access
+       must complete at exactly the edge given under `Access after a reset`_,
+       and the other lines must be undisturbed.
      - ``global_reset_in_traffic``, ``apb_started_in_reset``,
        ``soft_reset_in_traffic``
      - each reset alone in mid-traffic, with an access in the first cycle
@@ -239,6 +240,106 @@ small-N tests short. The whole list takes about half a minute on 8 cores.
        keeps running.
      - ``frame_changed_running``
      - configuration applied at the next period boundary
+   * - ``gain_swap``
+     - The channel runs at constant transmit power (each point scaled by
+       1/sqrt(E_b)), the coefficients put every tone on its unit-energy
+       point whatever its loading, and ``GAIN[b]`` brings it back to the
+       grid. Every third tone goes from 4 to 6 bits and the next from 6 to 2
+       at a target symbol under traffic, with the transmitter swapping at the
+       same symbol. ``GAIN`` is an 18-bit value below 2.0, so the
+       coefficients carry a factor of 4 and ``GAIN[b]`` = round(sqrt(E_b) x
+       2^14), which is 23,170, 51,811 and 106,180 for 2, 4 and 6 bits
+       (E_b = 2, 10 and 42). Every decision before and after the swap must equal the
+       transmitted point at 60 dB SNR, and the loading in each beat must be
+       the one the transmitter used.
+     - ``swapped_symbol_decision_bits_2``, ``_4``, ``_6``
+     - DR-13
+   * - ``stuff_refused``
+     - Two stuffs at D = 0, one with an offset of 3 at CE = 0 and one after
+       CE is raised to 64. Each request is accepted, STUFF_PENDING is set
+       while the line is held and clears within a period once samples flow.
+       The refused ones count in ``STUFF_REFUSED_COUNT`` and raise
+       ``STUFF_REFUSED`` and ``irq``, the second request is not refused as
+       pending, and the applied ones move the window (bit-exact).
+     - ``stuff_refused_at_d0``, ``stuff_with_offset_at_ce0``,
+       ``stuff_applied_after_refusal``
+     - DR-15
+   * - ``bank_pending``
+     - A bank switch on a disabled line refuses writes to both banks and
+       applies at the enable. Under traffic, a write to bank 1 is placed
+       between two ``STATUS`` reads around the switch back to bank 0. It
+       must be refused if the later read shows BANK_PENDING and accepted if
+       the earlier one shows it clear, and every bank 0 write is refused.
+       The taps written before the switch are the ones read back and used
+       for every kept sample of the switch symbol (bit-exact).
+     - ``teq_write_refused_disabled_pending``,
+       ``teq_write_refused_after_flip_before_teq``,
+       ``teq_write_racing_bank_pending``
+     - DR-16 (APB writes)
+
+Access after a reset
+--------------------
+
+The ``reset`` test releases ``rst_n`` at a falling edge of ``clk`` and counts
+rising edges from there. The block leaves reset on the second edge, so the
+third is the first edge at which a port may accept a transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Access
+     - Completes at
+   * - global
+     - AFE beat presented during reset
+     - third rising edge after ``rst_n`` rises
+   * - global
+     - APB read whose setup phase started during reset
+     - fourth rising edge after ``rst_n`` rises
+   * - soft reset of line l
+     - beat of line l presented in the cycle after the write
+     - first rising edge after the write completes
+   * - soft reset of line l
+     - APB read set up at the falling edge after the write
+     - second rising edge after the write completes
+
+The test fails if any of these lands one edge early or late.
+
+Planned tests
+-------------
+
+These review cases need units that are not yet at the top level, so the
+tests are written down here ahead of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it will show
+   * - ``train_singular``
+     - DR-14. A DC-only line and a silent line are trained end to end through
+       correlation and the solver job. Each must end with the conditioning
+       flag raised and the job finished within the specification's cycle
+       bound, never a hang, and the TEQ banks must be unchanged. The Ryy
+       diagonal loading must not mask the flag.
+   * - ``train_lock``
+     - DR-17. Training at a 100 ppm offset. The sequencer must not start
+       correlation before pilot lock, no slip or stuff may apply while the
+       correlator accumulates, and a loss of lock during correlation must
+       restart it from zero. The correlations read back afterwards must match
+       the model for samples taken after the last restart only.
+   * - ``train_bank_pending``
+     - DR-16. A training request or solver start on a line with
+       BANK_PENDING set must never leave its taps in the bank that the switch
+       activates. The specification has yet to say whether such a start is
+       refused or waits for the switch, and the test will follow it. This is
+       the solver half of the case that ``bank_pending`` covers for APB.
+
+The pilot tracker keeps its own slip or stuff request pending until a tag
+shows it applied or refused, and asks nothing new meanwhile. That rule is
+checked in the tracker's unit testbench, which also runs stuffs at CE = 0
+that must be refused and asked for again. The top level covers the
+``CMD.STUFF`` path only, in ``stuff_refused``.
 
 Not yet covered
 ---------------
@@ -246,7 +347,8 @@ Not yet covered
 The specification does not yet define the correlator, the eigen-solver, the
 pilot tracker, FEQ training or LMS adaptation at the ports, so no top-level
 test covers them. This leaves out the shortening SNR and solver budget
-targets, the lock target, and DR-3, DR-9, DR-10, DR-11 and DR-12. The parts of
-DR-1, DR-2, DR-4, DR-5, DR-7 and DR-8 that need those units are open as well.
+targets, the lock target, and DR-3, DR-9, DR-10, DR-11, DR-12, DR-14 and
+DR-17. The parts of DR-1, DR-2, DR-4, DR-5, DR-7, DR-8 and DR-16 that need those
+units are open as well.
 The outcome of a status event and a W1C write meeting in one cycle cannot be
 placed at the ports with certainty, so it is left to a bound assertion.

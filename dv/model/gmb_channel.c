@@ -12,6 +12,12 @@
 #define CREST 5.0
 #define POINTS_MAX (1 << 15)
 
+/* In constant-power mode the coefficients land on the unit-energy point with
+   two more fraction bits, because GAIN[b] only reaches 2.0 and sqrt(42) for
+   6 bits does not fit. The gain then carries sqrt(E_b) / 4. */
+#define POWER_HEADROOM 4.0
+#define GAIN_MAX 131071.0
+
 typedef struct {
   int configured;
   int log2n;
@@ -21,6 +27,9 @@ typedef struct {
   uint64_t random;
 
   uint8_t bits[GMB_TONES_MAX];
+  uint8_t staged_bits[GMB_TONES_MAX];
+  int swap_symbol;
+  int constant_power;
   double loop[LOOP_TAPS_MAX];
   int loop_taps;
   double scale;
@@ -74,13 +83,21 @@ static const int *constellation(int bits, int *count, int which) {
 }
 
 static double mean_energy(int bits) {
+  static double energy[16];
+  static int ready[16];
   int count;
-  const int *xs = constellation(bits, &count, 0);
-  const int *ys = constellation(bits, &count, 1);
+  const int *xs;
+  const int *ys;
   double sum = 0.0;
   int index;
+
+  if (ready[bits]) return energy[bits];
+  xs = constellation(bits, &count, 0);
+  ys = constellation(bits, &count, 1);
   for (index = 0; index < count; index++) sum += (double)xs[index] * xs[index] + (double)ys[index] * ys[index];
-  return count ? sum / count : 0.0;
+  energy[bits] = count ? sum / count : 0.0;
+  ready[bits] = 1;
+  return energy[bits];
 }
 
 /* Loop families */
@@ -151,11 +168,27 @@ static void loop_response(const channel_t *line, int tone, double *re, double *i
   }
 }
 
+/* Fixed scale from the default loading, so the coefficients stay valid
+   whatever loading the tests set later */
+static void set_scale(channel_t *state) {
+  int n = 1 << state->log2n;
+  double power = 0.0;
+  int tone;
+
+  for (tone = 1; tone <= n / 2 - 2; tone++) {
+    double re;
+    double im;
+    double energy = state->constant_power ? 1.0 : mean_energy(4);
+    loop_response(state, tone, &re, &im);
+    power += 2.0 * energy * (re * re + im * im) / n;
+  }
+  state->scale = power > 0.0 ? FULL_SCALE / CREST / sqrt(power) : 1.0;
+}
+
 void gmb_ch_config(int line, int log2n, int ce, int loop_id, double snr_db, int seed) {
   channel_t *state;
   int tone;
   int n;
-  double power = 0.0;
 
   if (line < 0 || line >= GMB_M_LINES_MAX || log2n < GMB_M_LOG2N_MIN ||
       log2n > GMB_M_LOG2N_MAX || ce < 0 || ce > (int)GMB_FRAME_CE_MAX) {
@@ -177,16 +210,10 @@ void gmb_ch_config(int line, int log2n, int ce, int loop_id, double snr_db, int 
   state->snr_db = snr_db;
   state->random = (uint64_t)(uint32_t)seed * 0x100000001ull + (uint64_t)line;
   for (tone = 1; tone <= n / 2 - 2; tone++) state->bits[tone] = 4;
+  memcpy(state->staged_bits, state->bits, sizeof state->bits);
+  state->swap_symbol = -1;
   make_loop(state);
-
-  /* fixed scale from the default loading, so the coefficients stay valid */
-  for (tone = 1; tone <= n / 2 - 2; tone++) {
-    double re;
-    double im;
-    loop_response(state, tone, &re, &im);
-    power += 2.0 * mean_energy(state->bits[tone]) * (re * re + im * im) / n;
-  }
-  state->scale = power > 0.0 ? FULL_SCALE / CREST / sqrt(power) : 1.0;
+  set_scale(state);
   state->sigma = snr_db >= 200.0 ? 0.0 : FULL_SCALE / CREST * pow(10.0, -snr_db / 20.0);
 
   state->symbol = GMB_ALLOC(double, n + ce);
@@ -206,6 +233,53 @@ void gmb_ch_set_bits(int line, int tone, int bits) {
     return;
   }
   channel[line].bits[tone] = (uint8_t)bits;
+  channel[line].staged_bits[tone] = (uint8_t)bits;
+}
+
+static int line_ready(int line, const char *what) {
+  if (line >= 0 && line < GMB_M_LINES_MAX && channel[line].configured) return 1;
+  printf("gmb_model: ERROR channel %s on line %d, which is not configured\n", what, line);
+  gmb_m.errors++;
+  return 0;
+}
+
+void gmb_ch_stage_bits(int line, int tone, int bits) {
+  if (!line_ready(line, "staged bits")) return;
+  if (tone < 0 || tone >= (1 << (channel[line].log2n - 1)) || bits < 0 || bits > 15) {
+    printf("gmb_model: ERROR staged bits line %d tone %d bits %d\n", line, tone, bits);
+    gmb_m.errors++;
+    return;
+  }
+  channel[line].staged_bits[tone] = (uint8_t)bits;
+}
+
+void gmb_ch_swap_at(int line, int symbol) {
+  if (!line_ready(line, "swap")) return;
+  if (symbol <= channel[line].seq) {
+    printf("gmb_model: ERROR channel swap at symbol %d, symbol %d already sent\n", symbol,
+           channel[line].seq);
+    gmb_m.errors++;
+    return;
+  }
+  channel[line].swap_symbol = symbol;
+}
+
+void gmb_ch_constant_power(int line, int enable) {
+  if (!line_ready(line, "constant power")) return;
+  if (channel[line].seq >= 0) {
+    printf("gmb_model: ERROR constant power set on line %d after its first symbol\n", line);
+    gmb_m.errors++;
+    return;
+  }
+  channel[line].constant_power = enable != 0;
+  set_scale(&channel[line]);
+}
+
+int gmb_ch_power_gain(int bits) {
+  double gain;
+  if (bits <= 0 || bits > 15) return -1;
+  gain = round(sqrt(mean_energy(bits)) * 65536.0 / POWER_HEADROOM);
+  return gain <= GAIN_MAX ? (int)gain : -1;
 }
 
 /* Next DMT symbol with its cyclic extension */
@@ -221,6 +295,10 @@ static void next_symbol(channel_t *state) {
   if (!spectrum_re || !spectrum_im || !time_re || !time_im) abort();
   state->seq++;
   slot = state->seq % HISTORY;
+  if (state->seq == state->swap_symbol) {
+    memcpy(state->bits, state->staged_bits, sizeof state->bits);
+    state->swap_symbol = -1;
+  }
 
   for (tone = 0; tone < n / 2; tone++) {
     int bits = state->bits[tone];
@@ -231,12 +309,13 @@ static void next_symbol(channel_t *state) {
       const int *xs = constellation(bits, &count, 0);
       const int *ys = constellation(bits, &count, 1);
       int pick = (int)(next_random(&state->random) % (uint64_t)count);
+      double unit = state->constant_power ? 1.0 / sqrt(mean_energy(bits)) : 1.0;
       x = xs[pick];
       y = ys[pick];
-      spectrum_re[tone] = x;
-      spectrum_im[tone] = y;
-      spectrum_re[n - tone] = x;
-      spectrum_im[n - tone] = -y;
+      spectrum_re[tone] = x * unit;
+      spectrum_im[tone] = y * unit;
+      spectrum_re[n - tone] = x * unit;
+      spectrum_im[n - tone] = -y * unit;
     } else {
       bits = 0;
     }
@@ -343,6 +422,10 @@ void gmb_ch_feq_coef(int line, int tone, const int *teq_taps, int teq_shift, int
   /* 1024 / G puts the tone on the odd-integer grid with 10 fraction bits */
   wanted_re = 1024.0 * gr / magnitude;
   wanted_im = -1024.0 * gi / magnitude;
+  if (state->constant_power) {
+    wanted_re *= POWER_HEADROOM;
+    wanted_im *= POWER_HEADROOM;
+  }
   for (shift = 63; shift >= 0; shift--) {
     double mr = round(ldexp(wanted_re, shift));
     double mi = round(ldexp(wanted_im, shift));

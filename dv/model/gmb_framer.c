@@ -93,6 +93,7 @@ static void line_reset(int line) {
   state->offset_pending = 0;
   state->offset_value = 0;
   state->bank_pending = 0;
+  state->bank_settle = 0;
   state->active_bank = 0;
   state->epoch = 0;
   state->gen = 0;
@@ -220,6 +221,7 @@ static void period_start(int line) {
   if (state->bank_pending) {
     state->active_bank ^= 1;
     state->bank_pending = 0;
+    state->bank_settle = GMB_BANK_SETTLE_BEATS;
     epoch_step = 1;
     gmb_irq_event(&state->irq[GMB_IRQ_BANK_SWITCHED], state->irq[GMB_IRQ_BANK_SWITCHED].clears);
   }
@@ -285,6 +287,7 @@ void gmb_m_afe_beat(int line, int s0, int s1) {
   if (!gmb_line_valid(line)) return;
   state = &gmb_m.line[line];
   if (!(state->ctrl & GMB_CTRL_ENABLE_MASK)) return;
+  if (state->bank_settle > 0) state->bank_settle--;
 
   take_sample(line, gmb_sext((uint32_t)s0, 16));
   if (gmb_m.samples_per_beat == 2) take_sample(line, gmb_sext((uint32_t)s1, 16));

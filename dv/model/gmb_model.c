@@ -16,7 +16,7 @@ static const char *const skip_reason[GMB_SKIP_REASONS] = {
     "rotor slope from the tracker (CTRL.TRACK set at commit)",
     "FEQ coefficient changed by adaptation (CTRL.ADAPT)",
     "bit loading entry never written since power-up",
-    "refusal racing a soft reset, outcome taken from the block",
+    "refusal racing a soft reset or a bank switch, outcome taken from the block",
     "reference window word never written",
     "drop count with an open symbol whose admission is not visible",
 };

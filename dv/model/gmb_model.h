@@ -53,6 +53,20 @@ int gmb_ch_tx_point(int line, int seq, int tone, int *re, int *im);
 void gmb_ch_feq_coef(int line, int tone, const int *teq_taps, int teq_shift, int *cr, int *ci,
                      int *e);
 
+/* Loading swap of the transmitter: bits staged per tone replace the whole
+   loading from the given symbol on */
+void gmb_ch_stage_bits(int line, int tone, int bits);
+void gmb_ch_swap_at(int line, int symbol);
+
+/* Constant-power transmitter, set before the first sample: each point is
+   scaled by 1/sqrt(mean grid energy of its loading) and the overall scale
+   stays fixed. gmb_ch_feq_coef then returns coefficients that put a tone on
+   its unit-energy point times 4, whatever its loading, and gmb_ch_power_gain
+   the GAIN[b] that brings it back to the grid, sqrt(E_b) x 2^14, or -1 where
+   that does not fit the 18-bit gain. */
+void gmb_ch_constant_power(int line, int enable);
+int gmb_ch_power_gain(int bits);
+
 /* Channel statistics: samples clipped to 16 bits so far */
 int gmb_ch_clip_count(int line);
 

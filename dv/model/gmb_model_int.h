@@ -29,6 +29,12 @@ extern "C" {
 /* Zeroed allocation that also compiles as C++, since one simulator builds C sources that way */
 #define GMB_ALLOC(type, count) ((type *)calloc((size_t)(count), sizeof(type)))
 
+/* AFE beats of a line after a bank switch applied during which the block may
+   still show BANK_PENDING, because the switch has not yet left the TEQ. The
+   specification bounds only the input FIFO (32 cycles), so we allow about five
+   times that at the contracted rate. */
+#define GMB_BANK_SETTLE_BEATS 16
+
 /* Register fields not named by the register header */
 #define GMB_CTRL_ALL_MASK 0x7u
 #define GMB_FRAME_ALL_MASK (GMB_FRAME_LOG2N_MASK | GMB_FRAME_CE_MASK)
@@ -120,6 +126,7 @@ typedef struct {
   int offset_pending;
   int offset_value;
   int bank_pending;
+  int bank_settle;
   int active_bank;
   int epoch;
   int gen;

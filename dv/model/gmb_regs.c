@@ -134,7 +134,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         if (slip && stuff) refuse = 1;
         if (bank && state->bank_pending) refuse = 1;
         if (ref && state->ref_pending && !state->ref_pending_unsure) refuse = 1;
-        if (!refuse && ref && state->ref_pending_unsure) {
+        if (!refuse && ((ref && state->ref_pending_unsure) || (bank && state->bank_settle > 0))) {
           gmb_model_skip(GMB_SKIP_REFUSAL_RACE);
           expect->error = -1;
           refuse = pslverr_seen;
@@ -306,6 +306,11 @@ static void line_table(int line, uint32_t offset, int write, uint32_t wdata, int
     if ((enabled && bank == state->active_bank) || state->bank_pending) {
       expect->error = 1;
       return;
+    }
+    if (state->bank_settle > 0) {
+      gmb_model_skip(GMB_SKIP_REFUSAL_RACE);
+      expect->error = -1;
+      if (pslverr_seen) return;
     }
     state->teq_tap[bank][tap] = gmb_sext(wdata, GMB_TEQ_COEF_WIDTH);
     return;

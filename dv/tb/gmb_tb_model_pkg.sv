@@ -87,6 +87,20 @@ package gmb_tb_model_pkg;
     output int e
   );
   import "DPI-C" function int gmb_ch_clip_count(input int line);
+  import "DPI-C" function void gmb_ch_stage_bits(
+    input int line,
+    input int tone,
+    input int bits
+  );
+  import "DPI-C" function void gmb_ch_swap_at(
+    input int line,
+    input int symbol
+  );
+  import "DPI-C" function void gmb_ch_constant_power(
+    input int line,
+    input int enable
+  );
+  import "DPI-C" function int gmb_ch_power_gain(input int bits);
 
   // FFT engine
   import "DPI-C" function void gmb_fft_symbol(

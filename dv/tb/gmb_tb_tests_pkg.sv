@@ -430,20 +430,16 @@ package gmb_tb_tests_pkg;
       @(posedge env.vif.clk);
       if (env.mon.first_cycle_afe != env.state.release_cycle)
         gmb_tb_log::error($sformatf(
-                          "first AFE beat after global reset taken %0d cycles after the first one out",
-                          env.mon.first_cycle_afe - env.state.release_cycle
+                          "first AFE beat after global reset taken at edge %0d after rst_n rose, expected 3",
+                          env.mon.first_cycle_afe - env.state.release_cycle + 3
                           ));
-      // The specification does not pin the cycle of a transfer begun in reset, only that it ends
-      if (env.mon.first_cycle_apb < env.state.release_cycle ||
-          env.mon.first_cycle_apb > env.state.release_cycle + 1)
+      // The first edge out of reset is the third after rst_n rises. A transfer begun in reset
+      // completes at the fourth.
+      if (env.mon.first_cycle_apb != env.state.release_cycle + 1)
         gmb_tb_log::error($sformatf(
-                          "APB access waiting in reset completed %0d cycles after the first one out",
-                          env.mon.first_cycle_apb - env.state.release_cycle
+                          "APB access begun in reset completed at edge %0d after rst_n rose, expected 4",
+                          env.mon.first_cycle_apb - env.state.release_cycle + 3
                           ));
-      gmb_tb_log::note($sformatf(
-                       "APB access waiting in reset completed %0d cycle(s) after the first one out",
-                       env.mon.first_cycle_apb - env.state.release_cycle
-                       ));
       while (env.apb.busy) @(negedge env.vif.clk);
       expect_field("ID read across reset", rdata, env.regs.id_value);
 
@@ -1070,6 +1066,419 @@ package gmb_tb_tests_pkg;
     endtask
   endclass
 
+  // Decisions and loading of one line from the first swapped symbol on
+  class gmb_swap_observer extends gmb_dmp_observer;
+    int watched_line;
+    int first_swapped;
+    int swapped_symbols;
+    int decisions[16];
+    int wrong_points;
+    int wrong_loading;
+
+    function new(int line);
+      watched_line = line;
+      first_swapped = -1;
+      swapped_symbols = 0;
+      wrong_points = 0;
+      wrong_loading = 0;
+      foreach (decisions[bits]) decisions[bits] = 0;
+    endfunction
+
+    function void beat(int line, int seq, int tuser, int zr, int zi, int er, int ei);
+      int tone = (tuser >> 5) & 32'h1fff;
+      int bits = tuser & 15;
+      int tx_bits;
+      int tx_re;
+      int tx_im;
+      if (line != watched_line || seq < 0 || first_swapped < 0 || seq < first_swapped) return;
+      if ((tuser >> 4) & 1) return;
+      if (tone == 0) swapped_symbols++;
+      tx_bits = gmb_ch_tx_point(line, seq, tone, tx_re, tx_im);
+      if (tx_bits != bits) begin
+        wrong_loading++;
+        if (wrong_loading <= 10)
+          gmb_tb_log::error($sformatf(
+                            "line %0d seq %0d tone %0d: loading %0d, transmitter used %0d",
+                            line,
+                            seq,
+                            tone,
+                            bits,
+                            tx_bits
+                            ));
+      end
+      if (bits == 0) return;
+      decisions[bits]++;
+      gmb_tb_cover::hit($sformatf("swapped_symbol_decision_bits_%0d", bits));
+
+      // A saturated error hides the decision, which counts as wrong at this SNR
+      if (zr - er != 1024 * tx_re || zi - ei != 1024 * tx_im) begin
+        wrong_points++;
+        if (wrong_points <= 10)
+          gmb_tb_log::error($sformatf(
+                            "line %0d seq %0d tone %0d (%0d bits): Z (%0d,%0d)/1024 E (%0d,%0d), transmitted (%0d,%0d)",
+                            line,
+                            seq,
+                            tone,
+                            bits,
+                            zr,
+                            zi,
+                            er,
+                            ei,
+                            tx_re,
+                            tx_im
+                            ));
+      end
+    endfunction
+  endclass
+
+  // Bit swap at constant transmit power: GAIN[b] follows the loading, the coefficient does not
+  class gmb_test_gain_swap extends gmb_tb_test;
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 8 * 512;
+    endfunction
+
+    // Every third tone goes from 4 to 6 bits and the next one from 6 to 2
+    function int loading(int tone, int half, bit swapped);
+      if (tone < 1 || tone > half - 2) return 0;
+      if (tone % 3 == 0) return swapped ? 6 : 4;
+      if (tone % 3 == 1) return swapped ? 2 : 6;
+      return 4;
+    endfunction
+
+    task body();
+      int line = 0;
+      int line_log2n = 10;
+      int half = 1 << (line_log2n - 1);
+      int seq;
+      int target;
+      int value;
+      gmb_swap_observer observer = new(line);
+
+      env.channel(line, line_log2n, 32, 1, 60.0);
+      gmb_ch_constant_power(line, 1);
+      for (int tone = 0; tone < half; tone++) begin
+        env.bits[line][0][tone] = loading(tone, half, 0);
+        env.bits[line][1][tone] = loading(tone, half, 1);
+        gmb_ch_set_bits(line, tone, env.bits[line][0][tone]);
+        gmb_ch_stage_bits(line, tone, env.bits[line][1][tone]);
+      end
+      for (int b = 0; b < 16; b++) begin
+        int gain = gmb_ch_power_gain(b);
+        env.gain[line][b] = (gain < 0) ? env.regs.gain_unity : gain;
+      end
+      env.setup_line(line, line_log2n, 32, taps_loaded(), 8, 1);
+      env.line_wr(line, env.regs.line_irq_enable, env.regs.line_irq_load_swapped);
+      env.mon.observers.push_back(observer);
+      env.mon.decision_check[line] = 1;
+      env.mon.decision_seq_base[line] = 0;
+      if (env.build.line_card) begin
+        plain_line(2, 9, 1280, 2);
+        env.enable_line(2);
+      end
+      env.enable_line(line);
+      env.wait_dmp_symbols(line, 2);
+
+      // New loading into the inactive bank under traffic, armed three symbols ahead
+      env.write_loading(line, 1, line_log2n);
+      env.line_rd(line, env.regs.seq, seq);
+      target = (seq & 32'hffff) + 3;
+      gmb_ch_swap_at(line, target);
+      observer.first_swapped = target;
+      env.line_wr(line, env.regs.load_swap, target);
+      while (observer.swapped_symbols < 3) @(negedge env.vif.clk);
+
+      env.drain();
+      expect_line_reg(line, env.regs.status, env.regs.status_active_load_bank,
+                      "STATUS after the swap");
+      env.line_rd(line, env.regs.line_irq_status, value);
+      expect_field("LOAD_SWAPPED", value & env.regs.line_irq_load_swapped,
+                   env.regs.line_irq_load_swapped);
+      foreach (observer.decisions[bits])
+        if (bits == 2 || bits == 4 || bits == 6) begin
+          if (observer.decisions[bits] == 0)
+            gmb_tb_log::error($sformatf("no %0d-bit decision after the swap was compared", bits));
+        end else if (observer.decisions[bits] != 0) begin
+          gmb_tb_log::error($sformatf("%0d-bit decisions after the swap", bits));
+        end
+      if (observer.wrong_points != 0)
+        gmb_tb_log::error(
+            $sformatf("%0d decisions after the swap are off their points", observer.wrong_points));
+      if (env.mon.decisions == 0) gmb_tb_log::error("no decision was compared");
+      if (env.mon.decision_errors != 0)
+        gmb_tb_log::error($sformatf(
+                          "%0d of %0d decisions differ from the transmitted points",
+                          env.mon.decision_errors,
+                          env.mon.decisions
+                          ));
+      if (gmb_ch_clip_count(line) != 0)
+        gmb_tb_log::note($sformatf("%0d AFE samples clipped", gmb_ch_clip_count(line)));
+      gmb_tb_log::note($sformatf(
+                       "%0d decisions, %0d after the swap at seq %0d (2 bits %0d, 4 bits %0d, 6 bits %0d)",
+                       env.mon.decisions,
+                       observer.decisions[2] + observer.decisions[4] + observer.decisions[6],
+                       target,
+                       observer.decisions[2],
+                       observer.decisions[4],
+                       observer.decisions[6]
+                       ));
+    endtask
+  endclass
+
+  // A stuff at D = 0 is refused and leaves nothing pending
+  class gmb_test_stuff_refused extends gmb_tb_test;
+    int line;
+    int period_cycles;
+
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 10 * 256;
+    endfunction
+
+    function bit stuff_pending(int status);
+      return (status & env.regs.status_stuff_pending) != 0;
+    endfunction
+
+    // STUFF_PENDING must clear at the first period start, so within one period and the FIFO
+    task wait_stuff_applied(string what);
+      int status;
+      bit pending = 1;
+      longint limit = env.state.cycle + period_cycles + 200;
+      while (pending && env.state.cycle < limit) begin
+        env.line_rd(line, env.regs.status, status);
+        pending = stuff_pending(status);
+      end
+      if (pending) gmb_tb_log::error($sformatf("%s: STUFF_PENDING still set a period later", what));
+      env.cycles(40);
+    endtask
+
+    // Stuff with the line held, pending until its samples resume
+    task stuff(string what, int offset = -1);
+      int status;
+      env.hold_line(line);
+      if (offset >= 0) env.line_wr(line, env.regs.offset, offset);
+      env.apb.write_expect(env.regs.line_addr(line, env.regs.cmd), env.regs.cmd_stuff, 0, what);
+      env.line_rd(line, env.regs.status, status);
+      expect_field($sformatf("%s: STUFF_PENDING before the period start", what), stuff_pending(
+                   status), 1);
+      env.afe.start(line, 0);
+      wait_stuff_applied(what);
+    endtask
+
+    task expect_refusals(string what, int count, bit irq_set);
+      int value;
+      expect_line_reg(line, env.regs.stuff_refused_count, count, $sformatf(
+                      "STUFF_REFUSED_COUNT after %s", what));
+      env.line_rd(line, env.regs.line_irq_status, value);
+      expect_field($sformatf("STUFF_REFUSED after %s", what),
+                   (value & env.regs.line_irq_stuff_refused) != 0, irq_set);
+      expect_field($sformatf("irq after %s", what), env.vif.irq === 1'b1, irq_set);
+    endtask
+
+    task body();
+      int status;
+      line = env.build.line_card ? 3 : 0;
+      period_cycles = 11 * (512 + 64) / env.build.samples_per_beat;
+      plain_line(line, 9, 0, 1);
+      env.line_wr(line, env.regs.line_irq_enable, env.regs.line_irq_stuff_refused);
+      if (env.build.line_card) begin
+        plain_line(1, 9, 0, 2);
+        env.enable_line(1);
+      end
+      env.enable_line(line);
+      env.wait_dmp_symbols(line, 2);
+
+      // D = 0: refused, counted, and nothing left pending
+      stuff("stuff at D = 0");
+      expect_refusals("the first stuff at D = 0", 1, 1);
+      env.line_wr(line, env.regs.line_irq_status, env.regs.line_irq_stuff_refused);
+      gmb_tb_cover::hit("stuff_refused_at_d0");
+
+      // A second request is accepted at once, and refused again at the period start
+      stuff("second stuff at D = 0");
+      expect_refusals("the second stuff at D = 0", 2, 1);
+      env.line_wr(line, env.regs.line_irq_status, env.regs.line_irq_stuff_refused);
+      env.wait_dmp_symbols(line, 1);
+
+      // An offset at CE = 0 makes D = 3, so the stuff in the same period applies
+      stuff("stuff with offset 3 at CE 0", 3);
+      expect_refusals("a stuff with an offset", 2, 0);
+      gmb_tb_cover::hit("stuff_with_offset_at_ce0");
+      env.wait_dmp_symbols(line, 2);
+
+      // Once CE > 0 the same line takes a stuff
+      env.held_write(line, env.regs.frame, 9 | (64 << env.regs.frame_ce_shift), 0, "CE 64");
+      env.ce[line] = 64;
+      begin
+        bit pending = 1;
+        longint limit = env.state.cycle + 2 * period_cycles;
+        while (pending && env.state.cycle < limit) begin
+          env.line_rd(line, env.regs.status, status);
+          pending = (status & env.regs.status_frame_pending) != 0;
+        end
+        expect_field("FRAME_PENDING", pending, 0);
+      end
+      stuff("stuff at CE 64");
+      expect_refusals("a stuff at CE 64", 2, 0);
+      gmb_tb_cover::hit("stuff_applied_after_refusal");
+      env.wait_dmp_symbols(line, 3);
+
+      env.drain();
+      expect_line_reg(line, env.regs.stuff_refused_count, 2, "STUFF_REFUSED_COUNT at the end");
+      if (env.build.line_card)
+        expect_line_reg(1, env.regs.stuff_refused_count, 0, "STUFF_REFUSED_COUNT of line 1");
+    endtask
+  endclass
+
+  // A pending TEQ bank switch locks both banks of its line until it has left the TEQ
+  class gmb_test_bank_pending extends gmb_tb_test;
+    int line;
+    int period_cycles;
+
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 8 * 256;
+    endfunction
+
+    function int bank_base(int bank);
+      return (bank == 0) ? env.regs.teq_bank0 : env.regs.teq_bank1;
+    endfunction
+
+    task refuse_bank(int bank, string what);
+      for (int tap = 0; tap < ModelTapsMax; tap++) begin
+        int value = env.rng.range(-131072, 131071);
+        env.apb.write_expect(env.regs.line_addr(line, bank_base(bank) + 4 * tap), value, 1, what);
+      end
+    endtask
+
+    task check_bank(int bank, gmb_taps_t expected, string what);
+      int value;
+      for (int tap = 0; tap < ModelTapsMax; tap++) begin
+        env.line_rd(line, bank_base(bank) + 4 * tap, value);
+        if (value != expected[tap])
+          gmb_tb_log::error($sformatf(
+                            "%s: bank %0d tap %0d reads %0d, %0d was written before the switch",
+                            what,
+                            bank,
+                            tap,
+                            value,
+                            expected[tap]
+                            ));
+      end
+    endtask
+
+    task wait_switch_passed(string what);
+      int status;
+      bit pending = 1;
+      longint limit = env.state.cycle + period_cycles + 400;
+      while (pending && env.state.cycle < limit) begin
+        env.line_rd(line, env.regs.status, status);
+        pending = (status & env.regs.status_bank_pending) != 0;
+      end
+      if (pending) gmb_tb_log::error($sformatf("%s: BANK_PENDING still set a period later", what));
+    endtask
+
+    task body();
+      int status;
+      int status_before;
+      int status_after;
+      int refused_pending = 0;
+      int accepted_clear = 0;
+      int raced = 0;
+      bit slverr;
+      longint limit;
+      gmb_taps_t live;
+      gmb_taps_t image;
+
+      line = env.build.line_card ? 1 : 0;
+      period_cycles = 11 * 512 / env.build.samples_per_beat;
+      plain_line(line, 9, 0, 0);
+      env.write_teq(line, 1, taps_other(), 16);
+      env.line_wr(line, env.regs.line_irq_enable, env.regs.line_irq_bank_switched);
+      if (env.build.line_card) begin
+        plain_line(0, 9, 0, 1);
+        plain_line(3, 9, 1280, 2);
+        env.enable_line(0);
+        env.enable_line(3);
+      end
+
+      // Disabled line: the pending switch refuses writes to both banks
+      env.line_wr(line, env.regs.cmd, env.regs.cmd_bank_switch);
+      env.line_rd(line, env.regs.status, status);
+      expect_field("BANK_PENDING after the command", (status & env.regs.status_bank_pending) != 0,
+                   1);
+      expect_field("ACTIVE_BANK after the command", (status & env.regs.status_active_bank) != 0, 0);
+      refuse_bank(0, "bank 0 of a disabled line while BANK_PENDING");
+      refuse_bank(1, "bank 1 of a disabled line while BANK_PENDING");
+      check_bank(0, taps_pass(), "disabled line");
+      check_bank(1, taps_other(), "disabled line");
+      gmb_tb_cover::hit("teq_write_refused_disabled_pending");
+
+      // The first period after the enable runs on bank 1
+      env.enable_line(line);
+      wait_switch_passed("switch at enable");
+      env.line_rd(line, env.regs.status, status);
+      expect_field("ACTIVE_BANK after the switch at enable",
+                   (status & env.regs.status_active_bank) != 0, 1);
+      env.wait_dmp_symbols(line, 2);
+
+      // New taps into bank 0 under traffic, then the switch back
+      foreach (live[tap]) live[tap] = 0;
+      live[0] = 57344;
+      live[1] = -12288;
+      live[3] = 6144;
+      live[9] = -2048;
+      for (int tap = 0; tap < ModelTapsMax; tap++)
+        env.line_wr(line, env.regs.teq_bank0 + 4 * tap, live[tap]);
+      image = taps_other();
+      env.command(line, env.regs.cmd_bank_switch, 0, "bank switch under traffic");
+
+      // Each write to bank 1 sits between two STATUS reads. Bank 0 is always refused.
+      limit = env.state.cycle + 2 * period_cycles;
+      while (accepted_clear < 8 && env.state.cycle < limit) begin
+        int tap = env.rng.range(0, ModelTapsMax - 1);
+        int value = env.rng.range(-131072, 131071);
+        env.line_rd(line, env.regs.status, status_before);
+        env.apb.write(env.regs.line_addr(line, env.regs.teq_bank1 + 4 * tap), value, slverr);
+        env.line_rd(line, env.regs.status, status_after);
+        if (!slverr) image[tap] = value;
+        if ((status_before & env.regs.status_bank_pending) == 0) begin
+          if (slverr) gmb_tb_log::error("bank 1 write refused after BANK_PENDING cleared");
+          else accepted_clear++;
+          if ((status_before & env.regs.status_active_bank) != 0)
+            gmb_tb_log::error("ACTIVE_BANK still 1 with BANK_PENDING clear");
+        end else if ((status_after & env.regs.status_bank_pending) != 0) begin
+          if (!slverr) gmb_tb_log::error("bank 1 write accepted while BANK_PENDING");
+          else refused_pending++;
+          if ((status_after & env.regs.status_active_bank) == 0)
+            gmb_tb_cover::hit("teq_write_refused_after_flip_before_teq");
+        end else begin
+          raced++;
+          gmb_tb_cover::hit("teq_write_racing_bank_pending");
+        end
+        env.apb.write_expect(env.regs.line_addr(line, env.regs.teq_bank0 + 4 * tap), value, 1,
+                             "bank 0 write around the switch");
+      end
+      gmb_tb_log::note($sformatf(
+                       "bank 1 writes: %0d refused while pending, %0d accepted after, %0d racing",
+                       refused_pending,
+                       accepted_clear,
+                       raced
+                       ));
+      if (refused_pending == 0) gmb_tb_log::error("no bank 1 write was made while BANK_PENDING");
+      if (accepted_clear == 0) gmb_tb_log::error("BANK_PENDING never cleared under traffic");
+
+      // The taps written before the switch are the ones in use
+      env.wait_dmp_symbols(line, 3);
+      check_bank(0, live, "after the switch");
+      check_bank(1, image, "after the switch");
+      refuse_bank(0, "bank 0, now active");
+
+      env.drain();
+      expect_line_reg(line, env.regs.status, 2 << env.regs.status_epoch_shift, "STATUS at the end");
+    endtask
+  endclass
+
   function automatic gmb_tb_test make_test(string name, gmb_tb_env env);
     gmb_test_smoke smoke;
     gmb_test_sizes sizes;
@@ -1086,7 +1495,22 @@ package gmb_tb_tests_pkg;
     gmb_test_frame_change frame_change;
     gmb_test_ref_lines ref_lines;
     gmb_test_overrun overrun;
+    gmb_test_gain_swap gain_swap;
+    gmb_test_stuff_refused stuff_refused;
+    gmb_test_bank_pending bank_pending;
     case (name)
+      "gain_swap": begin
+        gain_swap = new(env);
+        return gain_swap;
+      end
+      "stuff_refused": begin
+        stuff_refused = new(env);
+        return stuff_refused;
+      end
+      "bank_pending": begin
+        bank_pending = new(env);
+        return bank_pending;
+      end
       "overrun": begin
         overrun = new(env);
         return overrun;

@@ -23,7 +23,11 @@ TESTS_COMMON := \
 	ref_lines:1 \
 	frame_change:1 \
 	overrun:1 \
-	noise:1
+	noise:1 \
+	gain_swap:1 \
+	stuff_refused:1 \
+	bank_pending:1 \
+	bank_pending:2
 
 TESTS_CPE := $(TESTS_COMMON)
 TESTS_LC := $(TESTS_COMMON)

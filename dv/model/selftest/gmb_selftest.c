@@ -531,6 +531,136 @@ static void check_chain(int loop_id, int ce, const int *taps, int shift) {
   free(im);
 }
 
+/* Constant-power transmitter with a bit swap at symbol 3: tones go from 4 to
+   6 bits and from 6 to 2 bits. With GAIN[b] = sqrt(E_b) x 2^14 every tone
+   lands on its transmitted point before and after the swap. The old scale's
+   gain on a tone swapped to 6 bits misses most points (7 + 7j arrives at
+   about 3.4 + 3.4j), which shows the case is real. */
+static int power_bits(int tone, int half, int swapped) {
+  if (tone < 1 || tone > half - 2) return 0;
+  if (tone % 3 == 0) return swapped ? 6 : 4;
+  if (tone % 3 == 1) return swapped ? 2 : 6;
+  return 4;
+}
+
+static void check_constant_power(void) {
+  static const int identity[GMB_M_TEQ_TAPS] = {4096};
+  const int log2n = GMB_M_LOG2N_MIN;
+  const int n = 1 << log2n;
+  const int ce = 40;
+  const int shift = 12;
+  const int symbols = 6;
+  const int swap_symbol = 3;
+  const int period = n + ce;
+  int coef[GMB_TONES_MAX][3];
+  int gain[16];
+  int *stream = GMB_ALLOC(int, symbols * period);
+  int *filtered = GMB_ALLOC(int, symbols * period);
+  int *re = GMB_ALLOC(int, n / 2);
+  int *im = GMB_ALLOC(int, n / 2);
+  int drops[GMB_M_LINES_MAX] = {0, 0, 0, 0};
+  int mismatches = 0;
+  int wrong_points = 0;
+  int old_scale_tones = 0;
+  int old_scale_wrong = 0;
+  int index;
+  int tone;
+  int symbol;
+  int bank;
+  int model_errors;
+
+  gmb_m_init(1, GMB_M_LOG2N_MAX, 2);
+  gmb_ch_config(0, log2n, ce, 1, 300.0, 11);
+  gmb_ch_constant_power(0, 1);
+  for (tone = 0; tone < n / 2; tone++) {
+    gmb_ch_set_bits(0, tone, power_bits(tone, n / 2, 0));
+    gmb_ch_stage_bits(0, tone, power_bits(tone, n / 2, 1));
+  }
+  gmb_ch_swap_at(0, swap_symbol);
+
+  for (index = 0; index < GMB_M_TEQ_TAPS; index++)
+    apb_write((int)(GMB_TEQ_BANK0 + 4u * (unsigned)index), identity[index]);
+  apb_write(GMB_TEQ, shift);
+  apb_write(GMB_FRAME, (ce << 16) | log2n);
+  for (index = 0; index < 16; index++) {
+    gain[index] = gmb_ch_power_gain(index);
+    if (gain[index] < 0) gain[index] = 65536;
+    apb_write((int)(GMB_FEQ_GAIN + 4u * (unsigned)index), gain[index]);
+  }
+  if (gmb_ch_power_gain(4) != 51811 || gmb_ch_power_gain(6) != 106180)
+    fail("constant-power gains for 4 and 6 bits");
+  for (bank = 0; bank < 2; bank++)
+    for (index = 0; index < n / 16; index++) {
+      uint32_t word = 0;
+      int slot;
+      for (slot = 0; slot < 8; slot++)
+        word |= (uint32_t)power_bits(8 * index + slot, n / 2, bank) << (4 * slot);
+      apb_write((int)(GMB_LOAD_BANK(bank) + 4u * (unsigned)index), (int)word);
+    }
+  for (tone = 0; tone < n / 2; tone++) {
+    gmb_ch_feq_coef(0, tone, identity, shift, &coef[tone][0], &coef[tone][1], &coef[tone][2]);
+    apb_write((int)GMB_FCOEF_WORD0(tone), coef[tone][0]);
+    apb_write((int)GMB_FCOEF_WORD1(tone),
+              (int)(((uint32_t)coef[tone][1] & 0xFFFFFFu) | ((uint32_t)coef[tone][2] << 24)));
+  }
+  apb_write(GMB_LOAD_SWAP, swap_symbol);
+  apb_write(GMB_CTRL, 1);
+
+  for (index = 0; index < symbols * period; index++) stream[index] = gmb_ch_next_sample(0);
+  for (index = 0; index < symbols * period; index += 2)
+    gmb_m_afe_beat(0, stream[index] & 0xFFFF, stream[index + 1] & 0xFFFF);
+  filter_from(stream, filtered, identity, 0, symbols * period, shift);
+
+  for (symbol = 0; symbol < symbols; symbol++) {
+    int tuser = (symbol << 5) | log2n;
+    int swapped = symbol >= swap_symbol;
+    int *window = filtered + symbol * period + ce;
+
+    for (index = 0; index < n; index += 2)
+      mismatches += gmb_m_fft_out_beat(0, tuser, window[index] & 0xFFFFFF,
+                                       window[index + 1] & 0xFFFFFF, index + 2 == n);
+    gmb_fft_symbol(log2n, window, re, im);
+    for (tone = 0; tone < n / 2; tone++)
+      gmb_m_fft_ret_beat(0, symbol, re[tone], im[tone], tone == n / 2 - 1);
+    for (tone = 0; tone < n / 2; tone++) {
+      int bits = power_bits(tone, n / 2, swapped);
+      int out[6];
+      int x;
+      int y;
+      long_double_tone(re[tone], im[tone], coef[tone][0], coef[tone][1], coef[tone][2],
+                       bits ? gain[bits] : 0, bits, out);
+      mismatches += gmb_m_dmp_beat(0, bits | (tone << 5), out[0] & 0xFFFFF, out[1] & 0xFFFFF,
+                                   out[2] & 0xFFFF, out[3] & 0xFFFF, tone == n / 2 - 1);
+      if (bits && (gmb_ch_tx_point(0, symbol, tone, &x, &y) != bits || x != out[4] ||
+                   y != out[5]))
+        wrong_points++;
+
+      /* the same tone with the gain of the loading it was trained at */
+      if (swapped && bits == 6) {
+        long_double_tone(re[tone], im[tone], coef[tone][0], coef[tone][1], coef[tone][2], gain[4],
+                         bits, out);
+        old_scale_tones++;
+        if (x != out[4] || y != out[5]) old_scale_wrong++;
+      }
+    }
+  }
+  gmb_m_quiescent(1);
+  mismatches += gmb_m_apb(0, GMB_STATUS, 0, 0xF, GMB_STATUS_ACTIVE_LOAD_BANK_MASK, 0);
+  model_errors = gmb_m_final(drops);
+  printf("constant power: %d symbols with a 4-to-6 and 6-to-2 bit swap at symbol %d, %d "
+         "mismatches, %d tones off their point, %d of %d swapped 6-bit tones off with the old "
+         "gain, %d model errors\n",
+         symbols, swap_symbol, mismatches, wrong_points, old_scale_wrong, old_scale_tones,
+         model_errors);
+  if (mismatches || wrong_points || model_errors || old_scale_tones == 0 ||
+      2 * old_scale_wrong < old_scale_tones)
+    fail("constant-power transmitter with a bit swap");
+  free(stream);
+  free(filtered);
+  free(re);
+  free(im);
+}
+
 /* Return-stream faults against outcomes worked out by hand from the framing rules:
    symbol 1 loses its TLAST and swallows symbol 2, symbol 3 ends at a quarter,
    and a symbol with an unknown tag arrives before symbol 4 */
@@ -994,6 +1124,7 @@ int main(int argc, char **argv) {
     check_chain(1, 40, identity, 12);
     check_chain(3, 300, three_taps, 12);
   }
+  check_constant_power();
   check_framing();
   check_soft_reset();
   check_line_card();
