@@ -51,12 +51,13 @@ Clock and reset
 
 The block runs on one clock, ``clk``, at 388.608 MHz. There is one
 asynchronous active-low reset, ``rst_n``. Its release is synchronized inside the
-block by two flops, so the logic leaves reset on the second rising edge of
-``clk`` after ``rst_n`` rises. While the logic is in reset every port refuses
+block by two flops, so the internal reset is released at the second rising edge
+of ``clk`` after ``rst_n`` rises, and the ports can take a transfer at the
+third. While the logic is in reset every port refuses
 transfers: ``s_afe_tready``, ``s_fft_tready`` and ``pready`` are low and every
 ``tvalid`` output, ``irq`` and ``vcxo_update`` are low. An APB transfer started
 during reset completes at the fourth rising edge of ``clk`` after ``rst_n``
-rises, one cycle after the logic leaves reset.
+rises.
 
 Global reset clears every register to its reset value, empties every buffer and
 FIFO, and sets the generation, epoch and sequence number of every line to zero.
@@ -383,7 +384,11 @@ c = 65536 and s = 0, so the rotor passes the tone through.
 
 The per-loading gain is applied after the coefficient so that a bit swap that
 changes a tone's constellation takes effect with the swap. Coefficients stay
-independent of the loading.
+independent of the loading. A gain is below 2.0, so firmware puts a common
+factor into the coefficients where the constellations need more. For example,
+with constant-power constellations the coefficients carry a factor of 4 and
+GAIN[b] = round(2^14 sqrt(E_b)), where E_b is the mean grid energy of b bits
+(23,170, 51,811 and 106,180 for 2, 4 and 6 bits).
 
 Slicer
 ~~~~~~
@@ -484,6 +489,26 @@ wrapping), and:
 
 Registers, the TEQ banks and the active bank, the loading banks and the active
 loading bank, tables and counters are kept. Other lines are not disturbed.
+
+TEQ training rules
+------------------
+
+The correlator, the eigen-solver and the training sequence follow these rules
+where they meet the main path (their registers and arithmetic are in the
+correlator and solver documents):
+
+* A solver job of a line is refused while the line's BANK_PENDING is set, and
+  from a job's start until its taps are committed or it ends, writes to the
+  line's inactive TEQ bank and bank switches are refused. So staged taps never
+  go live without the symbol offset that belongs to them, and firmware's own
+  taps are never overwritten by a job that was started before a switch.
+* The solver's pivot test runs on a factorization of the unloaded Ryy, before
+  the diagonal loading is added for the solve. A silent or DC-only line
+  therefore ends in the conditioning flag whatever the loading.
+* The training sequence starts with a pass-through TEQ bank and waits for pilot
+  lock before the correlator starts. Slips, stuffs and offsets of the line are
+  refused while a correlation pass runs, and a loss of lock during correlation
+  restarts the correlation.
 
 Register map
 ------------
@@ -678,7 +703,9 @@ by global reset.
      - TEQ bank in use by the timing stage
    * - 1
      - BANK_PENDING
-     - a bank switch is requested or has not yet passed the TEQ
+     - a bank switch is requested or has not yet passed the TEQ. It clears
+       at most 64 cycles after the first sample of the switched period is
+       accepted at the AFE port
    * - 2
      - SLIP_PENDING
      - a slip waits for the next period start
