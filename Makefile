@@ -194,20 +194,28 @@ test: $(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS) | $(filter lint elab,$(MAK
 		SUMMARY=$(TEST_DIR)/summary.txt
 
 .PHONY: test-summary
+# A failing test named in the known-failures list is reported as such and
+# listed in the README's known issues; it does not fail the run.
+KNOWN_FAILURES := $(ROOT)/dv/tests/known_failures
+
 test-summary:
 	@mkdir -p $(TEST_DIR)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for build in $(REQUIRED); do \
 		echo "no top-level tests listed for build $$build"; failed=$$((failed + 1)); \
 	done; \
 	for result in $(RESULTS); do \
 		name=$${result#$(BUILD)/}; name=$${name%.result}; \
+		reason=$$(awk -v name="$$name" '$$1 == name { $$1 = ""; sub(/^ /, ""); print }' $(KNOWN_FAILURES) 2>/dev/null); \
 		if [[ -f $$result && "$$(cat $$result)" == passed ]]; then \
-			passed=$$((passed + 1)); echo "PASS $$name"; \
+			passed=$$((passed + 1)); echo "PASS $$name$${reason:+ (listed as a known failure, now passing)}"; \
+		elif [[ -n $$reason ]]; then \
+			known=$$((known + 1)); echo "KNOWN FAILURE $$name: $$reason"; \
 		else \
 			failed=$$((failed + 1)); echo "FAIL $$name: $$(cat $$result 2>/dev/null || echo 'no result')"; \
 		fi; \
 	done; \
+	[[ $$known == 0 ]] || echo "$$known known failures, listed in the README"; \
 	echo "$$passed passed, $$failed failed" $(if $(SUMMARY),| tee $(SUMMARY)); \
 	[[ $$failed == 0 ]]
 
