@@ -194,22 +194,38 @@ test: $(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS) | $(filter lint elab,$(MAK
 		SUMMARY=$(TEST_DIR)/summary.txt
 
 .PHONY: test-summary
+# A failing test named in the known-failures list is reported as such and
+# listed in the README's known issues; it does not fail the run.
+KNOWN_FAILURES := $(ROOT)/dv/tests/known_failures
+
 test-summary:
 	@mkdir -p $(TEST_DIR)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for build in $(REQUIRED); do \
 		echo "no top-level tests listed for build $$build"; failed=$$((failed + 1)); \
 	done; \
 	for result in $(RESULTS); do \
 		name=$${result#$(BUILD)/}; name=$${name%.result}; \
+		reason=$$(awk -v name="$$name" '$$1 == name { $$1 = ""; sub(/^ /, ""); print }' $(KNOWN_FAILURES) 2>/dev/null); \
 		if [[ -f $$result && "$$(cat $$result)" == passed ]]; then \
-			passed=$$((passed + 1)); echo "PASS $$name"; \
+			passed=$$((passed + 1)); echo "PASS $$name$${reason:+ (listed as a known failure, now passing)}"; \
+		elif [[ -n $$reason ]]; then \
+			known=$$((known + 1)); echo "KNOWN FAILURE $$name: $$reason"; \
 		else \
 			failed=$$((failed + 1)); echo "FAIL $$name: $$(cat $$result 2>/dev/null || echo 'no result')"; \
 		fi; \
 	done; \
+	[[ $$known == 0 ]] || echo "$$known known failures, listed in the README"; \
 	echo "$$passed passed, $$failed failed" $(if $(SUMMARY),| tee $(SUMMARY)); \
 	[[ $$failed == 0 ]]
+
+# Implementation noise per FFT size, from the noise test of each build
+.PHONY: noise
+noise: $(foreach build,$(BUILDS),$(TEST_DIR)/$(build)/noise-1.result)
+	@for build in $(BUILDS); do \
+		grep -h 'GMB-NOISE' $(TEST_DIR)/$$build/noise-1.log | sed "s/^/$$build: /"; \
+	done
+	@for result in $^; do [[ "$$(cat $$result)" == passed ]] || { echo "FAIL $$result"; exit 1; }; done
 
 # Synthesis at full size
 SYNTH_DIR := $(BUILD)/synth
@@ -218,6 +234,16 @@ synth: $(addprefix synth-,$(BUILDS))
 synth-%:
 	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
 	cd $(SYNTH_DIR)/$* && $(call synth_cmd,$(TOP_$*),$(RTL_LIST_$*),$(SYNTH_DIR)/$*) 2>&1 | tee synth.log
+
+# Solver model against SciPy's double-precision eigenpairs on synthesized loops
+ACCURACY_LOOPS ?= 200
+ACCURACY_DIR := $(BUILD)/accuracy
+
+.PHONY: accuracy
+accuracy: $(MODEL_LIB)
+	@mkdir -p $(ACCURACY_DIR)
+	python3 $(ROOT)/scripts/accuracy/gmb_slv_accuracy.py --library $(MODEL_LIB) \
+		--loops $(ACCURACY_LOOPS) | tee $(ACCURACY_DIR)/accuracy.log
 
 # Deliberate RTL faults, each run on a copy
 mutants:
