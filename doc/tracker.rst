@@ -4,8 +4,9 @@ Pilot tracker
 The pilot tracker keeps each line's sampling clock locked to the far end. It
 runs Goertzel recursions on the kept TEQ output samples of every symbol for up
 to two pilot tones per line. At the end of each symbol it turns the two bins
-into phases, compares them with a reference taken when the loop started, and
-converts the difference into a timing error in samples. A loop filter then
+into phases, compares them with a reference averaged over the first symbols
+after frequency acquisition, and converts the difference into a timing error
+in samples. A loop filter then
 sets the line's 16-bit VCXO word, requests slips and stuffs from the framer to
 take out whole samples, and hands the FEQ a rotor slope that covers the rest.
 
@@ -71,8 +72,8 @@ divide and no search. Pilot k is valid when 1 <= k <= N/2 - 1.
 
 COS and SIN are 38-bit signed values with 36 fraction bits. The recursion
 coefficient 2cos(w) is therefore COS / 2^35, that is, 35 fraction bits. Over
-every j, |COS - 2^36 cos w| and |SIN - 2^36 sin w| stay below 0.65, and |x|,
-|y| stay below 2^44 + 2^30.
+every j, \|COS - 2^36 cos w\| and \|SIN - 2^36 sin w\| stay below 0.65, and \|x\|,
+\|y\| stay below 2^44 + 2^30.
 
 K = 0x9B74EDA8436 is round(2^44 x prod over i = 0..39 of 1/sqrt(1 + 2^-2i)).
 A[i] = round(2^48 x atan(2^-i) / (2 pi)) for i = 0 to 39:
@@ -95,8 +96,12 @@ one quotient bit per cycle. It is used to turn phase into samples.
 
 A job runs for a line after a write to one of its pilot registers and after
 the line's frame size in use (``log2n`` of the framer status) changes. It
-takes about 130 cycles per line, and jobs of several lines run one after the
-other. Until a line's job has finished, its pilots are not valid.
+takes about 170 cycles per line, and jobs of several lines run one after the
+other, lowest line first. A pilot is valid when its ``ENABLE`` bit is set,
+1 <= k <= N/2 - 1 holds for the job's N, and the line's latest job has
+finished with no newer request. COS, SIN and R of a pilot that is not valid
+read as 0. For a symbol, a pilot also counts as valid only if the job ran for
+the ``log2n`` in the symbol's tags.
 
 Recursion
 ~~~~~~~~~
@@ -109,12 +114,12 @@ x is the 24-bit TEQ output. The state s is 50 bits signed. The CPE takes its
 two samples per beat one after the other, so there is no two-step form.
 
 Why 50 bits is enough: the state is the input filtered by
-h(m) = sin((m+1) w) / sin w, so |s(n)| <= (2^23 + 1/2) x sum over m of |h(m)|,
+h(m) = sin((m+1) w) / sin w, so \|s(n)\| <= (2^23 + 1/2) x sum over m of \|h(m)\|,
 where the 1/2 covers the rounding, which acts like a small extra input. The sum
 is largest for the tones next to 0 and N/2 at N = 16,384, where it is about
 1/sin^2(pi/N) = 2.72 x 10^7. We evaluated it with the quantized coefficient for
 every tone near both ends and a sample of the others, and the worst bound is
-2^47.70. So |s| < 2^48 for any input and any valid pilot, and the 50-bit state
+2^47.70. So \|s\| < 2^48 for any input and any valid pilot, and the 50-bit state
 has two bits to spare. It can never wrap, and the checker asserts it.
 
 Rounding the product each step adds noise that is equivalent to input noise of
@@ -132,16 +137,20 @@ After the last kept sample (n = N-1), with s1 = s(N-1) and s2 = s(N-2):
   Xr = rs(COS x s1, 36) - s2,  Xi = rs(SIN x s1, 36)
 
 X = Xr + j Xi approximates sum over n of x(n) e^(-j w n), the FFT's own sign
-convention. Since |X| <= N x 2^23 = 2^37 plus rounding, the bins are kept as
+convention. Since \|X\| <= N x 2^23 = 2^37 plus rounding, the bins are kept as
 40-bit signed values, which never saturate.
 
-The unit testbench compares each bin with a double-precision DFT of the same
-samples. A bin passes when |X - X_dft| <= 2^-33 x sum |x(n)| / sin^2(w) + 2N.
-The first term covers the coefficient error, whose effect grows as the tone
-nears 0 or N/2, and the second the rounding. In the exact arithmetic above the
-worst error we found was 14 times below this bound (k = 1 at N = 16,384 with
-the input that maximizes the state), while a wrong bit in any coefficient
-above its lowest few, or any state bit above the lowest twenty, breaks it.
+Each bin is compared with a double-precision DFT of the same samples and
+passes when
+
+  \|X - X_dft\| <= 2^-36 x sum \|x(n)\| x (N + 1/sin w) / sin w + 2N
+
+The first term needs the factor N because the quantized coefficient detunes
+the resonator by up to 2^-36 / sin w per sample, which over a symbol becomes a
+phase ramp that grows with N. The second term covers the rounding. Over every
+tone within 600 of either end of the band at N = 16,384 and a sample of the
+others, with a full-scale tone and with the input that maximizes the state,
+the worst error is 0.19 of this bound.
 
 Phase measurement
 -----------------
@@ -149,7 +158,9 @@ Phase measurement
 The phase of a bin comes from a vectoring-mode CORDIC in 2^-32 turns.
 
 #. If Xr < 0: x = -Xr, y = -Xi, z = 2^31. Otherwise x = Xr, y = Xi, z = 0.
-#. x = x x 2^8, y = y x 2^8 (eight guard bits, 50 bits signed).
+#. x = x x 2^8, y = y x 2^8 (eight guard bits). Since \|X\| <= 2^37 plus
+   rounding and the CORDIC gain is 1.65, \|x\| and \|y\| stay below 2^46, and
+   48-bit signed registers never overflow.
 #. For i = 0 to 31, with old x and y on the right: if y >= 0, then
    x = x + (y >> i), y = y - (x >> i), z = z + B[i]; otherwise
    x = x - (y >> i), y = y + (x >> i), z = z - B[i].
@@ -176,36 +187,54 @@ States and gears
 ~~~~~~~~~~~~~~~~
 
 Each line has its own loop. It is idle while ``track`` or ``enable`` of the
-line's configuration is clear. When both are set, the loop waits for the first
-measured symbol (below), which is its capture symbol, and then runs through
-three gears: frequency acquisition, the wide PI gear and the narrow PI gear.
+line's configuration is clear. When both are set, the loop waits for its start
+symbol, which is the first measured symbol (below), and then runs through four
+gears: frequency acquisition, capture, the wide PI gear and the narrow PI gear.
 
 .. list-table::
    :header-rows: 1
 
    * - Gear
-     - Phase pilot
+     - ``STATUS.GEAR``
+     - Error from
      - VCXO update
      - Length
-   * - Capture
-     - both
+   * - Idle
+     - 0
+     - none
+     - none
+     - while ``track`` or ``enable`` is clear
+   * - Waiting for the start symbol
+     - 1
+     - both pilots
      - W from the integrator
-     - one symbol
+     - one measured symbol
    * - Acquisition
+     - 2
      - pilot 0
      - integrator += KA x e
      - ``ACQ_LEN`` symbols
+   * - Capture
+     - 3
+     - none, T follows the moves only
+     - W from the integrator
+     - 2^``CAPTURE`` symbols
    * - Wide
+     - 4
      - mix
      - PI with ``KP_WIDE``, ``KI_WIDE``
      - ``WIDE_LEN`` symbols
    * - Narrow
+     - 5
      - mix
      - PI with ``KP_NARROW``, ``KI_NARROW``
-     - until the loop stops or loses lock
+     - until the loop restarts or loses lock
 
-If pilot 0 is not valid, or ``ACQ_LEN`` is 0, the loop goes from capture
-straight to the wide gear. ``WIDE_LEN`` = 0 skips the wide gear.
+After the start symbol the loop enters acquisition if pilot 0 takes part and
+``ACQ_LEN`` is not 0, and capture otherwise. Acquisition is followed by
+capture, or by the wide gear if the reference has already been averaged since
+the loop started (after a loss of lock). Capture is followed by the wide gear,
+or by the narrow gear if ``WIDE_LEN`` is 0.
 
 The acquisition gear exists because of the drift at 100 ppm. At N = 16,384
 with CE = 1,280 the window moves 1.77 samples per symbol, more than the slips
@@ -216,84 +245,149 @@ the acquisition gear uses it alone to measure the drift and pull the VCXO.
 Pilot 1 is the tracking pilot and should sit mid-band or higher, where the
 timing noise is lowest.
 
+The capture gear is there because of the reference noise. A reference taken
+from one symbol carries that symbol's noise, 0.014 sample rms for a pilot at
+N/4 and 30 dB, and the loop would hold the window that far from where it
+really was for good. Averaging over 16 symbols brings this down to 0.0036. An
+average needs a window that stands still, so capture comes after acquisition
+has taken out most of the clock offset. During capture the VCXO word is held,
+no slip or stuff is requested, and T only follows the moves that apply. The
+first capture symbol takes a fresh reference, and the later ones add their
+residuals against it. This keeps the residuals far inside half a turn even
+when the window has wandered several samples during acquisition, which
+happens at CE = 0, where every stuff is refused. The
+averaged reference therefore describes the mean position of the window over
+the capture symbols, less the moves applied since the first of them, and this
+is the position that the loop holds from then on.
+
 Measured symbols
 ~~~~~~~~~~~~~~~~
 
-A symbol is measured when the tracker saw both its first and its last kept
-sample while the loop was not idle, with one generation and one ``log2n``
-throughout, and at least one pilot was valid at its first kept sample. A
-pilot that is valid at the first kept sample takes part in that symbol.
+A symbol is measured when all of these hold:
 
-The loop restarts, and waits for a new capture symbol, when a tag shows a new
-generation or a different ``log2n`` than the loop's, and after any write to a
-pilot register. Such a restart keeps I. A start from idle sets
-I = ``VCXO_START`` x 2^16. Pending slip and stuff requests are forgotten at
-every restart and while the loop is idle.
+* the tracker saw its first and its last kept sample while the loop was not
+  idle,
+* one generation and one ``log2n`` hold throughout the symbol,
+* its tags do not show ``ev_frame``,
+* at least one pilot takes part.
+
+A pilot takes part when it is valid at the symbol's first kept sample (see
+`Coefficients`_) and, on every symbol but the start symbol, it also took part
+in the start symbol. Only pilots that take part get a reference.
+
+The loop restarts, and waits for a new start symbol, in these cases:
+
+* a tag of the line shows a generation or a ``log2n`` other than the loop's,
+  while the loop is in acquisition, capture, wide or narrow,
+* a period start of the line shows ``ev_frame``,
+* a pilot register of the line is written.
+
+The start symbol is the first measured symbol whose first kept sample comes
+at or after the restart. A restart keeps I and clears ``LOCKED`` without a
+``trk_ctl_lock_lost`` pulse. A start from idle sets I = ``VCXO_START`` x 2^16
+and ``SYMBOLS`` = 0. Pending slip and stuff requests are forgotten at every
+restart and while the loop is idle. A symbol that shows ``ev_frame`` is never
+measured because its coefficient job may still be running at its first kept
+sample. Its frame change restarts the loop, so the next symbol is the start
+symbol.
 
 Per-symbol update
 ~~~~~~~~~~~~~~~~~
 
 At the end of a measured symbol the loop runs these steps in order. m is the
 symbol's own move, +1 if its tags show ``ev_slip``, -1 if they show
-``ev_stuff`` without ``ev_stuff_refused``, and 0 otherwise.
+``ev_stuff`` without ``ev_stuff_refused``, and 0 otherwise. The gear is the
+one the symbol was measured in, until step 9 changes it. "Pending" means a
+slip or stuff request pending at the symbol's last kept sample.
 
-#. Phases a_p of the taking-part pilots.
-#. T_pred = sat32(T + m x 2^20). On the capture symbol T_pred = 0.
-#. Reference: on the capture symbol, and on a symbol whose tags show
-   ``ev_bank``, ``ev_offset`` or ``ev_frame``, ref_p = a_p - P(T_pred, k_p)
-   modulo 2^32 for every taking-part pilot. A bank switch or an offset moves
-   the window by an amount the tracker does not know, so we take the new
-   reference such that this symbol measures exactly T_pred.
-#. Errors e_p as above.
-#. Combined error. In the acquisition gear and on the capture symbol,
-   e = e_0. In the PI gears, e = rs(MIX x e_0 + (256 - MIX) x e_1, 8) when
-   both pilots take part, and otherwise the one that does.
-#. T = clamp(T_pred + e, 2^27).
-#. Integrator and word, with c = clamp(T + q, 2^19) where q is +2^20 while a
-   slip request is pending, -2^20 while a stuff request is pending, and 0
-   otherwise:
+#. Phases a_p of the pilots that take part.
+#. T_pred = 0 on the start symbol, otherwise T_pred = sat32(T + m x 2^20).
+#. Reference: on the start symbol, on the first capture symbol (capture count
+   0), and on a symbol whose tags show ``ev_bank`` or ``ev_offset``,
+   ref_p = a_p - P(T_pred, k_p) modulo 2^32 for every pilot that takes part.
+   A bank switch or an offset moves the window by an amount the tracker does
+   not know, so we take the new reference such that this symbol measures
+   exactly T_pred. In the capture gear such a symbol also clears the capture
+   sums and count, so the average starts again with it.
+#. Residuals r_p = wrap32(a_p - ref_p - P(T_pred, k_p)) and errors
+   e_p = clamp(rs(r_p x R_p, 52 - L), 2^27).
+#. Combined error. On the start symbol, in acquisition and in capture,
+   e = e_0 if pilot 0 takes part and e_1 otherwise. In the PI gears,
+   e = rs(MIX x e_0 + (256 - MIX) x e_1, 8) when both pilots take part, and
+   otherwise the one that does. The RTL forms the mix as
+   e_1 + rs(MIX x (e_0 - e_1), 8), which is the same number.
+#. Timing: T = clamp(T_pred, 2^27) in capture and T = clamp(T_pred + e, 2^27)
+   otherwise. On the start symbol this gives T = 0.
+#. Integrator and word, with c = clamp(T + q, 2^19) where q is +2^20 when a
+   slip is pending, -2^20 when a stuff is pending, and 0 otherwise:
 
-   * capture: I unchanged,
+   * start symbol and capture: I unchanged,
    * acquisition: I = sat32(I + rs(e x KA, 11)),
    * wide or narrow: I = sat32(I + rs(c x KI, 16)),
 
-   then W = sat16(rs(I, 16)) in capture and acquisition, and
-   W = sat16(rs(I, 16) + rs(c x KP, 28)) in the PI gears. The word goes out
-   with a one-cycle ``trk_ctl_vcxo_update`` strobe on every measured symbol.
-#. Gear count. The symbol counts toward the gear it was measured in, and the
-   gear changes when the count reaches its length. The capture symbol counts
-   toward no gear.
-#. Lock, only in the narrow gear: an unlocked loop counts consecutive symbols
-   with |T| <= ``LOCK_THRESH`` and declares lock (``trk_ctl_lock`` pulse)
+   then W = sat16(rs(I, 16)) in the PI gears plus rs(c x KP, 28) inside the
+   saturation, and W = sat16(rs(I, 16)) otherwise. The word goes out with a
+   one-cycle ``trk_ctl_vcxo_update`` strobe on every measured symbol.
+#. ``SYMBOLS`` counts the symbol, saturating at 65,535.
+#. Gear count:
+
+   * start symbol: T = 0, all counts and both capture sums are cleared, the
+     reference counts as not averaged, the loop takes the symbol's generation
+     and ``log2n``, and it enters acquisition or capture as described above.
+     The start symbol counts toward no gear.
+   * acquisition: the count goes up by one. When it reaches ``ACQ_LEN`` it is
+     cleared and the loop enters capture with T = 0, or the wide gear if the
+     reference has already been averaged.
+   * capture: S_p = S_p + r_p for every pilot that takes part, where S_p is a
+     36-bit sum and r_p is taken as a signed number, and the count goes up by
+     one. When the count reaches 2^``CAPTURE``, every pilot that takes part
+     gets ref_p = ref_p + rs(S_p, ``CAPTURE``) modulo 2^32, the sums and the
+     count are cleared, the reference counts as averaged, and the loop enters
+     the wide gear (the narrow gear if ``WIDE_LEN`` is 0).
+   * wide: the count goes up by one. When it reaches ``WIDE_LEN`` it is
+     cleared and the loop enters the narrow gear.
+
+#. Lock, only in the narrow gear. An unlocked loop counts consecutive symbols
+   with \|T\| <= ``LOCK_THRESH`` and declares lock (``trk_ctl_lock`` pulse)
    when the count reaches ``LOCK_COUNT``. A locked loop counts consecutive
-   symbols with |T| > ``LOSS_THRESH``. When that count reaches
-   ``LOSS_COUNT``, the loop drops lock (``trk_ctl_lock_lost`` pulse), goes back
-   to the acquisition gear (or the wide gear if pilot 0 is not valid) and
-   clears both counts. The reference and T are kept.
-#. Slip or stuff, not on the capture symbol and only with no request pending:
-   a stuff request if T > 2^19 + 2^16, a slip request if T < -(2^19 + 2^16).
+   symbols with \|T\| > ``LOSS_THRESH``. When that count reaches
+   ``LOSS_COUNT``, the loop drops lock (``trk_ctl_lock_lost`` pulse) and
+   clears the count. It goes back to acquisition if pilot 0 took part in the
+   start symbol and ``ACQ_LEN`` is not 0, else to the wide gear if
+   ``WIDE_LEN`` is not 0, and otherwise it stays in the narrow gear. The
+   reference and T are kept, and acquisition is then followed by the wide
+   gear.
+#. Slip or stuff, not on the start symbol, not when the loop is in capture
+   after step 9, and only with no request pending: a stuff request if
+   T > 2^19 + 2^16, a slip request if T < -(2^19 + 2^16).
+
+``PHASE0``, ``PHASE1``, ``ERROR0``, ``ERROR1`` and the bins take the values of
+the symbol. A pilot that takes no part shows phase and error 0.
 
 The clamp in step 7 keeps the PI gears from fighting the slips. Beyond half a
 sample the whole samples are the slips' job, and a pending request already
-counts as done. The extra 1/16 sample in step 10 stops a request ping-pong
+counts as done. The extra 1/16 sample in step 11 stops a request ping-pong
 around exactly half a sample.
 
 Slip and stuff requests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A request is a one-cycle pulse on ``trk_ctl_slip`` or ``trk_ctl_stuff``.
-It is pending from then until the tracker sees a period start of the line
-whose tag shows ``ev_slip``, ``ev_stuff`` or ``ev_stuff_refused``, and no new
-request is made meanwhile. Any of the three clears it, because control may
-have passed on a firmware request in place of ours. A refused stuff is simply
-asked for again at a later symbol if T is still too late. With CE = 0 and no
-offset every stuff is refused, and the VCXO alone brings T back.
+A request is a one-cycle pulse on ``trk_ctl_slip`` or ``trk_ctl_stuff``, and
+the pending flag rises with it. It is pending from then until the tracker sees
+a period start of the line whose tag shows ``ev_slip``, ``ev_stuff`` or
+``ev_stuff_refused``, and no new request is made meanwhile. Any of the three
+clears it, because control may have passed on a firmware request in place of
+ours. A refused stuff is simply asked for again at a later symbol if T is
+still too late. With CE = 0 and no offset every stuff is refused, and the
+VCXO alone brings T back.
 
 A request leaves after the symbol's last kept sample, when the next period
 has already begun, so it applies one period later, at the symbol after next.
 The tracker can therefore make at most one request every two symbols. This is
-the DR-4 case of the design review, and the pending rule is what keeps the
-second request away.
+the case of the design review where a slip landed a symbol late and was asked
+for twice, and the pending rule is what keeps the second request away. The
+decision in step 11 uses the pending state at the symbol's last kept sample,
+so the outcome does not depend on how fast the sequencer runs.
 
 Rotor slope
 ~~~~~~~~~~~
@@ -307,8 +401,8 @@ where m_next is the move of the most recent period start of the line whose
 sequence number is later than that of the symbol that last updated T, and 0
 if there is none. So the slope that control writes into a symbol's record
 already includes the slip or stuff of that symbol. The slope is 0 while the
-loop is idle or waiting for capture. Since |T| <= 2^27, |slope| <= 2^30 at
-every N.
+loop is idle or waiting for its start symbol, and it follows T with two
+cycles of delay. Since \|T\| <= 2^27, \|slope\| <= 2^30 at every N.
 
 Gains and expected figures
 --------------------------
@@ -346,17 +440,62 @@ gains whenever N or CE changes.
 At 30 dB pilot SNR the bin phase has 0.0036 turn rms of noise, so a pilot at
 k = N/4 measures T with 0.014 sample rms, and pilot 0 at N/8 with 0.028. The
 narrow gear passes g_p / (2 - g_p) = 0.067 of the measurement variance, so the
-window should jitter by about 0.0037 sample rms.
+window should jitter by about 0.0037 sample rms. The reference averaged over
+16 capture symbols adds a fixed offset of about 0.0036 sample rms, so we
+expect about 0.005 sample in all.
 
-We checked this with a floating-point sketch of the loop (not the RTL) at
-N = 16,384, CE = 0 and 1,280, +-100 ppm, pilots at 2,048 and 4,096, and MIX =
-0, over 32 noise seeds each. Lock came after 55 symbols (median) and at most
-86. From lock on, the window's rms deviation from its mean was at most 0.0068
-sample, and 0.0048 in steady state, against the target of 0.01. The capture
-symbol's own noise leaves a fixed offset of about 0.014 sample rms between the
-reference and the true sampling phase. The FEQ absorbs it like any other fixed
-delay, so the lock test must measure the phase error about its mean after
-lock, not against the phase at loop start.
+Lock target
+~~~~~~~~~~~
+
+The lock target is measured against the true position of the window. For each
+symbol, the true delay is the far-end time of the window's middle sample less
+the ideal far-end time of that symbol's middle, in samples. The loop holds the
+mean true delay of the capture symbols, each taken less the moves applied from
+the first capture symbol's period start up to that symbol. The error of a
+symbol is its true delay less this held delay, and the target asks for an rms
+error under 0.01 sample over the symbols after the ``trk_ctl_lock`` pulse, and
+for the pulse within 100 symbols of the start symbol. Measuring about the mean
+after lock instead would hide the reference offset, which the FEQ can absorb
+but the lock target counts.
+
+We ran the RTL in a bring-up bench that is not part of the repository: two
+pilot tones with a cyclic prefix at k = 2,048 and 4,096, N = 16,384,
+30 dB pilot SNR, a sampling clock offset of +-100 ppm pulled by the tracker's
+own word at 0.01 ppm per LSB, slips and stuffs applied at the next period
+start, 200 symbols per run, the reset values of the registers, and the gains
+of the table above computed for the CE in use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CE
+     - Runs
+     - Lock after (symbols)
+     - RMS error after lock (sample)
+     - Runs over 0.01
+   * - 1,280
+     - 16 (8 seeds at each sign)
+     - 64 in every run
+     - 0.0038 to 0.0084
+     - 0
+   * - 0
+     - 16 (8 seeds at each sign)
+     - 64 in every run
+     - 0.0035 to 0.0115
+     - 2 (0.0107 and 0.0115, one noise seed at both signs)
+   * - 1,280, ``CAPTURE`` = 0
+     - 16
+     - 49 in every run
+     - 0.0050 to 0.0320
+     - 9
+
+The last row is a single-symbol reference for comparison. The misses at
+CE = 0 come from acquisition, whose last updates can leave a frequency error
+of a few hundredths of a sample per symbol. The window then drifts during
+capture, and the PI gears are still settling at the lock pulse. A 32-symbol
+capture (``CAPTURE`` = 5) lowers the reference offset but lets that drift
+grow. It locked after 80 symbols and missed 3 of 16 runs at CE = 0 (0.014 to
+0.021), so we kept 16 symbols.
 
 Registers
 ---------
@@ -364,8 +503,9 @@ Registers
 The tracker window sits at line offset 0x00600, 64 words, register r at word
 r. Writes take the whole word, bits outside the fields are ignored and read
 as 0. A write to a read-only or unlisted word, or a value out of range, is
-answered with an error and changes nothing. Writes to pilot registers should
-be made with ``TRACK`` clear, since they restart the loop.
+answered with an error and changes nothing. A read of an unlisted word is
+answered with an error and returns 0. Writes to pilot registers should be
+made with ``TRACK`` clear, since they restart the loop.
 
 .. list-table::
    :header-rows: 1
@@ -388,7 +528,7 @@ be made with ``TRACK`` clear, since they restart the loop.
    * - 2
      - ``GEAR``
      - RW
-     - 0x2808
+     - 0x2008
      - [7:0] ACQ_LEN, [15:8] WIDE_LEN (symbols)
    * - 3
      - ``MIX``
@@ -428,7 +568,7 @@ be made with ``TRACK`` clear, since they restart the loop.
    * - 10
      - ``LOCK_THRESH``
      - RW
-     - 2^15
+     - 2^16
      - [26:0] in 2^-20 sample
    * - 11
      - ``LOSS_THRESH``
@@ -440,13 +580,18 @@ be made with ``TRACK`` clear, since they restart the loop.
      - RW
      - 0
      - [15:0] word loaded at a start from idle
+   * - 13
+     - ``CAPTURE``
+     - RW
+     - 4
+     - [2:0] log2 of the capture symbols, at most 5
    * - 16
      - ``STATUS``
      - RO
      - 0
-     - [1:0] GEAR (0 idle or capture, 1 acquisition, 2 wide, 3 narrow),
-       [2] CAPTURE_WAIT, [3] LOCKED, [4] SLIP_PENDING, [5] STUFF_PENDING,
-       [6] PILOT0_VALID, [7] PILOT1_VALID
+     - [2:0] GEAR (0 idle, 1 waiting for the start symbol, 2 acquisition,
+       3 capture, 4 wide, 5 narrow), [3] LOCKED, [4] SLIP_PENDING,
+       [5] STUFF_PENDING, [6] PILOT0_VALID, [7] PILOT1_VALID
    * - 17
      - ``TIMING``
      - RO
@@ -476,7 +621,7 @@ be made with ``TRACK`` clear, since they restart the loop.
      - ``ERROR0``, ``ERROR1``
      - RO
      - 0
-     - e_p of the last measured symbol
+     - e_p of the last measured symbol, sign-extended
    * - 25
      - ``SYMBOLS``
      - RO
@@ -552,9 +697,14 @@ Throughput
 ----------
 
 The Goertzel engine keeps one pipeline for all lines and both pilots. An
-operation reads the pilot's two states, multiplies the 50-bit state by the
-38-bit coefficient as six partial products in one stage, adds them in the
-next and forms the new state in the third, four cycles from read to write.
+operation reads the pilot's two states and multiplies the 50-bit state by the
+38-bit coefficient as nine partial products of at most 18 x 14 bits in one
+stage. The next stage adds the products, the rounding constant and the input
+term (x(n) - s(n-2), or -s2 for a bin) shifted up by 35 or 36 bits in carry-save
+form, and resolves the low 46 bits to a carry. The last stage adds the high
+part and writes the new state, four cycles from read to write. The input term
+can join the product sum because it is an integer above the rounding point,
+so the result is the same number as in the formulas above.
 Samples queue in an eight-entry FIFO, and each kept sample issues one
 operation per pilot in consecutive cycles. A second sample of the same line
 waits until the first has been written back. The CPE's two-sample beat thus
@@ -563,6 +713,39 @@ The two bins of each pilot are four more operations at the end of a symbol,
 which the queue absorbs.
 
 The per-symbol steps run on a shared sequencer with one 17 x 17 multiplier,
-one CORDIC stage and one adder, and take a few hundred cycles per line. The
-shortest symbol in the line card lasts 5,632 cycles, so four lines ending
-together still finish long before their next symbols end.
+used column by column for the wide products, and one phase CORDIC at two
+cycles per step. A symbol takes about 250 cycles. The shortest symbol in the
+line card lasts 5,632 cycles, so four lines ending together still finish long
+before their next symbols end. Records and bins of finished symbols wait in
+two four-entry queues that pair up in order.
+
+Changes in this revision
+------------------------
+
+This revision follows the RTL. The C model must take up these changes to the
+previous text:
+
+* The loop runs start symbol, acquisition, capture, wide, narrow. The old
+  single capture symbol is now the start symbol, and the new capture gear
+  averages the reference over 2^``CAPTURE`` symbols after acquisition. Its
+  first symbol takes a fresh reference, T follows only the moves, I is held,
+  and no request is made (`Per-symbol update`_, steps 3, 6, 7, 9 and 11).
+* ``STATUS.GEAR`` is three bits with the codes of the gear table, and
+  ``CAPTURE_WAIT`` is replaced by code 1.
+* ``CAPTURE`` is a new register at word 13 (reset 4). ``GEAR`` resets to
+  0x2008 (``WIDE_LEN`` = 32) and ``LOCK_THRESH`` to 2^16.
+* A symbol whose tags show ``ev_frame`` is not measured and restarts the loop.
+  ``ev_frame`` no longer re-takes the reference.
+* A pilot takes part only if it took part in the start symbol, and it is valid
+  for a symbol only if its job ran for the symbol's ``log2n``.
+* The request decision and q use the pending state at the symbol's last kept
+  sample.
+* A loss of lock keeps the averaged reference, so acquisition is then followed
+  by the wide gear. A restart clears ``LOCKED`` without a pulse.
+* The slope follows T two cycles later.
+* A read of an unlisted word answers with an error. ``ERROR0`` and ``ERROR1``
+  are sign-extended from 29 bits.
+* A coefficient job takes about 170 cycles, and a pilot that is not valid
+  reads COS, SIN and R as 0.
+* The phase CORDIC keeps x and y in 48 bits, and the Goertzel pipeline folds
+  the input term into the product sum. Neither changes a result.

@@ -1,6 +1,6 @@
-// Pilot tracker checker: no state wraps, no sample lost
+// Pilot tracker checkers: Goertzel bounds, then requests, slopes and records
 
-module gmb_trk_chk
+module gmb_trk_gz_chk
   import gmb_trk_pkg::*;
 #(
     parameter int unsigned RESULT_WIDTH = StateWidth + 2
@@ -37,9 +37,139 @@ module gmb_trk_chk
 
 endmodule
 
-bind gmb_trk_goertzel gmb_trk_chk #(
+module gmb_trk_chk
+  import gmb_pkg::*;
+  import gmb_trk_pkg::*;
+#(
+    parameter int unsigned NUM_LINES  = 1,
+    parameter int unsigned FILL_WIDTH = 3
+) (
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic           [ NUM_LINES-1:0]                 loop_active,
+    input logic           [ NUM_LINES-1:0]                 loop_running,
+    input logic           [ NUM_LINES-1:0]                 loop_slip_pending,
+    input logic           [ NUM_LINES-1:0]                 loop_stuff_pending,
+    input trk_line_stat_t [ NUM_LINES-1:0]                 loop_stat,
+    input logic           [ NUM_LINES-1:0]                 trk_ctl_slip,
+    input logic           [ NUM_LINES-1:0]                 trk_ctl_stuff,
+    input logic           [ NUM_LINES-1:0][SlopeWidth-1:0] trk_ctl_slope,
+    input logic           [ NUM_LINES-1:0]                 trk_ctl_vcxo_update,
+    input logic           [ NUM_LINES-1:0]                 trk_ctl_lock,
+    input logic           [ NUM_LINES-1:0]                 trk_ctl_lock_lost,
+    input logic                                            record_push,
+    input logic                                            record_ready,
+    input logic                                            bins_push,
+    input logic                                            bins_ready,
+    input logic           [FILL_WIDTH-1:0]                 record_fill,
+    input logic           [FILL_WIDTH-1:0]                 bins_fill
+);
+
+  localparam logic signed [SlopeWidth-1:0] SlopeLimit = SlopeWidth'(1) <<< 30;
+  localparam logic signed [TimingWidth-1:0] TimingLimit = TimingWidth'(1) <<< TimingLimitLog2;
+
+  // Records and bins pair up in order, so bins never run ahead
+  record_never_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) record_push |-> record_ready)
+  else $error("symbol record dropped");
+
+  bins_never_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) bins_push |-> bins_ready)
+  else $error("symbol bins dropped");
+
+  bins_behind_records :
+  assert property (@(posedge clk) disable iff (!rst_n) bins_fill <= record_fill)
+  else $error("bins of a symbol arrived before its record");
+
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
+
+    // One request at a time, and only while none is pending
+    request_one_kind :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(trk_ctl_slip[line] && trk_ctl_stuff[line]))
+    else $error("line %0d: slip and stuff requested together", line);
+
+    // The pulse and the pending flag rise on the same edge
+    request_only_when_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_ctl_slip[line] || trk_ctl_stuff[line] |->
+        !$past(
+        loop_slip_pending[line]
+    ) && !$past(
+        loop_stuff_pending[line]
+    ))
+    else $error("line %0d: request while another is pending", line);
+
+    slip_then_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_ctl_slip[line] |-> loop_slip_pending[line])
+    else $error("line %0d: slip request not held pending", line);
+
+    stuff_then_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_ctl_stuff[line] |-> loop_stuff_pending[line])
+    else $error("line %0d: stuff request not held pending", line);
+
+    pending_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(loop_slip_pending[line] && loop_stuff_pending[line]))
+    else $error("line %0d: slip and stuff pending together", line);
+
+    idle_forgets_requests :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !loop_active[line] |-> !loop_slip_pending[line] && !loop_stuff_pending[line])
+    else $error("line %0d: request pending while the loop is idle", line);
+
+    // Requests and lock events leave with a word update
+    events_with_update :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_ctl_slip[line] || trk_ctl_stuff[line] || trk_ctl_lock[line] ||
+        trk_ctl_lock_lost[line] |-> trk_ctl_vcxo_update[line])
+    else $error("line %0d: loop event without a word update", line);
+
+    lock_events_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(trk_ctl_lock[line] && trk_ctl_lock_lost[line]))
+    else $error("line %0d: lock gained and lost together", line);
+
+    // Slope and timing stay in their ranges, and the slope is zero without a reference
+    slope_zero_without_loop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !loop_running[line] |-> ##2 trk_ctl_slope[line] == '0)
+    else $error("line %0d: slope %0d while the loop waits", line, $signed(trk_ctl_slope[line]));
+
+    slope_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) ($signed(
+        trk_ctl_slope[line]
+    ) <= SlopeLimit) && ($signed(
+        trk_ctl_slope[line]
+    ) >= -SlopeLimit))
+    else $error("line %0d: slope %0d beyond 2^30", line, $signed(trk_ctl_slope[line]));
+
+    timing_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (loop_stat[line].timing <= TimingLimit) && (loop_stat[line].timing >= -TimingLimit))
+    else $error("line %0d: timing %0d beyond 2^27", line, loop_stat[line].timing);
+
+    slip_seen :
+    cover property (@(posedge clk) disable iff (!rst_n) trk_ctl_slip[line]);
+
+    stuff_seen :
+    cover property (@(posedge clk) disable iff (!rst_n) trk_ctl_stuff[line]);
+
+    lock_seen :
+    cover property (@(posedge clk) disable iff (!rst_n) trk_ctl_lock[line]);
+
+    lock_lost_seen :
+    cover property (@(posedge clk) disable iff (!rst_n) trk_ctl_lock_lost[line]);
+
+  end
+
+endmodule
+
+bind gmb_trk_goertzel gmb_trk_gz_chk #(
     .RESULT_WIDTH(ResultWidth)
-) u_trk_chk (
+) u_trk_gz_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .gz_valid      (gz_valid),
@@ -47,4 +177,29 @@ bind gmb_trk_goertzel gmb_trk_chk #(
     .result_valid  (fin_tag_s3.valid),
     .result_is_step(fin_tag_s3.op == GzOpStep),
     .result        (fin_result)
+);
+
+bind gmb_trk gmb_trk_chk #(
+    .NUM_LINES (NUM_LINES),
+    .FILL_WIDTH(RecordFillWidth)
+) u_trk_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .loop_active        (loop_active),
+    .loop_running       (loop_running),
+    .loop_slip_pending  (loop_slip_pending),
+    .loop_stuff_pending (loop_stuff_pending),
+    .loop_stat          (loop_stat),
+    .trk_ctl_slip       (trk_ctl_slip),
+    .trk_ctl_stuff      (trk_ctl_stuff),
+    .trk_ctl_slope      (trk_ctl_slope),
+    .trk_ctl_vcxo_update(trk_ctl_vcxo_update),
+    .trk_ctl_lock       (trk_ctl_lock),
+    .trk_ctl_lock_lost  (trk_ctl_lock_lost),
+    .record_push        (watch_end_valid),
+    .record_ready       (record_ready),
+    .bins_push          (bins_push_q),
+    .bins_ready         (bins_in_ready),
+    .record_fill        (record_fill),
+    .bins_fill          (bins_fill)
 );

@@ -2,10 +2,10 @@
 //
 // Kept samples wait in a small queue, and each one issues a recursion step per
 // pilot into a four-stage pipeline shared by all lines: state read, six partial
-// products, their sum, and the new state. A step for a pilot whose previous
-// step is still in flight waits, so the loop through the state is four cycles.
-// After the last kept sample of a symbol, four more operations through the same
-// pipeline turn each pilot's two states into the real and imaginary bin.
+// products, their carry-save sum, and the new state. A step for a pilot whose
+// previous step is still in flight waits, so the loop through the state is four
+// cycles. After the last kept sample of a symbol, four more operations through
+// the same pipeline turn each pilot's two states into the real and imaginary bin.
 
 module gmb_trk_goertzel
   import gmb_pkg::*;
@@ -33,6 +33,7 @@ module gmb_trk_goertzel
 );
 
   localparam int unsigned LineIndexWidth = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1;
+  localparam logic [LineIndexWidth-1:0] LineMask = LineIndexWidth'(NUM_LINES - 1);
   localparam int unsigned OpsPerSample = 6;
   localparam int unsigned Slots = OpsPerSample * SAMPLES_PER_BEAT;
   localparam int unsigned QueueFillWidth = $clog2(QUEUE_DEPTH + 1);
@@ -40,17 +41,23 @@ module gmb_trk_goertzel
   localparam int unsigned StepShift = CoefFracBits - 1;
   localparam int unsigned BinShift = CoefFracBits;
   localparam int unsigned ResultWidth = StateWidth + 2;
+  localparam int unsigned PartWidth = 32;
+  localparam int unsigned SumWidth = ProductWidth + 2;
+  localparam int unsigned LowWidth = 46;
+  localparam int unsigned LowKeep = LowWidth - StepShift;
+  localparam int unsigned HighWidth = SumWidth - LowWidth;
 
-  // Operand split for the partial products
-  localparam int unsigned StateLowWidth = 17;
-  localparam int unsigned StateMidWidth = 17;
-  localparam int unsigned CoefLowWidth = 19;
-  localparam int unsigned StateMidShift = StateLowWidth;
-  localparam int unsigned StateHighShift = StateLowWidth + StateMidWidth;
+  // Operand digits: three of the state by three of the coefficient
+  localparam int unsigned StateDigit = 17;
+  localparam int unsigned CoefDigit = 13;
+  localparam int unsigned Parts = 9;
+  localparam int unsigned Terms = Parts + 2;
 
   typedef logic [LineIndexWidth-1:0] line_index_t;
-  typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [ResultWidth-1:0] result_t;
+  typedef logic signed [PartWidth-1:0] part_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [HighWidth-1:0] high_t;
 
   typedef struct packed {
     logic        valid;
@@ -61,50 +68,57 @@ module gmb_trk_goertzel
   } op_tag_t;
 
   // Queue
-  gz_entry_t                       head_entry;
-  logic                            head_valid;
-  logic                            head_pop;
-  logic       [QueueFillWidth-1:0] queue_fill;
+  gz_entry_t                           head_entry;
+  logic                                head_valid;
+  logic                                head_pop;
+  logic        [   QueueFillWidth-1:0] unused_queue_fill;
 
   // Slot selection
-  logic       [         Slots-1:0] slot_wanted;
-  logic       [         Slots-1:0] slot_done_q;
-  logic       [         Slots-1:0] slot_left;
-  logic       [         Slots-1:0] slot_pick;
-  logic                            slot_any;
-  logic       [         Slots-1:0] slot_done_next;
+  logic        [            Slots-1:0] slot_wanted;
+  logic        [            Slots-1:0] slot_done_q;
+  logic        [            Slots-1:0] slot_left;
+  logic        [            Slots-1:0] slot_pick;
+  logic                                slot_any;
+  logic        [            Slots-1:0] slot_done_next;
 
   // Issue stage
-  op_tag_t                         issue_tag;
-  gz_sample_t                      issue_sample;
-  logic                            issue_hazard;
-  logic                            issue_fire;
-  state_t                          issue_s1;
-  state_t                          issue_s2;
+  op_tag_t                             issue_tag;
+  logic        [      TeqOutWidth-1:0] issue_value;
+  logic                                issue_first;
+  logic                                issue_hazard;
+  logic                                issue_fire;
+  state_t                              issue_s1;
+  state_t                              issue_s2;
 
   // Pilot states
-  state_t                          state_s1_q     [NUM_LINES] [PilotsMax];
-  state_t                          state_s2_q     [NUM_LINES] [PilotsMax];
+  state_t                              state_s1_q        [NUM_LINES] [PilotsMax];
+  state_t                              state_s2_q        [NUM_LINES] [PilotsMax];
 
   // Stage 1: operands
-  op_tag_t                         mul_tag_s1;
-  state_t                          mul_state_s1;
-  coef_t                           mul_coef_s1;
-  state_t                          mul_add_s1;
-  state_t                          mul_sub_s1;
+  op_tag_t                             mul_tag_s1;
+  state_t                              mul_state_s1;
+  coef_t                               mul_coef_s1;
+  state_t                              mul_add_s1;
+  state_t                              mul_sub_s1;
 
   // Stage 2: partial products
-  op_tag_t                         sum_tag_s2;
-  product_t                        sum_part_s2    [        6];
-  state_t                          sum_add_s2;
-  state_t                          sum_sub_s2;
+  op_tag_t                             sum_tag_s2;
+  part_t                               sum_part_s2       [    Parts];
+  result_t                             sum_diff_s2;
+  sum_t                                sum_terms         [    Terms];
+  sum_t        [                  1:0] sum_vector;
+  logic        [           LowWidth:0] sum_low;
 
-  // Stage 3: product
-  op_tag_t                         fin_tag_s3;
-  product_t                        fin_product_s3;
-  state_t                          fin_add_s3;
-  state_t                          fin_sub_s3;
-  result_t                         fin_result;
+  // Stage 3: high part of the sum in carry-save form
+  op_tag_t                             fin_tag_s3;
+  high_t                               fin_high_sum_s3;
+  high_t                               fin_high_carry_s3;
+  logic                                fin_low_carry_s3;
+  logic        [          LowKeep-1:0] fin_low_bits_s3;
+  high_t                               fin_high;
+  logic signed [HighWidth+LowKeep-1:0] fin_total;
+  result_t                             fin_result;
+  logic                                unused_result_top;
 
   gmb_fifo #(
       .WIDTH($bits(gz_entry_t)),
@@ -119,7 +133,7 @@ module gmb_trk_goertzel
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head_entry),
-      .fill     (queue_fill)
+      .fill     (unused_queue_fill)
   );
 
   // Operations the head entry needs, in issue order
@@ -142,13 +156,15 @@ module gmb_trk_goertzel
 
   // Decode the picked slot
   always_comb begin
-    issue_tag    = '0;
-    issue_sample = '0;
+    issue_tag = '0;
+    issue_value = '0;
+    issue_first = 1'b0;
     issue_tag.line = (NUM_LINES > 1) ? line_index_t'(head_entry.line) : '0;
     for (int slot = 0; slot < Slots; slot++) begin
       if (slot_pick[slot]) begin
         issue_tag.valid = 1'b1;
-        issue_sample    = head_entry.sample[slot/OpsPerSample];
+        issue_value     = head_entry.sample[slot/OpsPerSample].value;
+        issue_first     = head_entry.sample[slot/OpsPerSample].first;
         unique case (slot % OpsPerSample)
           0: begin
             issue_tag.op    = GzOpStep;
@@ -177,21 +193,74 @@ module gmb_trk_goertzel
         endcase
       end
     end
-    issue_tag.first = issue_sample.first && (issue_tag.op == GzOpStep);
+    issue_tag.first = issue_first && (issue_tag.op == GzOpStep);
   end
 
+  // Digits of the operands: unsigned below the top, signed at the top
+  function automatic logic signed [StateDigit:0] state_digit(input state_t value, input int index);
+    if (index < 2) begin
+      return $signed({1'b0, value[index*StateDigit+:StateDigit]});
+    end
+    return (StateDigit + 1)'(value >>> (2 * StateDigit));
+  endfunction
+
+  function automatic logic signed [CoefDigit:0] coef_digit(input coef_t value, input int index);
+    if (index < 2) begin
+      return $signed({1'b0, value[index*CoefDigit+:CoefDigit]});
+    end
+    return (CoefDigit + 1)'(value >>> (2 * CoefDigit));
+  endfunction
+
+  // Full adders on three terms
+  function automatic sum_t [1:0] full_add(input sum_t a, input sum_t b, input sum_t c);
+    return {a ^ b ^ c, ((a & b) | (a & c) | (b & c)) <<< 1};
+  endfunction
+
+  // Eleven terms to two, five levels deep
+  function automatic sum_t [1:0] carry_save(input sum_t terms[Terms]);
+    sum_t [1:0] level1 [3];
+    sum_t [1:0] level2 [2];
+    sum_t [1:0] level3 [2];
+    sum_t [1:0] level4;
+    level1[0] = full_add(terms[0], terms[1], terms[2]);
+    level1[1] = full_add(terms[3], terms[4], terms[5]);
+    level1[2] = full_add(terms[6], terms[7], terms[8]);
+    level2[0] = full_add(level1[0][0], level1[0][1], level1[1][0]);
+    level2[1] = full_add(level1[1][1], level1[2][0], level1[2][1]);
+    level3[0] = full_add(level2[0][0], level2[0][1], level2[1][0]);
+    level3[1] = full_add(level2[1][1], terms[9], terms[10]);
+    level4 = full_add(level3[0][0], level3[0][1], level3[1][0]);
+    return full_add(level4[0], level4[1], level3[1][1]);
+  endfunction
+
   // A state still being updated must not be read
-  function automatic logic writes_state(op_tag_t stage, op_tag_t reader);
-    return stage.valid && (stage.op == GzOpStep) && (stage.line == reader.line) &&
-        (stage.pilot == reader.pilot);
+  function automatic logic writes_state(input logic stage_valid, input gz_op_e stage_op,
+                                        input line_index_t stage_line, input logic stage_pilot,
+                                        input line_index_t line, input logic pilot);
+    return stage_valid && (stage_op == GzOpStep) && (stage_line == line) && (stage_pilot == pilot);
   endfunction
 
   assign issue_hazard = writes_state(
-      mul_tag_s1, issue_tag
+      mul_tag_s1.valid,
+      mul_tag_s1.op,
+      mul_tag_s1.line,
+      mul_tag_s1.pilot,
+      issue_tag.line,
+      issue_tag.pilot
   ) || writes_state(
-      sum_tag_s2, issue_tag
+      sum_tag_s2.valid,
+      sum_tag_s2.op,
+      sum_tag_s2.line,
+      sum_tag_s2.pilot,
+      issue_tag.line,
+      issue_tag.pilot
   ) || writes_state(
-      fin_tag_s3, issue_tag
+      fin_tag_s3.valid,
+      fin_tag_s3.op,
+      fin_tag_s3.line,
+      fin_tag_s3.pilot,
+      issue_tag.line,
+      issue_tag.pilot
   );
   assign issue_fire = slot_any && !issue_hazard;
 
@@ -210,8 +279,8 @@ module gmb_trk_goertzel
 
   // Read the states, zero at the start of a symbol
   always_comb begin
-    issue_s1 = state_s1_q[issue_tag.line][issue_tag.pilot];
-    issue_s2 = state_s2_q[issue_tag.line][issue_tag.pilot];
+    issue_s1 = state_s1_q[issue_tag.line&LineMask][issue_tag.pilot];
+    issue_s2 = state_s2_q[issue_tag.line&LineMask][issue_tag.pilot];
     if (issue_tag.first) begin
       issue_s1 = '0;
       issue_s2 = '0;
@@ -231,14 +300,15 @@ module gmb_trk_goertzel
   always_ff @(posedge clk) begin
     if (issue_fire) begin
       mul_state_s1 <= issue_s1;
-      mul_coef_s1 <= (issue_tag.op == GzOpBinImag) ? coef_sin[issue_tag.line][issue_tag.pilot] :
-          coef_cos[issue_tag.line][issue_tag.pilot];
-      mul_add_s1 <= (issue_tag.op == GzOpStep) ? state_t'($signed(issue_sample.value)) : '0;
+      mul_coef_s1 <= (issue_tag.op == GzOpBinImag) ?
+          coef_sin[issue_tag.line&LineMask][issue_tag.pilot] :
+          coef_cos[issue_tag.line&LineMask][issue_tag.pilot];
+      mul_add_s1 <= (issue_tag.op == GzOpStep) ? state_t'($signed(issue_value)) : '0;
       mul_sub_s1 <= (issue_tag.op == GzOpBinImag) ? '0 : issue_s2;
     end
   end
 
-  // Stage 2: one multiply deep
+  // Stage 2: one multiply deep, at natural widths
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_tag_s2 <= '0;
@@ -249,42 +319,39 @@ module gmb_trk_goertzel
 
   always_ff @(posedge clk) begin
     if (mul_tag_s1.valid) begin
-      sum_part_s2[0] <= product_t'($signed(
-          mul_state_s1[StateWidth-1:StateHighShift]
-      ) * $signed(
-          mul_coef_s1[CoefWidth-1:CoefLowWidth]
-      )) <<< (StateHighShift + CoefLowWidth);
-      sum_part_s2[1] <= product_t'($signed(
-          mul_state_s1[StateWidth-1:StateHighShift]
-      ) * $signed(
-          {1'b0, mul_coef_s1[CoefLowWidth-1:0]}
-      )) <<< StateHighShift;
-      sum_part_s2[2] <= product_t'($signed(
-          {1'b0, mul_state_s1[StateHighShift-1:StateMidShift]}
-      ) * $signed(
-          mul_coef_s1[CoefWidth-1:CoefLowWidth]
-      )) <<< (StateMidShift + CoefLowWidth);
-      sum_part_s2[3] <= product_t'($signed(
-          {1'b0, mul_state_s1[StateHighShift-1:StateMidShift]}
-      ) * $signed(
-          {1'b0, mul_coef_s1[CoefLowWidth-1:0]}
-      )) <<< StateMidShift;
-      sum_part_s2[4] <= product_t'($signed(
-          {1'b0, mul_state_s1[StateMidShift-1:0]}
-      ) * $signed(
-          mul_coef_s1[CoefWidth-1:CoefLowWidth]
-      )) <<< CoefLowWidth;
-      sum_part_s2[5] <= product_t'($signed(
-          {1'b0, mul_state_s1[StateMidShift-1:0]}
-      ) * $signed(
-          {1'b0, mul_coef_s1[CoefLowWidth-1:0]}
-      ));
-      sum_add_s2 <= mul_add_s1;
-      sum_sub_s2 <= mul_sub_s1;
+      for (int i = 0; i < 3; i++) begin
+        for (int j = 0; j < 3; j++) begin
+          if (i < 2 && j < 2) begin
+            sum_part_s2[3*i+j] <= part_t'(mul_state_s1[i*StateDigit+:StateDigit] *
+                                          mul_coef_s1[j*CoefDigit+:CoefDigit]);
+          end else begin
+            sum_part_s2[3*i+j] <= state_digit(mul_state_s1, i) * coef_digit(mul_coef_s1, j);
+          end
+        end
+      end
+      sum_diff_s2 <= result_t'(mul_add_s1) - result_t'(mul_sub_s1);
     end
   end
 
-  // Stage 3: sum with the rounding constant
+  // Stage 3: the input and the older state join the product sum above the
+  // rounding point, so that the last stage needs one add.
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      for (int j = 0; j < 3; j++) begin
+        sum_terms[3*i+j] = sum_t'(sum_part_s2[3*i+j]) <<< (i * StateDigit + j * CoefDigit);
+      end
+    end
+    if (sum_tag_s2.op == GzOpStep) begin
+      sum_terms[Parts]   = sum_t'(1) <<< (StepShift - 1);
+      sum_terms[Parts+1] = sum_t'(sum_diff_s2) <<< StepShift;
+    end else begin
+      sum_terms[Parts]   = sum_t'(1) <<< (BinShift - 1);
+      sum_terms[Parts+1] = sum_t'(sum_diff_s2) <<< BinShift;
+    end
+    sum_vector = carry_save(sum_terms);
+    sum_low = {1'b0, sum_vector[0][LowWidth-1:0]} + {1'b0, sum_vector[1][LowWidth-1:0]};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fin_tag_s3 <= '0;
@@ -295,19 +362,21 @@ module gmb_trk_goertzel
 
   always_ff @(posedge clk) begin
     if (sum_tag_s2.valid) begin
-      fin_product_s3 <= sum_part_s2[0] + sum_part_s2[1] + sum_part_s2[2] + sum_part_s2[3] +
-          sum_part_s2[4] + sum_part_s2[5] +
-          ((sum_tag_s2.op == GzOpStep) ? product_t'(1) <<< (StepShift - 1) :
-                                         product_t'(1) <<< (BinShift - 1));
-      fin_add_s3 <= sum_add_s2;
-      fin_sub_s3 <= sum_sub_s2;
+      fin_high_sum_s3   <= high_t'(sum_vector[0] >>> LowWidth);
+      fin_high_carry_s3 <= high_t'(sum_vector[1] >>> LowWidth);
+      fin_low_carry_s3  <= sum_low[LowWidth];
+      fin_low_bits_s3   <= sum_low[LowWidth-1:StepShift];
     end
   end
 
-  // Stage 4: new state or bin
-  assign fin_result = result_t'(fin_add_s3) - result_t'(fin_sub_s3) +
-      ((fin_tag_s3.op == GzOpStep) ? result_t'(fin_product_s3 >>> StepShift) :
-                                     result_t'(fin_product_s3 >>> BinShift));
+  // Stage 4: new state, or the bin one bit further down
+  assign fin_high = fin_high_sum_s3 + fin_high_carry_s3 + high_t'({1'b0, fin_low_carry_s3});
+  assign fin_total = {fin_high, fin_low_bits_s3};
+  assign fin_result = (fin_tag_s3.op == GzOpStep) ? result_t'(fin_total) :
+      result_t'(fin_total >>> (BinShift - StepShift));
+
+  // The top result bits only show an overflow to the bound checker
+  assign unused_result_top = ^fin_result[ResultWidth-1:StateWidth];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,9 +387,9 @@ module gmb_trk_goertzel
         end
       end
     end else if (fin_tag_s3.valid && (fin_tag_s3.op == GzOpStep)) begin
-      state_s1_q[fin_tag_s3.line][fin_tag_s3.pilot] <= state_t'(fin_result);
-      state_s2_q[fin_tag_s3.line][fin_tag_s3.pilot] <=
-          fin_tag_s3.first ? '0 : state_s1_q[fin_tag_s3.line][fin_tag_s3.pilot];
+      state_s1_q[fin_tag_s3.line&LineMask][fin_tag_s3.pilot] <= state_t'(fin_result);
+      state_s2_q[fin_tag_s3.line&LineMask][fin_tag_s3.pilot] <=
+          fin_tag_s3.first ? '0 : state_s1_q[fin_tag_s3.line&LineMask][fin_tag_s3.pilot];
     end
   end
 

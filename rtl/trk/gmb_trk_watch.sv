@@ -1,0 +1,194 @@
+// Symbol bookkeeping of the pilot tracker from the sample tags
+//
+// Each line keeps one open symbol from its first kept sample to its last. The
+// symbol stays measurable only while the loop is running, its generation and
+// frame size hold, and no restart comes between. At the last kept sample a
+// record goes to the loop, in the same order as the Goertzel bins that follow.
+
+module gmb_trk_watch
+  import gmb_pkg::*;
+  import gmb_trk_pkg::*;
+#(
+    parameter  int unsigned NUM_LINES        = 1,
+    parameter  int unsigned SAMPLES_PER_BEAT = 2,
+    localparam int unsigned LineIndexWidth   = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                   beat_valid,
+    input gmb_sample_tag_t [SAMPLES_PER_BEAT-1:0] beat_tag,
+
+    input logic      [NUM_LINES-1:0]                 loop_active,
+    input logic      [NUM_LINES-1:0]                 loop_running,
+    input logic      [NUM_LINES-1:0][  GenWidth-1:0] loop_gen,
+    input logic      [NUM_LINES-1:0][Log2nWidth-1:0] loop_log2n,
+    input logic      [NUM_LINES-1:0]                 loop_slip_pending,
+    input logic      [NUM_LINES-1:0]                 loop_stuff_pending,
+    input logic      [NUM_LINES-1:0]                 pilot_write,
+    input trk_coef_t [NUM_LINES-1:0][ PilotsMax-1:0] coef,
+    input logic      [NUM_LINES-1:0][Log2nWidth-1:0] coef_log2n,
+
+    output logic                              end_valid,
+    output trk_sym_end_t                      end_record,
+    output logic                              start_valid,
+    output logic         [LineIndexWidth-1:0] start_line,
+    output logic         [      SeqWidth-1:0] start_seq,
+    output logic signed  [               1:0] start_move,
+    output logic                              start_clear,
+    output logic         [     NUM_LINES-1:0] tag_restart
+);
+
+  localparam logic [LineIndexWidth-1:0] LineMask = LineIndexWidth'(NUM_LINES - 1);
+
+  typedef struct packed {
+    logic                  open;
+    logic [PilotsMax-1:0]  take;
+    logic signed [1:0]     move;
+    logic                  recapture;
+    logic [SeqWidth-1:0]   seq;
+    logic [GenWidth-1:0]   gen;
+    logic [Log2nWidth-1:0] log2n;
+  } open_sym_t;
+
+  open_sym_t                         open_q           [NUM_LINES];
+  open_sym_t                         open_next;
+  logic         [LineIndexWidth-1:0] beat_line;
+  logic                              beat_restart;
+  logic                              beat_end;
+  trk_sym_end_t                      beat_record;
+  logic                              beat_start;
+  logic         [      SeqWidth-1:0] beat_start_seq;
+  logic signed  [               1:0] beat_start_move;
+  logic                              beat_start_clear;
+
+  function automatic logic signed [1:0] tag_move(input logic slip, input logic stuff,
+                                                 input logic refused);
+    if (slip) begin
+      return 2'sd1;
+    end
+    if (stuff && !refused) begin
+      return -2'sd1;
+    end
+    return 2'sd0;
+  endfunction
+
+  assign beat_line = LineIndexWidth'(beat_tag[0].line) & LineMask;
+
+  // Samples of the beat in time order
+  always_comb begin
+    logic line_active;
+    logic line_running;
+    open_next        = open_q[beat_line&LineMask];
+    beat_restart     = 1'b0;
+    beat_end         = 1'b0;
+    beat_record      = '0;
+    beat_start       = 1'b0;
+    beat_start_seq   = '0;
+    beat_start_move  = '0;
+    beat_start_clear = 1'b0;
+    line_active      = loop_active[beat_line&LineMask];
+    line_running     = loop_running[beat_line&LineMask];
+    if (!line_active || pilot_write[beat_line&LineMask]) begin
+      open_next.open = 1'b0;
+    end
+    for (int j = 0; j < SAMPLES_PER_BEAT; j++) begin
+      // Period start: the move that applied and the end of a pending request
+      if (beat_tag[j].period_start) begin
+        beat_start = 1'b1;
+        beat_start_seq = beat_tag[j].seq;
+        beat_start_move =
+            tag_move(beat_tag[j].ev_slip, beat_tag[j].ev_stuff, beat_tag[j].ev_stuff_refused);
+        beat_start_clear = beat_tag[j].ev_slip || beat_tag[j].ev_stuff || beat_tag[j].ev_stuff_refused;
+        if (beat_tag[j].ev_frame && line_active) begin
+          beat_restart = 1'b1;
+        end
+      end
+
+      // A new generation or frame size restarts a running loop
+      if (line_running &&
+          ((beat_tag[j].gen != loop_gen[beat_line&LineMask]) || (beat_tag[j].log2n != loop_log2n[beat_line&LineMask]))) begin
+        beat_restart = 1'b1;
+      end
+      if (beat_restart || (beat_tag[j].gen != open_next.gen) || (beat_tag[j].log2n != open_next.log2n)) begin
+        open_next.open = 1'b0;
+      end
+
+      // Open at the first kept sample
+      if (beat_tag[j].first_kept) begin
+        open_next.open = line_active && !beat_tag[j].ev_frame;
+        open_next.gen = beat_tag[j].gen;
+        open_next.log2n = beat_tag[j].log2n;
+        open_next.seq = beat_tag[j].seq;
+        open_next.move =
+            tag_move(beat_tag[j].ev_slip, beat_tag[j].ev_stuff, beat_tag[j].ev_stuff_refused);
+        open_next.recapture = beat_tag[j].ev_bank || beat_tag[j].ev_offset;
+        for (int pilot = 0; pilot < PilotsMax; pilot++) begin
+          open_next.take[pilot] = coef[beat_line&LineMask][pilot].valid &&
+              (coef_log2n[beat_line&LineMask] == beat_tag[j].log2n);
+        end
+      end
+
+      // Close at the last kept sample
+      if (beat_tag[j].last_kept) begin
+        beat_end                  = 1'b1;
+        beat_record.line          = beat_tag[0].line;
+        beat_record.measured      = open_next.open && (open_next.take != '0);
+        beat_record.take          = open_next.take;
+        beat_record.move          = open_next.move;
+        beat_record.recapture     = open_next.recapture;
+        beat_record.seq           = open_next.seq;
+        beat_record.gen           = open_next.gen;
+        beat_record.log2n         = open_next.log2n;
+        beat_record.slip_pending  = loop_slip_pending[beat_line&LineMask];
+        beat_record.stuff_pending = loop_stuff_pending[beat_line&LineMask];
+        open_next.open            = 1'b0;
+      end
+    end
+  end
+
+  // Open symbols
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int line = 0; line < NUM_LINES; line++) begin
+        open_q[line] <= '0;
+      end
+    end else begin
+      for (int line = 0; line < NUM_LINES; line++) begin
+        if (beat_valid && (beat_line == LineIndexWidth'(line))) begin
+          open_q[line] <= open_next;
+        end else if (!loop_active[line] || pilot_write[line]) begin
+          open_q[line].open <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Records and events, one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_valid   <= 1'b0;
+      start_valid <= 1'b0;
+      tag_restart <= '0;
+    end else begin
+      end_valid   <= beat_valid && beat_end;
+      start_valid <= beat_valid && beat_start;
+      for (int line = 0; line < NUM_LINES; line++) begin
+        tag_restart[line] <= beat_valid && beat_restart && (beat_line == LineIndexWidth'(line));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid && beat_end) begin
+      end_record <= beat_record;
+    end
+    if (beat_valid && beat_start) begin
+      start_line  <= beat_line;
+      start_seq   <= beat_start_seq;
+      start_move  <= beat_start_move;
+      start_clear <= beat_start_clear;
+    end
+  end
+
+endmodule
