@@ -1,0 +1,286 @@
+Pilot tracker verification
+==========================
+
+We check the pilot tracker against a bit-exact C model written from the Pilot
+tracker specification alone. The model takes the same tagged samples, register
+accesses and line configuration as the RTL, in the same order, and predicts
+every VCXO word, slip and stuff request, lock event, rotor slope and register
+value. It has no notion of clock cycles, so everything that depends on cycle
+timing comes in through the tags, as it does for the RTL.
+
+Reference model
+---------------
+
+The model is in ``dv/model/gmb_trk_model.c``. It follows the specification
+step by step in 128-bit integer arithmetic: the coefficient CORDIC and the
+reciprocal, the 50-bit Goertzel recursion and the 40-bit bins, the phase
+CORDIC, the timing error, and the per-symbol update with its start symbol,
+acquisition, capture average, PI gears, lock counting, pending rule and slope.
+If a Goertzel state ever needs more than 50 bits, the model reports an error,
+so a wrap cannot go unnoticed.
+
+The same file holds the stimulus that the testbench and the model-only lock
+run share:
+
+* a pilot line, which sends up to two pilots with a cyclic prefix and white
+  noise, sampled by a clock that runs at the line's fixed offset plus 0.01 ppm
+  per LSB of the VCXO word. It keeps the far-end time of every sample it
+  returns, in transmitter samples.
+* a lock meter, which measures the lock target as the specification defines
+  it (below),
+* a closed-loop runner, which applies the framer's timing rules on its own and
+  delivers each request and VCXO word 64 samples after the symbol's last kept
+  sample. That is always after the next period has begun, so a request applies
+  one symbol later, as in the RTL.
+
+The pilot SNR is the bin SNR, so at 30 dB the noise per sample is
+A sqrt(N / 4000) for pilot amplitude A. The pilots sit at N/8 and N/4 with
+MIX = 0, and the gains are computed from the specification's formulas for the
+line's N and CE.
+
+Lock meter
+~~~~~~~~~~
+
+The meter is fed at every last kept sample, after the model has taken it. It
+takes the true delay of a symbol as the far-end time halfway between its first
+and last kept sample, less the same point of the nearest ideal window (CE to
+N + CE - 1 of a transmitter period). For the capture symbols it averages the
+true delay less the moves applied from the first capture symbol's period start
+up to that symbol. This is the delay the loop holds. The error of every symbol
+after the lock pulse is its true delay less the held delay, and the figure is
+the RMS of these errors (not about their mean). The lock symbol is the value
+of ``SYMBOLS`` at the pulse, so the start symbol counts as 1.
+
+For example, at N = 16,384 and CE = 1,280 with the reset gears, the capture
+symbols are 10 to 25, the loop locks at symbol 64, and the RMS is taken over
+symbols 65 onward.
+
+Goertzel bins against NumPy
+---------------------------
+
+``dv/model/check_goertzel.py`` builds the model on its own and compares it with
+NumPy in about a second:
+
+.. code-block:: text
+
+   python3 dv/model/check_goertzel.py
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Cases
+     - Result
+   * - COS and SIN against 2^36 cos w and sin w, R against floor(2^40 / k)
+     - every tone at N = 16,384
+     - worst 0.646 LSB, reciprocals exact
+   * - bins against ``numpy.fft.fft`` and the specification's bound
+     - N = 512, 2,048, 8,192 and 16,384, 5 to 13 tones each, full-scale tone,
+       random and worst-case inputs (87 bins)
+     - worst 0.18 of the bound
+   * - largest Goertzel state
+     - the same
+     - 2^47.70, below 2^48
+   * - highest tone (k = 8,191) at full scale, N = 16,384
+     - one
+     - error 5.1 x 10^6 against a bound of 6.3 x 10^7, state 2^46.96
+   * - phase against ``numpy.arctan2``
+     - 2,507 bins
+     - worst 5.7 x 2^-32 turn for \|X\| >= 2^20
+
+The earlier bound, 2^-33 sum \|x\| / sin^2 w + 2N, left out the phase ramp that
+the detuned resonator builds up over a symbol. A scan of every tone within 600
+of either end of the band at N = 16,384 and every 97th tone between, with the
+full-scale tone and the worst-case input (2,544 bins), put 587 bins over it, by
+up to 3.1 times. The same bins reach at most 0.19 of the present bound.
+
+Unit testbench
+--------------
+
+``dv/unit/trk`` drives ``gmb_trk`` in both builds, the CPE first and then the
+line card, because the model keeps one state. Each case resets the tracker and
+writes its registers, including ``CAPTURE`` and these refused accesses: MIX =
+257, LOCK = 0, CAPTURE = 6, a write to TIMING and a write to an unlisted word.
+It reads words 14, 15, 26, 31, 52 and 63, which must answer with an error and
+read as 0. It then waits for the coefficient jobs, compares the registers,
+coefficients and reciprocals, and enables the lines.
+
+The testbench contains its own framer timing stage. It counts every sample
+into periods of D + N, raises the tag markers and events, and applies a
+tracker request at the first period start that it generates after the request
+pulse. A stuff in a period with D = 0 is refused and shows ``ev_stuff`` and
+``ev_stuff_refused``. A case can also script tag events at the period start of
+a symbol (``ev_bank``, ``ev_offset`` with a real offset, ``ev_frame``) and
+register writes halfway through a symbol. Every scripted event checks that
+the model is in the gear the case meant it for. Beats go out every 11 cycles
+per line, and the VCXO word is applied to the pilot line on its update strobe.
+
+These checks run on every symbol of every line:
+
+* at each update strobe, the VCXO word against the model, then a read of
+  STATUS, TIMING, FREQ, WORD, PHASE, ERROR, SYMBOLS and all four bins (the
+  pending bits of STATUS are masked, because a period start may clear them
+  between the update and the read),
+* at each last kept sample, the counts of updates, slip and stuff requests,
+  locks and lock losses so far, and the slope output against the model,
+* on every request pulse, that no request of the line is still waiting at the
+  framer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Build
+     - Frame
+     - Stimulus
+     - Symbols
+   * - ``cpe_plus_100ppm``, ``cpe_minus_100ppm``
+     - CPE
+     - N = 16,384, CE = 1,280
+     - +-100 ppm, 30 dB, reset gears, lock target measured
+     - 110
+   * - ``slips_ce0``, ``stuffs_ce0``
+     - CPE
+     - N = 2,048, CE = 0
+     - gains 0, no acquisition or wide gear, one capture symbol, +-171 ppm
+       (0.35 sample per symbol)
+     - 24
+   * - ``slips_ce1280``, ``stuffs_ce1280``
+     - CPE
+     - N = 2,048, CE = 1,280
+     - as above at +-105 ppm
+     - 24
+   * - ``highest_tone``
+     - CPE
+     - N = 16,384, CE = 0
+     - pilot 1 at k = 8,191 at full scale, no noise, pilot 0 off
+     - 3
+   * - ``events``
+     - CPE
+     - N = 512, CE = 32
+     - +100 ppm, gears of 4, 4 and 6 symbols, ``ev_bank`` in acquisition
+       (symbol 2) and capture (6), ``ev_offset`` of 3 samples (24),
+       LOSS_THRESH = 0 until lock is lost (28 to 36), a PILOT1 write (46),
+       ``ev_frame`` (50)
+     - 72
+   * - ``line_card``
+     - line card
+     - N = 8,192, CE = 640
+     - four lines at +100, -60, +25 and -100 ppm, gears of 2, 2 and 3
+       symbols, lock after 2
+     - 12
+
+Symbols are counted from 0 at the first symbol after the lines are enabled.
+With the loop gains at zero the framer alone follows the drift, so the slip
+and stuff cases produce a request every two to three symbols. At CE = 0 each
+request applies one symbol late and every stuff is refused and asked for
+again. The lock cases print ``GMB-TRK lock_symbols=<n> rms_error=<x>`` and
+fail unless lock comes within 100 symbols and the RMS error after lock is
+under 0.01 sample. ``+TRK_CASE=<name>`` runs one case alone (the run then
+fails on its check count), and ``+TRK_ERRORS=<n>`` shows more than the first
+20 errors of a case. The run ends with ``GMB-RESULT PASS trk checks=<n>`` only
+if every check passed. ``make unit-trk`` runs it in the simulator and in
+Verilator, in about two minutes each.
+
+Lock figures
+------------
+
+``make lock`` runs the closed loop on the model alone, at N = 16,384 and
+30 dB, for 200 symbols on noise seeds 1 to 16 per case, in about 30 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CE
+     - Offset
+     - Lock symbol
+     - RMS error after lock (sample)
+     - Runs over 0.01
+   * - 1,280
+     - +100 ppm
+     - 64 in every run
+     - 0.0038 to 0.0080
+     - 0 of 16
+   * - 1,280
+     - -100 ppm
+     - 64 in every run
+     - 0.0035 to 0.0098
+     - 0 of 16
+   * - 0
+     - +100 ppm
+     - 64 in every run
+     - 0.0030 to 0.0104
+     - 1 of 16 (seed 2)
+   * - 0
+     - -100 ppm
+     - 64 in every run
+     - 0.0029 to 0.0104
+     - 1 of 16 (seed 2)
+
+The lock target is met in every run, and would still be with the RTL's lock
+one symbol later (first row of the results below). The phase target is missed in 2 of 64
+runs, both at CE = 0 with the same noise seed, where the held delay is off by
+0.0097 sample. Most of the error is this fixed offset of the averaged
+reference and not the jitter after lock, so the runs near the limit are the
+ones whose capture symbols happened to be noisy. The unit testbench measures
+the same way on the RTL's own words (``cpe_plus_100ppm`` and
+``cpe_minus_100ppm``, 0.0036 sample each).
+
+Readings of the specification
+-----------------------------
+
+Where the specification leaves a choice, the model takes the reading below.
+
+* The lock check (step 10) uses the gear after step 9, so the last symbol of
+  the wide gear already counts toward lock. The lock count is cleared when
+  lock is declared.
+* Acquisition after a loss of lock goes to the narrow gear when ``WIDE_LEN``
+  is 0, as capture does.
+* A pilot that takes no part in a measured symbol shows bins of 0, as well as
+  phase and error 0.
+* A restart or a stop abandons a symbol in progress. A symbol whose last kept
+  sample came before the restart is still updated in the gear it was measured
+  in, and the restart follows it.
+* The capture sum wraps at 36 bits as specified. The package sizes it at
+  37 bits (``CaptureSumWidth``), which gives a different result only when
+  the mean residual of a 32-symbol capture exceeds a quarter turn.
+* ``VCXO_START`` is a signed word. A bin of zero means both parts are zero.
+
+Results against the RTL
+-----------------------
+
+Every coefficient, reciprocal, register access, bin, phase, VCXO word, request
+and slope matches bit for bit, except in the cases below. ``make unit-trk``
+fails in the simulator with 150 of 11,189 checks, all from the first two rows,
+and in Verilator with 229 of 10,541, which adds the third.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected (model)
+     - Seen (RTL)
+   * - Lock one symbol late
+     - ``cpe_plus_100ppm``: reset gears, the last wide symbol (SYMBOLS = 57)
+       and the next seven symbols within ``LOCK_THRESH``
+     - ``trk_ctl_lock`` on the update with SYMBOLS = 64, STATUS = 0xCD
+     - no pulse and STATUS = 0xC5 there, the pulse comes one symbol later.
+       The same happens in every case that locks.
+   * - ``ev_frame`` after a pending update
+     - ``events``: symbol 49 measured in acquisition, ``ev_frame`` at the
+       period start of symbol 50, which comes before symbol 49's update
+     - symbol 49 updates in acquisition (WORD = -9,204, TIMING = 0x135F,
+       ERROR0 = 0x5EAD), then the loop waits (STATUS.GEAR = 1), symbol 51 is
+       the start symbol
+     - symbol 49 is taken as the start symbol (WORD = -11,328 unchanged,
+       TIMING = 0, ERROR0 = 0, STATUS.GEAR = 2), and symbol 51 is updated as
+       an acquisition symbol
+   * - Line card in Verilator
+     - ``line_card``: four lines whose symbols end within four cycles of each
+       other
+     - every line updates on every symbol, as the simulator shows
+     - in Verilator lines 0 to 2 never update (0 of 12 symbols) and line 3
+       matches. An all-zero start state gives the same result. The cause is not
+       known yet, a construct that the two simulators read differently in the
+       RTL or the testbench.

@@ -1,0 +1,2 @@
+# Pilot tracker unit testbench: compared with the reference model
+UNIT_MODEL_trk = yes
