@@ -260,3 +260,9 @@ clean:
 
 .PHONY: FORCE
 FORCE:
+
+# Lock time and phase error of the pilot loop, on the reference model alone,
+# because a hundred symbols at N = 16,384 are too slow for the simulator
+.PHONY: lock
+lock: $(MODEL_LIB)
+	python3 $(ROOT)/dv/unit/trk/lock.py $(MODEL_LIB)
