@@ -8,3 +8,4 @@ gmb_ctl_chk.sv
 gmb_feq_chk.sv
 gmb_frm_buffer_chk.sv
 gmb_cor_chk.sv
+gmb_trk_chk.sv

@@ -4,7 +4,8 @@
 // line register blocks, the global block or the table router, which judge it
 // against the state of the line and answer in the access phase. Accepted
 // commands leave as one-cycle pulses. Timing records are written here for
-// every committed data symbol, and the VCXO words come from the registers.
+// every committed data symbol. While a line tracks, its slips, stuffs, record
+// slopes and VCXO word come from the pilot tracker instead of the registers.
 
 module gmb_ctl
   import gmb_pkg::*;
@@ -93,6 +94,18 @@ module gmb_ctl
     output logic         ctl_cor_tbl_valid,
     input  logic         cor_ctl_tbl_ack,
     input  gmb_tbl_rsp_t cor_ctl_tbl_rsp,
+    output logic         ctl_trk_tbl_valid,
+    input  logic         trk_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t trk_ctl_tbl_rsp,
+
+    // Pilot tracker
+    input logic [NUM_LINES-1:0]                 trk_ctl_slip,
+    input logic [NUM_LINES-1:0]                 trk_ctl_stuff,
+    input logic [NUM_LINES-1:0][SlopeWidth-1:0] trk_ctl_slope,
+    input logic [NUM_LINES-1:0][ VcxoWidth-1:0] trk_ctl_vcxo_word,
+    input logic [NUM_LINES-1:0]                 trk_ctl_vcxo_update,
+    input logic [NUM_LINES-1:0]                 trk_ctl_lock,
+    input logic [NUM_LINES-1:0]                 trk_ctl_lock_lost,
 
     // VCXO
     output logic [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_word,
@@ -170,6 +183,10 @@ module gmb_ctl
         .cor_ctl_done        (cor_ctl_done[line]),
         .cor_ctl_saturated   (cor_ctl_saturated[line]),
         .slv_ctl_busy        (slv_ctl_busy[line]),
+        .trk_ctl_slip        (trk_ctl_slip[line]),
+        .trk_ctl_stuff       (trk_ctl_stuff[line]),
+        .trk_ctl_lock        (trk_ctl_lock[line]),
+        .trk_ctl_lock_lost   (trk_ctl_lock_lost[line]),
         .ctl_line_cfg        (ctl_line_cfg[line]),
         .ctl_line_cmd        (ctl_line_cmd[line]),
         .ctl_feq_cfg         (ctl_feq_cfg[line]),
@@ -237,12 +254,16 @@ module gmb_ctl
       .facc_ctl_tbl_rsp   (facc_ctl_tbl_rsp),
       .ctl_cor_tbl_valid  (ctl_cor_tbl_valid),
       .cor_ctl_tbl_ack    (cor_ctl_tbl_ack),
-      .cor_ctl_tbl_rsp    (cor_ctl_tbl_rsp)
+      .cor_ctl_tbl_rsp    (cor_ctl_tbl_rsp),
+      .ctl_trk_tbl_valid  (ctl_trk_tbl_valid),
+      .trk_ctl_tbl_ack    (trk_ctl_tbl_ack),
+      .trk_ctl_tbl_rsp    (trk_ctl_tbl_rsp)
   );
 
   // Record slope source
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_rec_slope
-    assign line_rec_slope[line] = ctl_line_cfg[line].slope;
+    assign line_rec_slope[line] = ctl_line_cfg[line].track ? trk_ctl_slope[line] :
+        ctl_line_cfg[line].slope;
   end
 
   gmb_ctl_rec #(
@@ -259,14 +280,23 @@ module gmb_ctl
   );
 
   // VCXO words
-  // While TRACK is set the word holds its last value, and the register takes
-  // over again with a strobe when TRACK is cleared.
+  // While TRACK is set the word takes each word the tracker sends and holds
+  // in between, so it keeps the register value until the tracker's first
+  // update. The strobe marks a change only, whichever the source.
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_vcxo
     logic [VcxoWidth-1:0] vcxo_next;
     logic [VcxoWidth-1:0] vcxo_word_q;
     logic                 vcxo_update_q;
 
-    assign vcxo_next = ctl_line_cfg[line].track ? vcxo_word_q : line_vcxo_word[line];
+    always_comb begin
+      if (!ctl_line_cfg[line].track) begin
+        vcxo_next = line_vcxo_word[line];
+      end else if (trk_ctl_vcxo_update[line]) begin
+        vcxo_next = trk_ctl_vcxo_word[line];
+      end else begin
+        vcxo_next = vcxo_word_q;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -44,6 +44,7 @@ module gmb_ctl_apb
   // Window bases, as line region offsets
   localparam logic [LineOffsetWidth-1:0] TeqWindow = 18'h0_0400;
   localparam logic [LineOffsetWidth-1:0] GainWindow = 18'h0_0500;
+  localparam logic [LineOffsetWidth-1:0] TrkWindow = 18'h0_0600;
   localparam logic [LineOffsetWidth-1:0] CorWindow = 18'h0_1000;
   localparam logic [LineOffsetWidth-1:0] LoadWindow = 18'h0_4000;
   localparam logic [LineOffsetWidth-1:0] RefWindow = 18'h0_8000;
@@ -52,6 +53,7 @@ module gmb_ctl_apb
 
   localparam int unsigned TeqWindowBits = 8;
   localparam int unsigned GainWindowBits = 6;
+  localparam int unsigned TrkWindowBits = 8;
   localparam int unsigned CorWindowBits = 12;
   localparam int unsigned LoadWindowBits = 14;
   localparam int unsigned RefWindowBits = 15;
@@ -141,6 +143,10 @@ module gmb_ctl_apb
         decode_access.region               = REGION_TABLE;
         decode_access.tbl_access.table_sel = TBL_FGAIN;
         decode_access.tbl_access.entry     = TableAddrWidth'(line_offset[GainWindowBits-1:2]);
+      end else if (in_window(line_offset, TrkWindow, TrkWindowBits)) begin
+        decode_access.region               = REGION_TABLE;
+        decode_access.tbl_access.table_sel = TBL_TRK;
+        decode_access.tbl_access.entry     = TableAddrWidth'(line_offset[TrkWindowBits-1:2]);
       end else if (in_window(line_offset, CorWindow, CorWindowBits)) begin
         if ((32'(line_offset[CorWindowBits-1:2]) >> 1) < CorWords) begin
           decode_access.region                = REGION_TABLE;

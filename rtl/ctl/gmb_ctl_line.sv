@@ -35,6 +35,10 @@ module gmb_ctl_line
     input logic                                cor_ctl_done,
     input logic                                cor_ctl_saturated,
     input logic                                slv_ctl_busy,
+    input logic                                trk_ctl_slip,
+    input logic                                trk_ctl_stuff,
+    input logic                                trk_ctl_lock,
+    input logic                                trk_ctl_lock_lost,
 
     output gmb_line_cfg_t                     ctl_line_cfg,
     output gmb_line_cmd_t                     ctl_line_cmd,
@@ -98,6 +102,9 @@ module gmb_ctl_line
   logic                               train_busy;
   logic                               epower_busy;
   logic                               cor_busy;
+  logic                               tracking;
+  logic                               trk_slip_issue;
+  logic                               trk_stuff_issue;
 
   // Pending flags
   logic                               slip_pending;
@@ -127,6 +134,7 @@ module gmb_ctl_line
   assign write_accept = write_request && !refused;
   assign strobe_full = &apb_reg_access.strb;
   assign wdata = apb_reg_access.wdata;
+  assign tracking = ctrl_q[CtrlTrackBit];
 
   // Frame value after the byte strobes
   assign frame_word = (ApbDataWidth'(frame_ce_q) << FrameCeLow) |
@@ -149,7 +157,7 @@ module gmb_ctl_line
 
   assign cmd_conflict = !cmd_soft_reset &&
       ((cmd_slip && cmd_stuff) ||
-       ((cmd_slip || cmd_stuff) && (slip_pending || stuff_pending || cor_busy)) ||
+       ((cmd_slip || cmd_stuff) && (slip_pending || stuff_pending || cor_busy || tracking)) ||
        (cmd_bank_switch && bank_pending) ||
        (cmd_ref_send && ref_pending));
 
@@ -162,6 +170,7 @@ module gmb_ctl_line
         RegOffset: refused = !strobe_full || offset_pending || cor_busy;
         RegLoadSwap: refused = !strobe_full || load_armed;
         RegFrame: refused = !frame_in_range || cor_busy;
+        RegVcxo: refused = tracking;
         RegStatus, RegSeq, RegDropCount, RegSentCount, RegStuffRefusedCount: refused = 1'b1;
         default: refused = train_refused;
       endcase
@@ -180,6 +189,15 @@ module gmb_ctl_line
       cmd_ref_send;
   assign offset_accept = write_accept && (apb_reg_access.reg_offset == RegOffset);
   assign load_swap_accept = write_accept && (apb_reg_access.reg_offset == RegLoadSwap);
+
+  // Tracker requests
+  // While TRACK is set only the tracker moves the window. A request that meets
+  // a pending slip or stuff, the correlator's hold or a soft reset is dropped,
+  // so no period start of the tags shows it.
+  assign trk_slip_issue = trk_ctl_slip && tracking && !slip_pending && !stuff_pending &&
+      !cor_busy && !soft_reset_accept;
+  assign trk_stuff_issue = trk_ctl_stuff && tracking && !slip_pending && !stuff_pending &&
+      !cor_busy && !soft_reset_accept;
 
   // Configuration registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -269,8 +287,8 @@ module gmb_ctl_line
       cmd_q.load_swap_arm <= 1'b0;
     end else begin
       cmd_q.soft_reset    <= soft_reset_accept;
-      cmd_q.slip          <= slip_accept;
-      cmd_q.stuff         <= stuff_accept;
+      cmd_q.slip          <= slip_accept || trk_slip_issue;
+      cmd_q.stuff         <= stuff_accept || trk_stuff_issue;
       cmd_q.bank_switch   <= bank_switch_accept;
       cmd_q.offset_load   <= offset_accept;
       cmd_q.ref_send      <= ref_send_accept;
@@ -298,7 +316,7 @@ module gmb_ctl_line
   gmb_ctl_pending u_slip_pending (
       .clk         (clk),
       .rst_n       (rst_n),
-      .command     (slip_accept),
+      .command     (slip_accept || trk_slip_issue),
       .cancel      (soft_reset_accept),
       .unit_pending(tim_ctl_status.slip_pending),
       .pending     (slip_pending)
@@ -307,7 +325,7 @@ module gmb_ctl_line
   gmb_ctl_pending u_stuff_pending (
       .clk         (clk),
       .rst_n       (rst_n),
-      .command     (stuff_accept),
+      .command     (stuff_accept || trk_stuff_issue),
       .cancel      (soft_reset_accept),
       .unit_pending(tim_ctl_status.stuff_pending),
       .pending     (stuff_pending)
@@ -382,6 +400,8 @@ module gmb_ctl_line
     irq_event[LineIrqTrainDone]     = feq_ctl_line_event.train_done;
     irq_event[LineIrqEpowerDone]    = feq_ctl_line_event.epower_done;
     irq_event[LineIrqCorDone]       = cor_ctl_done;
+    irq_event[LineIrqLock]          = trk_ctl_lock;
+    irq_event[LineIrqLockLost]      = trk_ctl_lock_lost;
   end
 
   gmb_ctl_irq #(

@@ -122,7 +122,9 @@ package gmb_ctl_pkg;
   localparam int unsigned LineIrqTrainDone = 7;
   localparam int unsigned LineIrqEpowerDone = 8;
   localparam int unsigned LineIrqCorDone = 9;
-  localparam int unsigned LineIrqWidth = 10;
+  localparam int unsigned LineIrqLock = 10;
+  localparam int unsigned LineIrqLockLost = 11;
+  localparam int unsigned LineIrqWidth = 12;
 
   localparam int unsigned GlobalIrqAfeOverrun = 0;
   localparam int unsigned GlobalIrqDescSkipped = 1;
@@ -151,10 +153,11 @@ package gmb_ctl_pkg;
     TBL_FLOAD,
     TBL_FGAIN,
     TBL_FACC,
-    TBL_COR
+    TBL_COR,
+    TBL_TRK
   } ctl_table_e;
 
-  localparam int unsigned TableCount = 7;
+  localparam int unsigned TableCount = 8;
 
   typedef enum logic [1:0] {
     REGION_NONE,

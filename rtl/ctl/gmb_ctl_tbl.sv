@@ -44,7 +44,10 @@ module gmb_ctl_tbl
     input  gmb_tbl_rsp_t facc_ctl_tbl_rsp,
     output logic         ctl_cor_tbl_valid,
     input  logic         cor_ctl_tbl_ack,
-    input  gmb_tbl_rsp_t cor_ctl_tbl_rsp
+    input  gmb_tbl_rsp_t cor_ctl_tbl_rsp,
+    output logic         ctl_trk_tbl_valid,
+    input  logic         trk_ctl_tbl_ack,
+    input  gmb_tbl_rsp_t trk_ctl_tbl_rsp
 );
 
   typedef enum logic [1:0] {
@@ -94,6 +97,8 @@ module gmb_ctl_tbl
   end
 
   // Refusals
+  // The tracker checks its own words and ranges and answers a refused write
+  // with an error, so its window is only held to full strobes here.
   assign table_access = apb_tbl_valid;
   assign strobe_full  = &apb_tbl_access.strb;
 
@@ -153,6 +158,10 @@ module gmb_ctl_tbl
       TBL_COR: begin
         ack      = cor_ctl_tbl_ack;
         unit_rsp = cor_ctl_tbl_rsp;
+      end
+      TBL_TRK: begin
+        ack      = trk_ctl_tbl_ack;
+        unit_rsp = trk_ctl_tbl_rsp;
       end
       default: begin
         ack      = fgain_ctl_tbl_ack;
@@ -274,5 +283,6 @@ module gmb_ctl_tbl
   assign ctl_fgain_tbl_valid = valid_q[TBL_FGAIN];
   assign ctl_facc_tbl_valid  = valid_q[TBL_FACC];
   assign ctl_cor_tbl_valid   = valid_q[TBL_COR];
+  assign ctl_trk_tbl_valid   = valid_q[TBL_TRK];
 
 endmodule

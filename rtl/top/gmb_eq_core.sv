@@ -3,7 +3,9 @@
 // The AFE stream is tagged once by the framer's timing stage, filtered by the
 // TEQ, buffered and framed toward the FFT engine. Returned tones are equalized
 // by the FEQ. The correlator gathers the TEQ training statistics from the
-// tagged input. Control holds the registers, tables and interrupts.
+// tagged input, and the pilot tracker follows the kept TEQ output to steer the
+// VCXO, slips and rotor slopes. Control holds the registers, tables and
+// interrupts.
 
 module gmb_eq_core
   import gmb_pkg::*;
@@ -131,6 +133,19 @@ module gmb_eq_core
   logic                                                             ctl_cor_tbl_valid;
   logic                                                             cor_ctl_tbl_ack;
   gmb_tbl_rsp_t                                                     cor_ctl_tbl_rsp;
+
+  // Pilot tracker
+  gmb_teq_beat_t                                                    teq_trk_beat;
+  logic                                                             ctl_trk_tbl_valid;
+  logic                                                             trk_ctl_tbl_ack;
+  gmb_tbl_rsp_t                                                     trk_ctl_tbl_rsp;
+  logic                 [        NUM_LINES-1:0]                     trk_ctl_slip;
+  logic                 [        NUM_LINES-1:0]                     trk_ctl_stuff;
+  logic                 [        NUM_LINES-1:0][    SlopeWidth-1:0] trk_ctl_slope;
+  logic                 [        NUM_LINES-1:0][     VcxoWidth-1:0] trk_ctl_vcxo_word;
+  logic                 [        NUM_LINES-1:0]                     trk_ctl_vcxo_update;
+  logic                 [        NUM_LINES-1:0]                     trk_ctl_lock;
+  logic                 [        NUM_LINES-1:0]                     trk_ctl_lock_lost;
 
   // Registers
   gmb_line_cfg_t        [        NUM_LINES-1:0]                     ctl_line_cfg;
@@ -287,6 +302,53 @@ module gmb_eq_core
       .cor_ctl_tbl_rsp  (cor_ctl_tbl_rsp)
   );
 
+  // Tracker input
+  // Only lines that track show kept samples to the tracker. Its Goertzel queue
+  // is sized for the contracted sample rate, and a burst above that rate on a
+  // line that does not track would otherwise overflow it for nothing.
+  always_comb begin
+    teq_trk_beat = teq_buf_beat;
+    for (int slot = 0; slot < SamplesPerBeatMax; slot++) begin
+      logic slot_tracked;
+      slot_tracked = 1'b0;
+      for (int line = 0; line < NUM_LINES; line++) begin
+        if ((teq_buf_beat.tag[slot].line == LineWidth'(line)) && ctl_line_cfg[line].enable &&
+            ctl_line_cfg[line].track) begin
+          slot_tracked = 1'b1;
+        end
+      end
+      if (!slot_tracked) begin
+        teq_trk_beat.tag[slot].keep       = 1'b0;
+        teq_trk_beat.tag[slot].first_kept = 1'b0;
+        teq_trk_beat.tag[slot].last_kept  = 1'b0;
+      end
+    end
+  end
+
+  gmb_trk #(
+      .NUM_LINES       (NUM_LINES),
+      .LOG2N_MAX       (LOG2N_MAX),
+      .SAMPLES_PER_BEAT(SAMPLES_PER_BEAT)
+  ) u_trk (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .teq_buf_valid      (teq_buf_valid),
+      .teq_buf_beat       (teq_trk_beat),
+      .ctl_line_cfg       (ctl_line_cfg),
+      .tim_ctl_status     (tim_ctl_status),
+      .ctl_trk_tbl_valid  (ctl_trk_tbl_valid),
+      .ctl_tbl_req        (ctl_tbl_req),
+      .trk_ctl_tbl_ack    (trk_ctl_tbl_ack),
+      .trk_ctl_tbl_rsp    (trk_ctl_tbl_rsp),
+      .trk_ctl_slip       (trk_ctl_slip),
+      .trk_ctl_stuff      (trk_ctl_stuff),
+      .trk_ctl_slope      (trk_ctl_slope),
+      .trk_ctl_vcxo_word  (trk_ctl_vcxo_word),
+      .trk_ctl_vcxo_update(trk_ctl_vcxo_update),
+      .trk_ctl_lock       (trk_ctl_lock),
+      .trk_ctl_lock_lost  (trk_ctl_lock_lost)
+  );
+
   // Solver side, until the solver is in the core
   logic solver_read_unused;
 
@@ -413,6 +475,16 @@ module gmb_eq_core
       .ctl_cor_tbl_valid   (ctl_cor_tbl_valid),
       .cor_ctl_tbl_ack     (cor_ctl_tbl_ack),
       .cor_ctl_tbl_rsp     (cor_ctl_tbl_rsp),
+      .ctl_trk_tbl_valid   (ctl_trk_tbl_valid),
+      .trk_ctl_tbl_ack     (trk_ctl_tbl_ack),
+      .trk_ctl_tbl_rsp     (trk_ctl_tbl_rsp),
+      .trk_ctl_slip        (trk_ctl_slip),
+      .trk_ctl_stuff       (trk_ctl_stuff),
+      .trk_ctl_slope       (trk_ctl_slope),
+      .trk_ctl_vcxo_word   (trk_ctl_vcxo_word),
+      .trk_ctl_vcxo_update (trk_ctl_vcxo_update),
+      .trk_ctl_lock        (trk_ctl_lock),
+      .trk_ctl_lock_lost   (trk_ctl_lock_lost),
       .vcxo_word           (vcxo_word),
       .vcxo_update         (vcxo_update),
       .irq                 (irq)
