@@ -3,10 +3,12 @@ Control unit
 
 The control unit (``gmb_ctl``) is where firmware meets the block. It holds the
 APB4 slave, the per-line and global registers, the table windows, the
-interrupt logic and the source of the timing records. Every refusal listed in
-the interface specification is decided here, before anything reaches a unit,
-so the framer, TEQ, FEQ and correlator only ever see commands and table
-accesses that they must carry out.
+interrupt logic and the source of the timing records. It also passes the pilot
+tracker's requests, slope and VCXO word on while a line tracks. Every refusal
+listed in the interface specification is decided here, before anything
+reaches a unit, so the framer, TEQ, FEQ and correlator only ever see commands
+and table accesses that they must carry out. The tracker's register window is
+the one exception, because the tracker checks its own words and values.
 
 The unit is split into small modules:
 
@@ -18,7 +20,8 @@ The unit is split into small modules:
    * - ``gmb_ctl_apb``
      - APB protocol, address decode, response multiplexer
    * - ``gmb_ctl_line``
-     - one line's registers, commands, pending flags, interrupts, counters
+     - one line's registers, commands, tracker requests, pending flags,
+       interrupts, counters
    * - ``gmb_ctl_train``
      - one line's FEQ adaptation, error power and training registers and its
        correlation job registers, with their refusals and busy flags
@@ -27,7 +30,7 @@ The unit is split into small modules:
    * - ``gmb_ctl_tbl``
      - table router with the coefficient snapshot and staging registers
    * - ``gmb_ctl_rec``
-     - timing record source
+     - timing record source, fed with each line's slope
    * - ``gmb_ctl_pending``, ``gmb_ctl_irq``, ``gmb_ctl_counter``
      - pending flag, W1C status with enable, saturating counter
 
@@ -79,10 +82,11 @@ applied to the old value first, and any range check looks at the merged value.
      - Inputs used
    * - ``CMD``
      - ``pstrb`` not 4'b1111, or (without SOFT_RESET) SLIP and STUFF
-       together, SLIP or STUFF while either is pending or while the
-       correlator is busy, BANK_SWITCH while BANK_PENDING, REF_SEND while
-       REF_PENDING, TRAIN_START together with EPOWER_START, TRAIN_START or
-       EPOWER_START while TRAIN_BUSY or EPOWER_BUSY
+       together, SLIP or STUFF while either is pending, while the
+       correlator is busy or while TRACK is set, BANK_SWITCH while
+       BANK_PENDING, REF_SEND while REF_PENDING, TRAIN_START together with
+       EPOWER_START, TRAIN_START or EPOWER_START while TRAIN_BUSY or
+       EPOWER_BUSY
      - ``tim_ctl_status``, ``tim_ctl_event``, ``teq_ctl_bank_done``,
        ``buf_ctl_ref_pending``, ``feq_ctl_status``, ``cor_ctl_busy`` and our
        own flags
@@ -111,6 +115,9 @@ applied to the old value first, and any range check looks at the merged value.
    * - ``COR_CMD``
      - ``pstrb`` not 4'b1111, or the line's solver job in flight
      - ``slv_ctl_busy``
+   * - ``VCXO``
+     - TRACK set
+     - our own ``CTRL``
    * - read-only registers
      - always
      - none
@@ -158,6 +165,32 @@ second runs from ``bank_switched`` to ``teq_ctl_bank_done`` and is kept through
 a soft reset, because the switching sample is then already in the TEQ
 pipeline. BANK_PENDING is the OR of both and of the timing stage's flag.
 
+Tracker requests
+~~~~~~~~~~~~~~~~
+
+While TRACK is set, the tracker owns the line's slips and stuffs, and
+firmware's SLIP and STUFF are refused. A ``trk_ctl_slip`` or ``trk_ctl_stuff``
+pulse is judged in the cycle it arrives, against the same flags as a
+firmware request: it goes ahead only if no slip or stuff is pending (our flag
+or the timing stage's), the correlator is not busy and no soft reset is
+accepted in that cycle. An accepted request leaves on ``ctl_line_cmd`` in the
+next cycle, exactly as a ``CMD`` write would, and sets our pending flag. Any
+other request is dropped, and we keep no record of it.
+
+The tracker itself holds a request pending until a period start shows a slip,
+a stuff or a refused stuff. A request dropped because a firmware slip or stuff
+was already pending is therefore cleared by that command's own event. One
+dropped for the correlator's hold stays pending in the tracker until another
+move shows or its loop restarts, and the tracker asks for nothing meanwhile.
+This is what we want during a correlation job, whose passes must not see the
+window move, but firmware should restart the loop (a pilot register write)
+after the job if the tracker's ``STATUS`` still shows a pending request.
+
+A tracker request may meet a firmware ``CMD`` or ``OFFSET`` write that is
+accepted in the same cycle. Both then leave in one pulse, as if they had been
+written together, which the timing stage already handles (a slip with a bank
+switch, for example).
+
 Commands and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -194,6 +227,9 @@ write is refused with ``pslverr`` in its first access cycle when:
    * - ``cor``
      - the correlator is busy, or the line's solver job is in flight (word 0
        and word 1 alike)
+   * - ``trk``
+     - none here. The tracker answers a refused access with ``err``, which
+       completes the transfer with ``pslverr`` in the cycle after its ack
    * - any
      - ``pstrb`` not 4'b1111
 
@@ -267,6 +303,8 @@ two cycles after its pulse.
      - ``feq_ctl_line_event``
    * - COR_DONE
      - ``cor_ctl_done``
+   * - LOCK, LOCK_LOST
+     - ``trk_ctl_lock``, ``trk_ctl_lock_lost``
    * - global framing bits and counters
      - ``feq_ctl_event``
    * - AFE_OVERRUN, AFE_OVERRUN_COUNT
@@ -281,16 +319,22 @@ Timing records and VCXO words
 
 For every ``buf_ctl_commit_valid`` of a data symbol we write one record on
 ``rec_feq_valid`` in the next cycle, holding the line, the tag's generation
-and sequence number and the line's ``SLOPE`` register as it was in the commit
-cycle. Reference symbols get no record. The slope enters the record source as
-a per-line vector, so another slope source can be selected there without
-touching the record logic.
+and sequence number and the line's slope as it was in the commit cycle.
+Reference symbols get no record. The slope of a line is its ``SLOPE``
+register while TRACK is clear and ``trk_ctl_slope`` while TRACK is set. The
+choice is made per line in front of ``gmb_ctl_rec``, which only ever sees one
+slope vector.
 
 Each line's ``vcxo_word`` is a flop that follows the ``VCXO`` register while
-``CTRL.TRACK`` is clear, and ``vcxo_update`` is high for one cycle whenever the
-word changes. While TRACK is set the word holds its value. When TRACK is
-cleared it takes the register value again, with a strobe if the value
-differs.
+``CTRL.TRACK`` is clear. While TRACK is set it loads ``trk_ctl_vcxo_word`` on
+every ``trk_ctl_vcxo_update`` and holds it in between, so it keeps its old
+value until the tracker's first word. ``vcxo_update`` is high for one cycle
+whenever the flop changes, whichever the source. The tracker strobes once per
+measured symbol even when its word stays the same, and such a strobe does not
+reach the port. When TRACK is cleared the flop takes the register value
+again, with a strobe if the value differs. Writes to ``VCXO`` are refused
+while TRACK is set, so the register still holds the word from before
+tracking.
 
 Checker
 -------

@@ -431,8 +431,10 @@ Timing records
 ~~~~~~~~~~~~~~
 
 Every admitted data symbol gets one timing record with its line, generation,
-sequence number and rotor slope. While ``CTRL.TRACK`` is clear, the slope is
-``SLOPE`` as it was when the symbol was committed. For a data symbol the FEQ
+sequence number and rotor slope. The slope is the one in force for the line
+in the cycle the symbol is committed: ``SLOPE`` while ``CTRL.TRACK`` is clear,
+and the tracker's slope while it is set (see `Pilot tracking`_). For a data
+symbol the FEQ
 takes the line's oldest record, discarding records of an older generation or
 an older sequence number, and waits if the line has none yet. If the oldest is
 newer than the symbol, the symbol uses slope 0, the record stays, and
@@ -551,6 +553,56 @@ that pass. Any clamp in a sum sets ``COR_STATUS.SATURATED`` until the next
 start. A saturated job still runs to its end, and software must treat it as
 failed.
 
+Pilot tracking
+--------------
+
+The pilot tracker measures up to two pilot tones in the kept TEQ output of
+every symbol and keeps the line's sampling clock locked to the far end. Its
+Goertzel arithmetic, loop gears, per-symbol update, requests, slope and
+registers are given in the pilot tracker document (sections "Goertzel engine",
+"Loop" and "Registers"), and the C model follows them. The tracker runs a
+line's loop while ``CTRL.ENABLE`` and ``CTRL.TRACK`` are both set. Setting
+TRACK hands the line's timing over to it:
+
+* The tracker's slip and stuff requests become slips and stuffs of the line,
+  exactly like ``CMD.SLIP`` and ``CMD.STUFF`` written in the same cycle, and
+  show in ``STATUS.SLIP_PENDING`` and ``STATUS.STUFF_PENDING`` like them.
+* A request is carried out only if no slip or stuff of the line is pending,
+  ``COR_STATUS.BUSY`` is clear and no soft reset of the line is accepted in
+  the same cycle. Otherwise it is dropped without a status bit. The tracker
+  counts its request as pending until a period start of the line shows a
+  slip, a stuff or a refused stuff, so after a dropped request it makes no
+  new one until such a period start comes or its loop restarts.
+* ``CMD.SLIP`` and ``CMD.STUFF`` are refused with PSLVERR, so firmware and
+  tracker never race for the window. A soft reset and the other command bits
+  are accepted as usual.
+* Every data symbol committed while TRACK is set takes the tracker's current
+  slope into its timing record, in place of ``SLOPE``.
+* ``vcxo_word`` takes every word that the tracker sends, once per measured
+  symbol, and ``vcxo_update`` marks each change. Until the tracker's first
+  word the port keeps the value it had. Writes to ``VCXO`` are refused with
+  PSLVERR.
+* The tracker's lock and loss of lock set ``IRQ_STATUS.LOCK`` and
+  ``IRQ_STATUS.LOCK_LOST`` of the line.
+
+When TRACK is cleared, ``vcxo_word`` takes the ``VCXO`` register again, with a
+strobe if the value differs, and symbols committed from the next cycle on use
+``SLOPE``. A request that the tracker made before is not withdrawn.
+
+The tracker's registers sit in a 64-word window of each line (see
+`Register map`_). Unlike the other windows, the tracker judges its own
+accesses: a write to a read-only or unlisted word or with a value out of
+range, and a read of an unlisted word, are answered with PSLVERR, and a
+refused write changes nothing. A write with ``pstrb`` other than 4'b1111 is
+refused as in every table.
+
+For example, to track line 0 with pilots at k = 2,048 and 4,096 at N = 16,384,
+firmware writes ``PILOT0`` = 0x10800 and ``PILOT1`` = 0x11000 at line offsets
+0x00600 and 0x00604, loads the gains for the line's CE, and sets ``CTRL`` to
+0x5. The tracker's ``STATUS.GEAR`` then steps from 1 to 5, ``IRQ_STATUS.LOCK``
+rises when the loop declares lock, and from then on ``vcxo_word``, slips and
+stuffs come from the tracker alone.
+
 Soft reset
 ----------
 
@@ -575,7 +627,9 @@ wrapping), and:
   older generation are discarded by the FEQ,
 * a pending reference send and an armed loading swap are cancelled,
 * a running correlation job ends without ``COR_DONE``, and its words keep
-  what they held.
+  what they held,
+* a tracker request of the line in the same cycle is dropped, and a running
+  tracker loop restarts when the new generation reaches it.
 
 Registers, the TEQ banks and the active bank, the loading banks and the active
 loading bank, tables and counters are kept. Other lines are not disturbed.
@@ -638,6 +692,9 @@ Inside a line region:
    * - 0x00500
      - 16 words
      - FEQ gain per bit loading b, at word b
+   * - 0x00600
+     - 64 words
+     - pilot tracker, register r at word r, see `Pilot tracking`_
    * - 0x01000
      - 700 words
      - correlations, two words per entry (350 entries), see
@@ -865,9 +922,10 @@ Line registers
 ``FRAME`` accepts LOG2N from 9 to the build's largest and CE from 0 to 1,280,
 and refuses other values. ``COR_CFG0`` refuses a field out of its range.
 ``FEQ_TRAIN`` and ``FEQ_SCALE`` are refused while TRAIN_BUSY, ``FEQ_EPOWER``
-while EPOWER_BUSY, and ``COR_CFG0`` and ``COR_CFG1`` while
-``COR_STATUS.BUSY``. ``FEQ_TRAIN_STATUS`` counts the averaged data symbols that
-the FEQ has started (SYMBOLS) and the tones zeroed by the reference symbol
+while EPOWER_BUSY, ``COR_CFG0`` and ``COR_CFG1`` while
+``COR_STATUS.BUSY``, and ``VCXO`` while ``CTRL.TRACK`` is set.
+``FEQ_TRAIN_STATUS`` counts the averaged data symbols that the FEQ has started
+(SYMBOLS) and the tones zeroed by the reference symbol
 (ZERO_COUNT), and both are cleared by ``CMD.TRAIN_START``. In ``COR_STATUS``, BUSY is set from an
 accepted start until the job ends, DONE is set when a job ends and cleared by
 the next start, and SATURATED is set by any clamp and cleared by the next
@@ -1046,6 +1104,12 @@ cycle, the bit stays set.
    * - 9
      - COR_DONE
      - a correlation job ended with its last sum in the table
+   * - 10
+     - LOCK
+     - the pilot tracker declared lock
+   * - 11
+     - LOCK_LOST
+     - the pilot tracker dropped lock
 
 .. list-table:: Global ``IRQ_STATUS``
    :header-rows: 1
@@ -1085,6 +1149,22 @@ follows.
      - Outcome
    * - ``CMD.SLIP`` or ``CMD.STUFF`` while one is pending, or both in one write
      - refused with PSLVERR, pending request kept
+   * - ``CMD.SLIP`` or ``CMD.STUFF`` while ``CTRL.TRACK`` is set
+     - refused with PSLVERR
+   * - ``VCXO`` write while ``CTRL.TRACK`` is set
+     - refused with PSLVERR, register and ``vcxo_word`` unchanged
+   * - Tracker request while a slip or stuff of the line is pending, while
+       ``COR_STATUS.BUSY``, or in the cycle a soft reset of the line is
+       accepted
+     - dropped without a status bit, and the tracker keeps it pending (see
+       `Pilot tracking`_)
+   * - Tracker request in the cycle of an accepted ``CMD`` write without
+       SOFT_RESET, or of an accepted ``OFFSET`` write
+     - both are carried out, as if written together
+   * - ``PILOT0`` or ``PILOT1`` write while the line tracks
+     - accepted, and the tracker's loop restarts
+   * - ``CTRL.TRACK`` cleared with a tracker request pending
+     - the request still applies at the next period start
    * - ``CMD.SLIP``, ``CMD.STUFF``, ``OFFSET`` or ``FRAME`` write while
        ``COR_STATUS.BUSY``
      - refused with PSLVERR
@@ -1194,7 +1274,7 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - tagged beat of an enabled line, paced by the TEQ's ready
    * - ``teq_buf_valid``, ``teq_buf_beat``
      - TEQ
-     - buffer ``gmb_frm_buffer``
+     - buffer ``gmb_frm_buffer``, tracker ``gmb_trk``
      - 1, ``gmb_teq_beat_t``
      - filtered beat, same tags
    * - ``teq_ctl_bank_done``
@@ -1218,7 +1298,7 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - per line, 1 and 16
      - reference symbol pending or being sent, and the line's reference count
    * - ``rec_feq_valid``, ``rec_feq_rec``
-     - control (later the pilot tracker)
+     - control
      - FEQ
      - 1, ``gmb_timing_rec_t``
      - timing record write
@@ -1234,7 +1314,7 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - command pulses, refused ones never appear
    * - ``tim_ctl_status``
      - timing
-     - control, buffer, FEQ
+     - control, buffer, FEQ, tracker
      - ``gmb_frm_status_t`` per line
      - pending flags, frame size in use, generation, epoch, sequence
    * - ``tim_ctl_event``, ``buf_ctl_event``
@@ -1321,6 +1401,26 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - control
      - 1
      - the input FIFO is full this cycle
+   * - ``trk_ctl_slip``, ``trk_ctl_stuff``
+     - tracker
+     - control
+     - per line
+     - request pulses, never both in one cycle
+   * - ``trk_ctl_slope``
+     - tracker
+     - control
+     - 32 per line
+     - rotor slope, zero while the loop is idle or waits for its start symbol
+   * - ``trk_ctl_vcxo_word``, ``trk_ctl_vcxo_update``
+     - tracker
+     - control
+     - 16 and 1 per line
+     - VCXO word and a strobe on every measured symbol
+   * - ``trk_ctl_lock``, ``trk_ctl_lock_lost``
+     - tracker
+     - control
+     - per line
+     - lock event pulses
    * - ``ctl_X_tbl_valid``, ``ctl_tbl_req``
      - control
      - owner of table X
@@ -1333,16 +1433,21 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - one-cycle acknowledge with read data
 
 In the line card the second sample slot of a beat is unused and its tag has
-``keep`` low. The generation in ``tim_ctl_status`` steps on the clock edge
+``keep`` low. The tracker gets the TEQ beats with ``keep``, ``first_kept`` and
+``last_kept`` cleared for every line that does not have both ``CTRL.ENABLE``
+and ``CTRL.TRACK`` set, so its Goertzel engine only works for lines that
+track. The generation in ``tim_ctl_status`` steps on the clock edge
 after the ``soft_reset`` pulse.
 
 The tables and their owners are: ``teq`` (TEQ, entry = 32 bank + tap, data
 [17:0]), ``ref`` (buffer, entry = word, data [31:0]), ``fcoef`` (FEQ, entry =
 tone, data [63:0] as word 1 and word 0), ``fload`` (FEQ, entry =
 bank x N_max/16 + word, data [31:0]), ``fgain`` (FEQ, entry = b, data
-[17:0]), ``facc`` (FEQ, entry = 2 x tone + pair, data [63:0], read-only) and
-``cor`` (correlator, entry = word, data [47:0] sign-extended to 64 bits). The
-types that cross unit boundaries, the FEQ and correlator ones among them, are
-in ``gmb_pkg``. A unit acknowledges within 16 cycles. Control decides every
-refusal before it forwards an access, so units see only accesses they must
-serve.
+[17:0]), ``facc`` (FEQ, entry = 2 x tone + pair, data [63:0], read-only),
+``cor`` (correlator, entry = word, data [47:0] sign-extended to 64 bits) and
+``trk`` (tracker, entry = word, data [31:0]). The types that cross unit
+boundaries, the FEQ and correlator ones among them, are in ``gmb_pkg``. A unit
+acknowledges within 16 cycles. Control decides every refusal before it
+forwards an access, so units see only accesses they must serve. The one
+exception is the tracker, which answers a refused access with ``err`` set in
+its response, and control passes that on as PSLVERR.
