@@ -25,8 +25,8 @@ Gambrel-EQ test plan.
      - Stages before the buffer assume sample clocks up to 200 ppm fast and
        use at most 10 of every 11 cycles per beat, the correlator covers 40
        lags per pass, and the input FIFO is sized and asserted.
-     - ``rate`` on both builds (TEQ path only). Correlation and tracking are
-       not yet covered.
+     - ``rate`` on both builds (TEQ path), ``track_lines`` (four lines up to
+       +200 ppm, each on its own VCXO, a correlation job on line 1).
    * - DR-2
      - With commit order s8, R, s9, the reference symbol took s9's timing
        record, and every later symbol was rotated with its successor's slope.
@@ -48,8 +48,9 @@ Gambrel-EQ test plan.
      - degraded performance
      - A request applies at the first period boundary after it arrives, and
        the tracker holds it pending until the tag shows it applied.
-     - ``slip_bank`` for slips and stuffs by command. Tracker-driven slips
-       are not yet covered.
+     - ``slip_bank`` for slips and stuffs by command, ``track`` for the
+       tracker's own requests against the model, and the tracker's unit
+       testbench at CE = 0 and CE = 1,280.
    * - DR-5
      - The line-card reference RAM held 8,192 samples for all four lines, so
        lines training together with different symbols did not fit.
@@ -96,7 +97,8 @@ Gambrel-EQ test plan.
      - missed requirement
      - A frequency-acquisition gear uses a pilot below the aliasing bound to
        move the VCXO first, then the PI loop and slips take over.
-     - not yet covered
+     - ``track`` at +-100 ppm on both builds (N = 4,096), the tracker's unit
+       testbench and ``make lock`` at N = 16,384.
    * - DR-11
      - Using the diagonal loading as the iteration shift left the MSE 0.71 dB
        high after 24 iterations for close eigenvalues.

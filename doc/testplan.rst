@@ -408,6 +408,114 @@ third is the first edge at which a port may accept a transfer.
 
 The test fails if any of these lands one edge early or late.
 
+Pilot loop at the top level
+---------------------------
+
+With ``CTRL.TRACK`` set, the tracker closes the timing loop through the
+testbench. The line is fed by the model's tracking source, a DMT transmitter
+with 16-QAM on every tone and the point (1, 1) on two pilots at N/8 and N/4.
+It computes each sample at the far-end time that the line's VCXO model gives,
+which is a fixed offset plus 0.01 ppm per LSB of the word that the block last
+strobed on ``vcxo_word``. The channel is flat and the noise is set for a pilot
+bin SNR of 30 dB. The source starts CE/2 samples early, so the window can
+drift half a prefix either way without taking samples of the next symbol, and
+framer symbol s is transmitter symbol s.
+
+The model runs the tracker model on the same tagged TEQ outputs as the block.
+Its requests become slips and stuffs one period start after the symbol that
+made them, because a request leaves after the next period has begun. Every
+VCXO strobe is compared with the word the tracker model made for that
+symbol. The rotor slope of a data symbol's record is the tracker model's slope
+before that symbol's own update, so Z and E are predicted bit for bit while
+TRACK is set. Only the record committed around a write that changes TRACK is
+not checked, because the write may land on either side of the commit. A
+skipped tone is counted under "rotor slope from the tracker". Reads of the
+tracker's read-only words while traffic runs are not checked, and the words
+it writes (COS, SIN, RECIP) are read only at quiescent points.
+
+The lock figure is measured as the tracker document defines it, from the
+far-end times of the first and last kept sample of every symbol. The held
+delay is the mean true delay of the capture symbols less the moves applied
+since the first of them. After the lock interrupt the test drains every
+stream, writes FEQ coefficients for the held delay and resumes. From then on
+every decision must equal the transmitted point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Cover
+     - Requirement
+   * - ``track``
+     - One line at N = 4,096, CE = 640, reset gears, gains from the tracker
+       document's formulas for N + CE. Seed 1 runs at +100 ppm and seed 2 at
+       -100 ppm. The LOCK interrupt must come within 100 symbols (the value
+       of ``SYMBOLS`` read at the pulse), the RMS phase error after lock
+       must be under 0.01 sample, LOCK_LOST must stay clear, at least one
+       tracker slip or stuff must apply, ``AFE_OVERRUN_COUNT`` must stay 0,
+       and every decision of the 40 symbols after the retune must be right.
+       It prints ``GMB-TRK line=<l> offset_ppm=<p> lock_symbols=<n>
+       rms_phase=<x>``.
+     - ``vcxo_update``, ``decision_against_transmitter``
+     - lock target, DR-4, DR-10
+   * - ``track_lines``
+     - Line card, N = 1,024, CE = 128, the four lines at +200, +150, -100 and
+       +60 ppm, each on its own VCXO, and a correlation job started on line
+       1 while the loops acquire. Every line must lock within 100 symbols and
+       decide right after the retune. The FIFO must never refuse a beat.
+       The RMS figure is printed but not judged, since the target is stated
+       at 100 ppm only.
+     - ``track_with_correlator``
+     - DR-1 (correlator and tracker)
+
+The lock target itself is stated at N = 16,384. A hundred symbols at that size
+take too long in the simulator, so the top level runs a smaller frame with the
+same loop gains per symbol. The tracker's unit testbench runs N = 16,384 at
++-100 ppm on the RTL, and ``make lock`` runs 64 closed loops on the model.
+
+Results with the integration as of this writing (``make test``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Lock (``SYMBOLS``)
+     - RMS phase error after lock (sample)
+     - Requests
+     - Result
+   * - ``track`` CPE, +100 ppm
+     - 65
+     - 0.0050
+     - 1
+     - fails on a control checker assertion
+   * - ``track`` CPE, -100 ppm
+     - 65
+     - 0.0050
+     - 1
+     - fails on a control checker assertion
+   * - ``track`` line card, +100 ppm
+     - 65
+     - 0.0050
+     - 1
+     - fails on a control checker assertion
+   * - ``track`` line card, -100 ppm
+     - 65
+     - 0.0050
+     - 1
+     - fails on a control checker assertion
+   * - ``track_lines``, lines 0 to 3
+     - 65 on every line
+     - 0.0040, 0.0032, 0.0090, 0.0038
+     - 0
+     - passes
+
+Every VCXO word, slip, FFT-out sample and demapper beat matched the model in
+these runs. The model declares lock one symbol earlier (``SYMBOLS`` = 64),
+which is the tracker's known fault. The assertion is ``a_pulse_after_write``
+of the control checker, which expects a line command only after an APB write
+and fires at the first tracker request.
+
 Planned tests
 -------------
 
@@ -441,17 +549,17 @@ tests are written down here ahead of them.
 The pilot tracker keeps its own slip or stuff request pending until a tag
 shows it applied or refused, and asks nothing new meanwhile. That rule is
 checked in the tracker's unit testbench, which also runs stuffs at CE = 0
-that must be refused and asked for again. The top level covers the
-``CMD.STUFF`` path only, in ``stuff_refused``.
+that must be refused and asked for again. At the top level the tracker's
+requests are checked in ``track`` and refused stuffs by command in
+``stuff_refused``.
 
 Not yet covered
 ---------------
 
-The specification does not yet define the eigen-solver or the pilot tracker
-at the ports, so no top-level test covers them. This leaves out the
-shortening SNR and solver budget targets, the lock target, and DR-9, DR-10,
-DR-11, DR-12, DR-14 and DR-17. The parts of DR-1, DR-2, DR-4, DR-5, DR-7 and
-DR-16 that need those units are open as well, and so is the refusal of
+The specification does not yet define the eigen-solver at the ports, so no
+top-level test covers it. This leaves out the shortening SNR and solver
+budget targets, and DR-9, DR-11, DR-12, DR-14 and DR-17. The parts of DR-2,
+DR-5, DR-7 and DR-16 that need the solver are open as well, and so is the refusal of
 ``COR_CMD`` while a solver job is in flight. An error power sum reaching
 2^48 - 1 needs about 2^17 symbols and is left to the unit's own checks. The
 outcome of a status event and a W1C write meeting in one cycle cannot be

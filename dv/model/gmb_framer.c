@@ -5,6 +5,10 @@
 
 #include "gmb_cor_model.h"
 #include "gmb_model_int.h"
+/* The tracker model names two sizes that the register header also defines */
+#undef GMB_TRK_PILOTS
+#undef GMB_TRK_WORDS
+#include "gmb_trk_model.h"
 
 /* Symbol on its way out of the FFT-out port */
 static struct {
@@ -191,10 +195,13 @@ static void period_start(int line) {
   int epoch_step = 0;
 
   state->period_moved = 0;
+  state->period_events = 0;
   if (state->frame != frame_in_use) {
     state->period_moved = 1;
+    state->period_events |= GMB_TRK_TAG_EV_FRAME;
     state->log2n = (int)GMB_FIELD_GET(state->frame, GMB_FRAME_LOG2N);
     state->ce = (int)GMB_FIELD_GET(state->frame, GMB_FRAME_CE);
+    gmb_track_frame(line, state->log2n);
     gmb_irq_event(&state->irq[GMB_IRQ_FRAME_APPLIED], state->irq[GMB_IRQ_FRAME_APPLIED].clears);
   }
 
@@ -203,6 +210,7 @@ static void period_start(int line) {
     state->discard += state->offset_value;
     state->offset_pending = 0;
     state->period_moved = 1;
+    state->period_events |= GMB_TRK_TAG_EV_OFFSET;
     epoch_step = 1;
     gmb_irq_event(&state->irq[GMB_IRQ_OFFSET_APPLIED],
                   state->irq[GMB_IRQ_OFFSET_APPLIED].clears);
@@ -212,12 +220,15 @@ static void period_start(int line) {
     state->discard++;
     state->slip_pending = 0;
     state->period_moved = 1;
+    state->period_events |= GMB_TRK_TAG_EV_SLIP;
   } else if (state->stuff_pending) {
     state->stuff_pending = 0;
+    state->period_events |= GMB_TRK_TAG_EV_STUFF;
     if (state->discard > 0) {
       state->discard--;
       state->period_moved = 1;
     } else {
+      state->period_events |= GMB_TRK_TAG_EV_STUFF_REFUSED;
       state->stuff_refused_count = gmb_sat_inc(state->stuff_refused_count);
       gmb_irq_event(&state->irq[GMB_IRQ_STUFF_REFUSED],
                     state->irq[GMB_IRQ_STUFF_REFUSED].clears);
@@ -228,6 +239,7 @@ static void period_start(int line) {
     state->active_bank ^= 1;
     state->bank_pending = 0;
     state->bank_settle = GMB_BANK_SETTLE_BEATS;
+    state->period_events |= GMB_TRK_TAG_EV_BANK;
     epoch_step = 1;
     gmb_irq_event(&state->irq[GMB_IRQ_BANK_SWITCHED], state->irq[GMB_IRQ_BANK_SWITCHED].clears);
   }
@@ -245,11 +257,15 @@ static void take_sample(int line, int sample) {
   int n;
   int kept_index;
   int teq;
+  int flags;
   double exact;
   gmb_cor_sample_t tagged;
 
   tagged.period_start = !state->in_period || state->pos >= state->discard + (1 << state->log2n);
-  if (tagged.period_start) period_start(line);
+  if (tagged.period_start) {
+    period_start(line);
+    gmb_track_period_started(line, state->period_events);
+  }
   n = 1 << state->log2n;
 
   tagged.value = sample;
@@ -265,8 +281,11 @@ static void take_sample(int line, int sample) {
                     &exact);
 
   kept_index = state->pos - state->discard;
+  flags = state->period_events | (tagged.period_start ? GMB_TRK_TAG_PERIOD_START : 0) |
+          (kept_index >= 0 ? GMB_TRK_TAG_KEEP : 0) |
+          (kept_index == 0 ? GMB_TRK_TAG_FIRST_KEPT : 0) |
+          (kept_index == n - 1 ? GMB_TRK_TAG_LAST_KEPT : 0);
   state->pos++;
-  if (kept_index < 0) return;
 
   if (kept_index == 0) {
     abandon_open(state);
@@ -276,22 +295,28 @@ static void take_sample(int line, int sample) {
     state->open->epoch = state->epoch;
     state->open->drop_stamp = state->irq[GMB_IRQ_SYM_DROP].clears;
   }
-  if (!state->open) return;
 
-  state->open->samples[kept_index] = teq;
-  state->open->exact[kept_index] = exact;
-  state->open->kept = kept_index + 1;
+  if (kept_index >= 0 && state->open) {
+    state->open->samples[kept_index] = teq;
+    state->open->exact[kept_index] = exact;
+    state->open->kept = kept_index + 1;
+  }
 
-  if (kept_index == n - 1) {
+  /* The record takes the tracker's slope before this symbol updates it */
+  if (kept_index == n - 1 && state->open) {
     gmb_sym_t *sym = state->open;
+    int known;
     state->open = NULL;
     sym->committed = 1;
     sym->strict = 1;
-    sym->slope = state->slope;
-    sym->slope_known = (state->ctrl & GMB_CTRL_TRACK_MASK) == 0;
+    sym->slope = gmb_track_record_slope(line, state->slope, &known);
+    sym->slope_known = known;
     queue_push(state, sym);
     gmb_feq_add_record(line, sym->gen, sym->seq, sym->slope, sym->slope_known);
   }
+
+  gmb_track_sample(line, flags, state->pos - 1, state->log2n, state->seq, state->gen,
+                   state->epoch, teq);
 }
 
 void gmb_m_afe_beat(int line, int s0, int s1) {

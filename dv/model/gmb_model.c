@@ -105,6 +105,7 @@ void gmb_m_reset(void) {
   gmb_framer_reset();
   gmb_feq_reset();
   gmb_cor_reset();
+  gmb_track_reset();
 
   gmb_m.scratch = 0;
   gmb_m.girq_enable = 0;
@@ -168,6 +169,8 @@ int gmb_m_final(const int *drop_count_per_line) {
   gmb_m_quiescent(1);
   gmb_framer_final(drop_count_per_line);
   gmb_feq_final();
+  if (gmb_track_errors() != 0)
+    gmb_model_error("tracker model: %d error(s), see its messages", gmb_track_errors());
 
   printf("gmb_model: %ld checks, %ld errors\n", gmb_m.checks, gmb_m.errors);
   for (reason = 0; reason < GMB_SKIP_REASONS; reason++)

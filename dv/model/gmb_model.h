@@ -91,6 +91,31 @@ void gmb_fft_symbol(int log2n, const int *samples, int *re, int *im);
 void gmb_vcxo_config(int line, double offset_ppm);
 void gmb_vcxo_word(int line, int word);
 int gmb_vcxo_period_q16(int line, int log2n_max, int samples_per_beat);
+double gmb_vcxo_ppm(int line);
+
+/* Tracking source per line: a DMT transmitter with `bits` on every tone and
+   the point (1, 1) on two pilots, at the given bin SNR of a pilot, sampled at
+   the far-end times that the line's VCXO model sets. It starts CE / 2 samples
+   early, and framer symbol s is transmitter period s. gmb_trs_time gives the
+   far-end time of a sample by its index since configuration, or NaN once it
+   has left the history. */
+void gmb_trs_config(int line, int log2n, int ce, int bits, int pilot0, int pilot1, double snr_db,
+                    int seed);
+int gmb_trs_next_sample(int line);
+int gmb_trs_active(int line);
+double gmb_trs_time(int line, long long index);
+int gmb_trs_tx_point(int line, int seq, int tone, int *re, int *im);
+void gmb_trs_feq_coef(int line, int tone, const int *teq_taps, int teq_shift, double delay,
+                      int *cr, int *ci, int *e);
+
+/* Pilot tracker at the top level: a VCXO strobe seen at the port (returns
+   0 when it matches), the lock figure of a line fed by the tracking source,
+   and counts of tracker updates, requests, locks and losses of lock */
+int gmb_m_vcxo(int line, int word);
+void gmb_track_result(int line, int *lock_symbols, int *after_lock, double *rms_error,
+                      double *mean_error, int *lost);
+void gmb_track_counts(int line, int *updates, int *requests, int *locks, int *lock_losses);
+double gmb_track_held_delay(int line);
 
 /* Implementation noise against a double-precision copy of the chain */
 void gmb_noise_reset(void);

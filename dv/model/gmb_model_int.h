@@ -74,7 +74,11 @@ typedef struct {
 #define GMB_IRQ_TRAIN_DONE GMB_LINE_IRQ_TRAIN_DONE_SHIFT
 #define GMB_IRQ_EPOWER_DONE GMB_LINE_IRQ_EPOWER_DONE_SHIFT
 #define GMB_IRQ_COR_DONE GMB_LINE_IRQ_COR_DONE_SHIFT
+#define GMB_IRQ_TRK_LOCK GMB_LINE_IRQ_LOCK_SHIFT
+#define GMB_IRQ_TRK_LOCK_LOST GMB_LINE_IRQ_LOCK_LOST_SHIFT
 #define GMB_IRQ_LINE_BITS 32
+
+#define GMB_TRK_WINDOW_BYTES (GMB_TRK_WORDS * 4u)
 
 #define GMB_GIRQ_AFE_OVERRUN GMB_GLOBAL_IRQ_AFE_OVERRUN_SHIFT
 #define GMB_GIRQ_DESC_SKIPPED GMB_GLOBAL_IRQ_DESC_SKIPPED_SHIFT
@@ -172,6 +176,7 @@ typedef struct {
   int ref_pending_unsure;
   int ref_count_unsure;
   int period_moved;
+  int period_events;
   int delay[GMB_M_TEQ_TAPS];
 
   /* buffer and expected stream */
@@ -300,6 +305,18 @@ void gmb_feq_add_record(int line, int gen, int seq, uint32_t slope, int known);
 int gmb_feq_final(void);
 void gmb_feq_quiescent(void);
 int gmb_feq_coef_busy(int line);
+
+void gmb_track_reset(void);
+void gmb_track_soft_reset(int line);
+void gmb_track_ctrl(int line, uint32_t old_ctrl, uint32_t new_ctrl);
+void gmb_track_frame(int line, int log2n);
+uint32_t gmb_track_record_slope(int line, uint32_t register_slope, int *known);
+void gmb_track_period_started(int line, int events);
+void gmb_track_sample(int line, int flags, int pos, int log2n, int seq, int gen, int epoch,
+                      int value);
+void gmb_track_access(int line, int word, int write, uint32_t wdata, int *error, uint32_t *data,
+                      uint32_t *known);
+int gmb_track_errors(void);
 
 /* FFT in double precision, unitary scale, all N bins */
 void gmb_fft_double(int log2n, const double *in_re, const double *in_im, double *out_re,

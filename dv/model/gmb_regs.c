@@ -177,6 +177,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         state->ctrl = merge(old, wdata, strb) & GMB_CTRL_ALL_MASK;
         if ((state->ctrl ^ old) & GMB_CTRL_ENABLE_MASK)
           gmb_framer_enable(line, (state->ctrl & GMB_CTRL_ENABLE_MASK) != 0);
+        gmb_track_ctrl(line, old, state->ctrl);
         if ((state->ctrl ^ old) & GMB_CTRL_ADAPT_MASK && !gmb_m.quiescent) {
           /* a symbol starting around the write may or may not adapt */
           memset(state->coef_known, 0, sizeof state->coef_known);
@@ -200,6 +201,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
       if (wdata & GMB_CMD_SOFT_RESET_MASK) {
         gmb_framer_soft_reset(line);
         gmb_feq_soft_reset(line);
+        gmb_track_soft_reset(line);
         gmb_cor_soft_reset(line);
         return;
       }
@@ -543,6 +545,20 @@ static void line_table(int line, uint32_t offset, int write, uint32_t wdata, int
 
   if (write && strb != 0xF) {
     expect->error = 1;
+    return;
+  }
+
+  /* Pilot tracker registers */
+  if (offset >= GMB_TRK && offset < GMB_TRK + GMB_TRK_WINDOW_BYTES) {
+    int error;
+    uint32_t data;
+    uint32_t known;
+    gmb_track_access(line, (int)((offset - GMB_TRK) / 4), write, wdata, &error, &data, &known);
+    expect->error = error;
+    if (!write && !error) {
+      expect->data = data;
+      expect->known = known;
+    }
     return;
   }
 

@@ -22,6 +22,11 @@ void gmb_vcxo_word(int line, int value) {
   word[line] = gmb_sext((uint32_t)value, 16);
 }
 
+double gmb_vcxo_ppm(int line) {
+  if (line < 0 || line >= GMB_M_LINES_MAX) return 0.0;
+  return offset_ppm[line] + PPM_PER_LSB * word[line];
+}
+
 int gmb_vcxo_period_q16(int line, int log2n_max, int samples_per_beat) {
   double ppm;
   double sample_rate;

@@ -168,6 +168,9 @@ package gmb_tb_agents_pkg;
     // Lines fed by the periodic training source instead of the channel
     bit          training_source  [4];
 
+    // Lines fed by the tracking source, sampled at the times the VCXO model sets
+    bit          track_source     [4];
+
     function new(gmb_vif_t vif, gmb_tb_rng rng, gmb_tb_state state, gmb_tb_build build);
       this.vif = vif;
       this.rng = rng;
@@ -184,6 +187,7 @@ package gmb_tb_agents_pkg;
         period_q16[line] = 11 * 65536;
         forced_period_q16[line] = 0;
         training_source[line] = 0;
+        track_source[line] = 0;
         next_due_q16[line] = 0;
         last_taken[line] = -min_spacing;
       end
@@ -223,6 +227,7 @@ package gmb_tb_agents_pkg;
     endfunction
 
     function int next_sample(int line);
+      if (track_source[line]) return gmb_trs_next_sample(line);
       return training_source[line] ? gmb_trn_next_sample(line) : gmb_ch_next_sample(line);
     endfunction
 
@@ -613,6 +618,7 @@ package gmb_tb_agents_pkg;
     // Decisions against the transmitted points
     bit                     decision_check         [4];
     bit                     decision_training      [4];
+    bit                     decision_track         [4];
     int                     decision_seq_base      [4];
     int                     fft_data_seq           [4] [$];
     int                     dmp_seq;
@@ -648,6 +654,7 @@ package gmb_tb_agents_pkg;
         dmp_beats[line] = 0;
         decision_check[line] = 0;
         decision_training[line] = 0;
+        decision_track[line] = 0;
         decision_seq_base[line] = 0;
         line_decisions[line] = 0;
         first_cycle_line[line] = -1;
@@ -798,7 +805,9 @@ package gmb_tb_agents_pkg;
       if (er == 32767 || er == -32768 || ei == 32767 || ei == -32768) return;
       dr = (zr - er) / 1024;
       di = (zi - ei) / 1024;
-      if (decision_training[line])
+      if (decision_track[line])
+        void'(gmb_trs_tx_point(line, dmp_seq - decision_seq_base[line], tone, tx_re, tx_im));
+      else if (decision_training[line])
         void'(gmb_trn_tx_point(line, dmp_seq - decision_seq_base[line], tone, tx_re, tx_im));
       else void'(gmb_ch_tx_point(line, dmp_seq - decision_seq_base[line], tone, tx_re, tx_im));
       decisions++;
@@ -879,6 +888,7 @@ package gmb_tb_agents_pkg;
           gmb_tb_log::error($sformatf("vcxo_word of line %0d changed without vcxo_update", line));
         if (vif.vcxo_update[line] === 1'b1) begin
           gmb_tb_cover::hit("vcxo_update");
+          model_result(gmb_m_vcxo(line, int'(word)), $sformatf("vcxo_word line %0d", line));
           gmb_vcxo_word(line, sext(word, 16));
           afe.update_period(line);
         end

@@ -161,6 +161,58 @@ package gmb_tb_model_pkg;
     input int samples_per_beat
   );
 
+  // Pilot tracker at the top level
+  import "DPI-C" function int gmb_m_vcxo(
+    input int line,
+    input int word
+  );
+  import "DPI-C" function void gmb_track_result(
+    input  int  line,
+    output int  lock_symbols,
+    output int  after_lock,
+    output real rms_error,
+    output real mean_error,
+    output int  lost
+  );
+  import "DPI-C" function void gmb_track_counts(
+    input  int line,
+    output int updates,
+    output int requests,
+    output int locks,
+    output int lock_losses
+  );
+  import "DPI-C" function real gmb_track_held_delay(input int line);
+
+  // Tracking source
+  import "DPI-C" function void gmb_trs_config(
+    input int  line,
+    input int  log2n,
+    input int  ce,
+    input int  bits,
+    input int  pilot0,
+    input int  pilot1,
+    input real snr_db,
+    input int  seed
+  );
+  import "DPI-C" function int gmb_trs_next_sample(input int line);
+  import "DPI-C" function int gmb_trs_tx_point(
+    input  int line,
+    input  int seq,
+    input  int tone,
+    output int re,
+    output int im
+  );
+  import "DPI-C" function void gmb_trs_feq_coef(
+    input  int  line,
+    input  int  tone,
+    input  int  teq_taps [ModelTapsMax],
+    input  int  teq_shift,
+    input  real delay,
+    output int  cr,
+    output int  ci,
+    output int  e
+  );
+
   // Implementation noise
   import "DPI-C" function void gmb_noise_reset();
   import "DPI-C" function real gmb_noise_worst_db(input int log2n);

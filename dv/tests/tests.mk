@@ -38,5 +38,10 @@ TESTS_TRAIN := \
 	train_epoch:1 \
 	cor:1
 
-TESTS_CPE := $(TESTS_COMMON) $(TESTS_TRAIN)
-TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN)
+# Pilot loop closed through the VCXO: +100 ppm on seed 1, -100 ppm on seed 2
+TESTS_TRACK := \
+	track:1 \
+	track:2
+
+TESTS_CPE := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK)
+TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK) track_lines:1
