@@ -216,6 +216,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         int unsure = 0;
 
         if ((slip || stuff) && (state->slip_pending || state->stuff_pending)) refuse = 1;
+        if ((slip || stuff) && (state->ctrl & GMB_CTRL_TRACK_MASK)) refuse = 1;
         if (slip && stuff) refuse = 1;
         if (bank && state->bank_pending) refuse = 1;
         if (ref && state->ref_pending && !state->ref_pending_unsure) refuse = 1;
@@ -288,6 +289,10 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
       return;
 
     case GMB_VCXO:
+      if (write && (state->ctrl & GMB_CTRL_TRACK_MASK)) {
+        expect->error = 1;
+        return;
+      }
       if (write)
         state->vcxo = merge(state->vcxo, wdata, strb) & GMB_VCXO_WORD_MASK;
       else

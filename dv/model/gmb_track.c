@@ -3,6 +3,7 @@
 #include <math.h>
 #include <string.h>
 
+#include "gmb_cor_model.h"
 #include "gmb_model_int.h"
 /* The tracker model names two sizes that the register header also defines */
 #undef GMB_TRK_PILOTS
@@ -26,6 +27,7 @@ typedef struct {
   int moves_base;
   double capture_sum;
   int capture_count;
+  long dropped;
   long updates;
   long requests;
   long locks;
@@ -76,8 +78,14 @@ void gmb_track_period_started(int line, int events) {
   if ((events & GMB_TRK_TAG_EV_SLIP)) track[line].moves++;
   if ((events & GMB_TRK_TAG_EV_STUFF) && !(events & GMB_TRK_TAG_EV_STUFF_REFUSED))
     track[line].moves--;
-  if (track[line].request > 0) state->slip_pending = 1;
-  if (track[line].request < 0) state->stuff_pending = 1;
+  if (track[line].request != 0) {
+    int drop = state->slip_pending || state->stuff_pending || gmb_cor_busy(line) != 0 ||
+               !tracking(line);
+    if (gmb_cor_busy(line) < 0) gmb_model_skip(GMB_SKIP_COR_TIMING);
+    if (!drop && track[line].request > 0) state->slip_pending = 1;
+    if (!drop && track[line].request < 0) state->stuff_pending = 1;
+    if (drop) track[line].dropped++;
+  }
   track[line].request = 0;
 }
 
