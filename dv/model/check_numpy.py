@@ -21,9 +21,12 @@ MODEL_SOURCES = [
     "gmb_hdr.c",
     "gmb_model.c",
     "gmb_regs.c",
+    "gmb_track.c",
+    "gmb_track_source.c",
+    "gmb_trk_model.c",
     "gmb_vcxo.c",
 ]
-CFLAGS = ["-O2", "-std=c11", "-fPIC", "-ffp-contract=off", "-Wall", "-Wextra"]
+CFLAGS = ["-O2", "-std=gnu11", "-fPIC", "-ffp-contract=off", "-Wall", "-Wextra"]
 INT32_MAX = 2**31 - 1
 INT32_MIN = -(2**31)
 
