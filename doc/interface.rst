@@ -577,7 +577,9 @@ TRACK hands the line's timing over to it:
   tracker never race for the window. A soft reset and the other command bits
   are accepted as usual.
 * Every data symbol committed while TRACK is set takes the tracker's current
-  slope into its timing record, in place of ``SLOPE``.
+  slope into its timing record, in place of ``SLOPE``. The tracker's slope is
+  zero while its loop is idle or waits for its start symbol, so the rotor
+  stands still until the loop has a reference.
 * ``vcxo_word`` takes every word that the tracker sends, once per measured
   symbol, and ``vcxo_update`` marks each change. Until the tracker's first
   word the port keeps the value it had. Writes to ``VCXO`` are refused with
