@@ -480,61 +480,113 @@ Microarchitecture
 -----------------
 
 The engine has four binary32 multiply lanes and four add lanes, which form the
-four lanes of DOT, then a tree of two adders and one adder that combines the lane
-sums, a scalar adder and multiplier for the subtraction and scaling after each
-dot, one divider and one square root. The multiplier splits the 24 x 24
+four lanes of DOT, then a tree of two adders and one adder that combines the
+lane sums, a post adder and multiplier for the subtraction and scaling after
+each dot, one divider and one square root. The multiplier splits the 24 x 24
 significand product into 12 x 12 partial products, so that no stage holds more
 than a 16 x 16 multiply. The adder aligns, adds, normalizes and rounds in four
 separate stages. The divider and the square root are radix-2 digit recurrences,
 one quotient bit per stage, with the sticky bit from the final remainder.
+Multiplier and adder take four cycles, the divider and the square root 27.
+The post adder and multiplier take one more, for a register in front of each.
 
-Matrices live in one-port RAMs banked four floats wide, with each bank one
-float wide so that a single element can be written. R and its factor H share a
-packed triangle of 2,112 words (row i takes ceil((i + 1) / 4) words). Z is held
-transposed, one row of ceil(L / 4) words per column j, in 1,024 words. The Ryy
-triangle and G take 144 words, and the vectors (ryy, rxx, c, b, b_best, y, v,
-u) stay in small flop arrays. A row buffer of 32 words holds the second operand
-of a dot.
+Storage
+~~~~~~~
 
-A lane adder has a latency of four cycles, so the sequencer runs up to four
-independent dots round-robin, one word per cycle, and each lane sum comes back
-to the adder just in time for the next word. Cholesky columns, Z rows, R_delta
-rows and the autocorrelations a_m have independent dots and run at full rate.
-FWD has one dot at a time, so each word waits the adder latency. Every pass
-drains its pipeline before the next pass reads what it wrote. Each loop count is
+The matrices share one RAM of four banks, each one float wide and 3,280 words
+deep, so that a single element can be written. Bank b of word a holds element
+4a + b of a row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Words
+     - Layout
+   * - R_delta and its factor H
+     - 0 .. 2,111
+     - packed lower triangle, row i starts at word (a + 1)(2a + b) for
+       i = 4a + b and takes ceil((i + 1) / 4) words
+   * - Z
+     - 2,112 .. 3,135
+     - transposed, column j at word 2,112 + 8j
+   * - G
+     - 3,136 .. 3,279
+     - packed lower triangle like R_delta
+
+The converted c(m) take a RAM of their own, 190 words deep, which a Z pass
+reads one word ahead. The converted ryy and rxx, the reciprocals r and q, the
+vectors b, b_prev, b_best and one work vector sit in flops. The work vector holds y, t and v of
+the solves, then the diagonal copy of R_delta, e, u and w in turn. A row
+buffer of 32 words holds the second operand of a dot.
+
+Passes
+~~~~~~
+
+The sequencer runs the job as a series of passes, and between them the
+scalar steps (pivot test, square root, reciprocal, v_k = t_k r_k, the mean
+diagonal, mu, tau and rho) on the post units, the divider and the square root.
+A pass issues one word of four elements per cycle. Word w of a dot carries
+elements 4w .. 4w + 3, so element k always lands in lane k mod 4 as DOT
+requires. Lanes past the end of a dot multiply -0 by +0, and adding that -0
+leaves every lane sum exactly as it was, so a dot may run over whole words.
+
+A dot pass keeps up to four independent dots in four slots and issues their
+words in slot order. A lane sum leaves the adder four cycles after its word
+went in, which is when the same slot's next word arrives, so the adder takes
+its own output back as the running sum. A pass with fewer than four dots
+leaves the missing slots empty, so a single dot (FWD, the norms, xq) issues a
+word every fourth cycle. Cholesky columns, Z rows, R_delta rows and the a_m
+use all four slots. The u_i use the same slots without the tree, one group of
+four u_i per slot, with b_j broadcast to the four lanes.
+
+The back substitution, the scaling of b, tau b and the residual are stream
+passes, with no running sum, and issue a word every cycle.
+
+Dot results are written one cycle after the post multiplier. A write to the
+matrix RAM takes the port for one cycle, and the issue skips that cycle. After
+the last word of a pass we wait until its results are written (32 cycles for
+dots, 12 for stream passes with an add, 8 for products) before the next pass
+starts, so every pass reads what the previous one wrote. Each loop count is
 set by L, Nb, D and I, so no data can make the solver hang.
+
+An abort stops the issue, the correlation reads and the tap writes at once,
+then waits 40 cycles for the lanes to drain before the done pulse, so the
+aborted job ends 42 cycles after the abort.
 
 Cycle count
 ~~~~~~~~~~~
 
-With W(n) = floor(n / 4) + 1 and a pass drain of P = 27 cycles, one delay
-costs:
+With W(n) = floor(n / 4) + 1, one delay costs about the following. The
+measured column is a job at L = 32, Nb = 128 and I = 24.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Cycles
-     - At L = 32, Nb = 128
+     - Measured
    * - Z
-     - sum over i < L of (Nb W(i) + Nb + P)
-     - 23,392
+     - sum over i < L of (Nb W(i) + Nb + W(i) + 33)
+     - 23,741
    * - R_delta
-     - sum over i < Nb of (4 ceil((i + 1) / 4) ceil(L / 4) + P)
-     - 71,040
+     - sum over i < Nb of (4 ceil((i + 1) / 4) ceil(L / 4) + i + 1 + ceil(L / 4) + 39)
+     - 81,792
+   * - mean diagonal
+     - 4 ceil(Nb / 4) + 65
+     - 193
    * - CHOL of R_delta
-     - sum over j < Nb of (4 W(j) + 72 + 4 W(j) ceil((Nb - j - 1) / 4) +
-       Nb - j - 1 + P)
-     - 122,880
+     - sum over j < Nb of (4 W(j) (1 + ceil((Nb - j - 1) / 4)) + Nb - j - 1 + 141)
+     - 128,307
    * - one iteration
-     - sum over i < Nb of (23 + 4 ceil(i / 4)) + sum over k < Nb of
-       (15 + ceil(k / 4)) + 250
-     - 15,514
+     - sum over i < Nb of 4 W(i) + sum over 0 < k < Nb of ceil(k / 4) + about 7,800
+     - 18,331
    * - MSE and residual
-     - about 4,000
-     - 4,000
+     - about 3,700
+     - 3,742
 
-With I = 24 a delay takes about 593,600 cycles, against the specification's
-budget of 2,000,000. A retry of the shifted factorization adds the R_delta and
-CHOL rows again. The job start (conversion and the two Ryy factorizations) and
-the final taps add about 40,000 cycles per job.
+A delay takes 677,722 cycles at these sizes (a two-delay job minus a one-delay
+job), against the specification's budget of 2,000,000. A retry of the shifted
+factorization adds the R_delta and CHOL rows again. The job start (conversion
+and the two Ryy factorizations) takes 14,888 cycles at L = 32 and the final
+taps 25,707, so the whole one-delay job takes 718,315.

@@ -40,10 +40,15 @@ module gmb_fp_add
   fp_class_t                    a_class;
   fp_class_t                    b_class;
   logic                         swap;
-  fp_fields_t                   big_fields;
-  logic       [    FpWidth-2:0] small_magnitude;
+  logic                         big_sign;
+  logic       [ FpExpWidth-1:0] big_exponent;
   logic       [FpMantWidth-1:0] big_mant;
-  logic       [FpMantWidth-1:0] small_mant;
+  logic       [FpMantWidth-1:0] a_mant;
+  logic       [FpMantWidth-1:0] b_mant;
+  logic       [ AlignWidth-1:0] a_shifted;
+  logic       [ AlignWidth-1:0] b_shifted;
+  logic                         a_sticky;
+  logic                         b_sticky;
   logic       [ FpExpWidth-1:0] exp_diff;
   logic       [ AlignWidth-1:0] small_shifted;
   logic                         small_sticky;
@@ -91,27 +96,40 @@ module gmb_fp_add
   endfunction
 
   // Unpack and order by magnitude
+  // Both significands are aligned by the exponent difference while the
+  // magnitudes are compared, and the compare only picks one at the end. This
+  // keeps the 31-bit compare out of the shifter's path. The alignment is right
+  // for whichever operand the compare calls small, because that one never has
+  // the larger exponent.
   assign a_fields = in_a;
   assign b_fields = in_b;
   assign a_class = fp_classify(in_a[FpWidth-2:0]);
   assign b_class = fp_classify(in_b[FpWidth-2:0]);
-  assign swap = (in_b[FpWidth-2:0] > in_a[FpWidth-2:0]);
-  assign big_fields = swap ? b_fields : a_fields;
-  assign small_magnitude = swap ? in_a[FpWidth-2:0] : in_b[FpWidth-2:0];
-  assign big_mant = (big_fields.exponent == '0) ? '0 : {1'b1, big_fields.fraction};
-  assign small_mant = (small_magnitude[FpWidth-2-:FpExpWidth] == '0) ? '0
-      : {1'b1, small_magnitude[FpFracWidth-1:0]};
-  assign exp_diff = big_fields.exponent - small_magnitude[FpWidth-2-:FpExpWidth];
+  assign a_mant = (a_fields.exponent == '0) ? '0 : {1'b1, a_fields.fraction};
+  assign b_mant = (b_fields.exponent == '0) ? '0 : {1'b1, b_fields.fraction};
+  assign exp_diff = (a_fields.exponent >= b_fields.exponent)
+      ? a_fields.exponent - b_fields.exponent : b_fields.exponent - a_fields.exponent;
 
   always_comb begin
     if (exp_diff >= FpExpWidth'(AlignWidth)) begin
-      small_shifted = '0;
-      small_sticky  = |small_mant;
+      a_shifted = '0;
+      b_shifted = '0;
+      a_sticky  = |a_mant;
+      b_sticky  = |b_mant;
     end else begin
-      small_shifted = {small_mant, ExtraBits'(0)} >> exp_diff;
-      small_sticky  = |({small_mant, ExtraBits'(0)} & ~({AlignWidth{1'b1}} << exp_diff));
+      a_shifted = {a_mant, ExtraBits'(0)} >> exp_diff;
+      b_shifted = {b_mant, ExtraBits'(0)} >> exp_diff;
+      a_sticky  = |({a_mant, ExtraBits'(0)} & ~({AlignWidth{1'b1}} << exp_diff));
+      b_sticky  = |({b_mant, ExtraBits'(0)} & ~({AlignWidth{1'b1}} << exp_diff));
     end
   end
+
+  assign swap = (in_b[FpWidth-2:0] > in_a[FpWidth-2:0]);
+  assign big_sign = swap ? b_fields.sign : a_fields.sign;
+  assign big_exponent = swap ? b_fields.exponent : a_fields.exponent;
+  assign big_mant = swap ? b_mant : a_mant;
+  assign small_shifted = swap ? a_shifted : b_shifted;
+  assign small_sticky = swap ? a_sticky : b_sticky;
 
   always_comb begin
     special_s0 = '{active: 1'b0, value: '0};
@@ -130,9 +148,9 @@ module gmb_fp_add
   always_ff @(posedge clk) begin
     if (in_valid) begin
       special_s1_q  <= special_s0;
-      sign_s1_q     <= big_fields.sign;
+      sign_s1_q     <= big_sign;
       subtract_s1_q <= a_fields.sign ^ b_fields.sign;
-      exp_s1_q      <= big_fields.exponent;
+      exp_s1_q      <= big_exponent;
       big_s1_q      <= {big_mant, ExtraBits'(0)};
       small_s1_q    <= {small_shifted[AlignWidth-1:1], small_shifted[0] | small_sticky};
     end

@@ -76,8 +76,11 @@ module gmb_fp_mul
   assign b_fields = in_b;
   assign a_class = fp_classify(in_a[FpWidth-2:0]);
   assign b_class = fp_classify(in_b[FpWidth-2:0]);
-  assign a_mant = a_class.is_zero ? '0 : {1'b1, a_fields.fraction};
-  assign b_mant = b_class.is_zero ? '0 : {1'b1, b_fields.fraction};
+  // A zero or subnormal operand takes the special path, whose result replaces
+  // the product, so the significands skip the flush. A gate here would fan out
+  // to every partial product in front of the multipliers.
+  assign a_mant = {1'b1, a_fields.fraction};
+  assign b_mant = {1'b1, b_fields.fraction};
   assign product_sign = a_fields.sign ^ b_fields.sign;
 
   always_comb begin

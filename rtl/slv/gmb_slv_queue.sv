@@ -42,7 +42,6 @@ module gmb_slv_queue
   logic                      running_q;
   logic   [SlvLineWidth-1:0] running_line_q;
 
-  logic                      active_q;
   logic                      offer_taken;
   logic                      line_busy;
   logic                      job_in_range;
@@ -66,15 +65,6 @@ module gmb_slv_queue
   assign abort_lines = LinesMax'(ctl_slv_abort);
 
 
-  // Ready stays low until the first cycle out of reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
   // Admission
   assign job_in_range = (32'(ctl_slv_job.line) < NUM_LINES)
       && (ctl_slv_job.taps >= SlvTapsWidth'(SlvTapsMin))
@@ -86,7 +76,9 @@ module gmb_slv_queue
       && (ctl_slv_job.iterations != '0);
   assign line_busy = line_queued[ctl_slv_job.line]
       || (running_q && (running_line_q == ctl_slv_job.line));
-  assign slv_ctl_job_ready = active_q && (count_q != CountWidth'(Depth));
+  // Ready is gated by the reset itself, so that it is low in reset and high
+  // from the first cycle after
+  assign slv_ctl_job_ready = rst_n && (count_q != CountWidth'(Depth));
   assign offer_taken = ctl_slv_job_valid && slv_ctl_job_ready;
   assign push = offer_taken && job_in_range && !line_busy;
   assign slv_ctl_job_refused = offer_taken && !push;
