@@ -1,0 +1,2 @@
+# Eigen-solver unit testbench: expected results come from the reference model
+UNIT_MODEL_slv = yes
