@@ -18,7 +18,7 @@ The unit is split into five files:
    * - Module
      - Content
    * - ``gmb_frm_buffer``
-     - buffer RAM and its port mux, event outputs, wiring
+     - buffer RAM and its port registers, event outputs, wiring
    * - ``gmb_frm_buffer_write``
      - sample serializer, pairing, admission, commit, region pointers, drops
    * - ``gmb_frm_buffer_queue``
@@ -198,6 +198,16 @@ that cycle and issues in the next one. Writes come at most every other cycle
 half of the cycles. The prefetch FIFO smooths this, and the output runs at one
 beat per cycle while the engine is ahead. A reference read loses its cycle in
 the same way to a table access.
+
+Every input of the buffer RAM (enable, write enable, address and write data)
+comes straight from a register, because in the line card each address bit
+drives 32 macros. The port mux therefore sits in front of these registers, and
+the read engine decides each buffer read one cycle ahead: it takes the write
+that the write side is about to register and the prefetch room of the next
+cycle, counting the read it issues now and the beat leaving the FIFO now. The
+RAM sees every access in the same cycle as it would behind a plain mux, so
+nothing of this is visible at the ports. Reference reads are still decided in
+their own cycle, because a table access can take the reference RAM at once.
 
 Beats of one symbol leave back to back in the stream order. The engine starts
 the next symbol only after it has issued every read of the current one, so

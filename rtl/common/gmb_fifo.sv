@@ -81,7 +81,18 @@ module gmb_fifo #(
     end
   end
 
-  assign out_data = fifo_entry_q[fifo_read_ptr_q];
-  assign fill     = fifo_fill_q;
+  // Head select
+  // An AND-OR over the real entries, because at a depth that is not a power of
+  // two the pointer can also take values that have no entry.
+  always_comb begin
+    out_data = '0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      if (fifo_read_ptr_q == PointerWidth'(entry)) begin
+        out_data |= fifo_entry_q[entry];
+      end
+    end
+  end
+
+  assign fill = fifo_fill_q;
 
 endmodule

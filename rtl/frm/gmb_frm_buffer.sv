@@ -4,7 +4,8 @@
 // region per line, and whole symbols are admitted, dropped and committed by
 // their tags. The read side sends committed symbols, and reference symbols
 // from the reference RAM, in commit order as FFT beats of two samples. The
-// buffer RAM has one port, on which writes always win.
+// buffer RAM has one port, on which writes always win, and every input of it
+// comes straight from a register here.
 
 module gmb_frm_buffer
   import gmb_pkg::*;
@@ -68,9 +69,9 @@ module gmb_frm_buffer
   logic                                wr_que_commit_valid;
   gmb_desc_t                           wr_que_commit_desc;
   logic             [   NUM_LINES-1:0] que_wr_full;
-  logic                                wr_ram_write_s2;
-  logic             [BufAddrWidth-1:0] wr_ram_addr_s2;
-  logic             [BufWordWidth-1:0] wr_ram_data_s2;
+  logic                                wr_ram_write_s1;
+  logic             [BufAddrWidth-1:0] wr_ram_addr_s1;
+  logic             [BufWordWidth-1:0] wr_ram_data_s1;
   logic             [   NUM_LINES-1:0] wr_ctl_drop;
 
   // Commit queue and read side
@@ -82,10 +83,12 @@ module gmb_frm_buffer
   gmb_buf_release_t                    rd_buf_skipped;
 
   // RAM ports
-  logic                                rd_ram_read;
-  logic             [BufAddrWidth-1:0] rd_ram_addr;
-  logic                                buf_ram_en;
-  logic             [BufAddrWidth-1:0] buf_ram_addr;
+  logic                                rd_ram_read_next;
+  logic             [BufAddrWidth-1:0] rd_ram_addr_next;
+  logic                                buf_ram_en_s2;
+  logic                                buf_ram_we_s2;
+  logic             [BufAddrWidth-1:0] buf_ram_addr_s2;
+  logic             [BufWordWidth-1:0] buf_ram_wdata_s2;
   logic             [BufWordWidth-1:0] buf_ram_rdata;
   logic                                ref_rd_grant;
   logic                                rd_ref_read;
@@ -112,9 +115,9 @@ module gmb_frm_buffer
       .wr_que_commit_desc    (wr_que_commit_desc),
       .rd_wr_sent            (rd_buf_sent),
       .rd_wr_skipped         (rd_buf_skipped),
-      .wr_ram_write_s2       (wr_ram_write_s2),
-      .wr_ram_addr_s2        (wr_ram_addr_s2),
-      .wr_ram_data_s2        (wr_ram_data_s2),
+      .wr_ram_write_s1       (wr_ram_write_s1),
+      .wr_ram_addr_s1        (wr_ram_addr_s1),
+      .wr_ram_data_s1        (wr_ram_data_s1),
       .wr_ctl_commit_valid_s2(buf_ctl_commit_valid),
       .wr_ctl_commit_line_s2 (buf_ctl_commit_line),
       .wr_ctl_commit_tag_s2  (buf_ctl_commit_tag),
@@ -159,9 +162,9 @@ module gmb_frm_buffer
       .buf_feq_desc_valid(buf_feq_desc_valid),
       .buf_feq_desc      (buf_feq_desc),
       .feq_buf_desc_ready(feq_buf_desc_ready),
-      .wr_ram_write_s2   (wr_ram_write_s2),
-      .rd_ram_read       (rd_ram_read),
-      .rd_ram_addr       (rd_ram_addr),
+      .wr_ram_write_s1   (wr_ram_write_s1),
+      .rd_ram_read_next  (rd_ram_read_next),
+      .rd_ram_addr_next  (rd_ram_addr_next),
       .ram_rd_data       (buf_ram_rdata),
       .ref_rd_grant      (ref_rd_grant),
       .rd_ref_read       (rd_ref_read),
@@ -191,19 +194,40 @@ module gmb_frm_buffer
       .ref_rd_data      (ref_rd_data)
   );
 
-  // Buffer RAM, writes first
-  assign buf_ram_en   = wr_ram_write_s2 || rd_ram_read;
-  assign buf_ram_addr = wr_ram_write_s2 ? wr_ram_addr_s2 : rd_ram_addr;
+  // Buffer RAM port registers, writes first
+  // The port mux sits in front of these registers because in the line card
+  // every address bit fans out to 32 macros. The read side decides its read a
+  // cycle ahead for this, so the RAM sees each access in the same cycle as
+  // with a mux behind the write register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_ram_en_s2 <= 1'b0;
+      buf_ram_we_s2 <= 1'b0;
+    end else begin
+      buf_ram_en_s2 <= wr_ram_write_s1 || rd_ram_read_next;
+      buf_ram_we_s2 <= wr_ram_write_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    buf_ram_addr_s2 <= wr_ram_write_s1 ? wr_ram_addr_s1 : rd_ram_addr_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_ram_write_s1) begin
+      buf_ram_wdata_s2 <= wr_ram_data_s1;
+    end
+  end
 
   gmb_ram_sp #(
       .DEPTH(BufDepth),
       .WIDTH(BufWordWidth)
   ) u_buffer_ram (
       .clk      (clk),
-      .ram_en   (buf_ram_en),
-      .ram_we   (wr_ram_write_s2),
-      .ram_addr (buf_ram_addr),
-      .ram_wdata(wr_ram_data_s2),
+      .ram_en   (buf_ram_en_s2),
+      .ram_we   (buf_ram_we_s2),
+      .ram_addr (buf_ram_addr_s2),
+      .ram_wdata(buf_ram_wdata_s2),
       .ram_rdata(buf_ram_rdata)
   );
 

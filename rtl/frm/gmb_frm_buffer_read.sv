@@ -4,7 +4,8 @@
 // generation, or else started once the FEQ has a descriptor slot. A started
 // symbol is read one word per cycle into a small prefetch FIFO, which feeds
 // the AXI output register. Buffer writes and table accesses win their RAM, so
-// the read engine issues only while the FIFO has a place for the data.
+// the read engine issues only while the FIFO has a place for the data. Buffer
+// reads are decided a cycle ahead, because the RAM port is registered.
 
 module gmb_frm_buffer_read
   import gmb_pkg::*;
@@ -36,9 +37,9 @@ module gmb_frm_buffer_read
     input  logic      feq_buf_desc_ready,
 
     // Buffer RAM
-    input  logic                    wr_ram_write_s2,
-    output logic                    rd_ram_read,
-    output logic [BufAddrWidth-1:0] rd_ram_addr,
+    input  logic                    wr_ram_write_s1,
+    output logic                    rd_ram_read_next,
+    output logic [BufAddrWidth-1:0] rd_ram_addr_next,
     input  logic [BufWordWidth-1:0] ram_rd_data,
 
     // Reference RAM
@@ -88,9 +89,18 @@ module gmb_frm_buffer_read
   logic          [         PtrWidth-1:0]                    engine_addr_q;
   logic          [         PtrWidth-1:0]                    engine_left_q;
   gmb_fft_user_t                                            engine_user_q;
+  logic                                                     engine_active_next;
+  logic                                                     engine_ref_next;
+  logic          [        LineWidth-1:0]                    engine_line_next;
+  logic          [         PtrWidth-1:0]                    engine_addr_next;
+  logic          [         PtrWidth-1:0]                    engine_left_next;
   logic                                                     engine_last;
-  logic                                                     engine_grant;
   logic                                                     engine_issue;
+  logic                                                     ref_issue;
+  logic                                                     data_issue_q;
+  logic                                                     data_issue_next;
+  logic          [PrefetchFillWidth-1:0]                    prefetch_fill_next;
+  logic                                                     prefetch_room_next;
 
   logic                                                     issued_s1;
   logic                                                     issued_ref_s1;
@@ -170,50 +180,79 @@ module gmb_frm_buffer_read
   end
 
   // Read engine
+  // Reference reads are decided in their own cycle, because the table can take
+  // the reference RAM in any cycle. Buffer reads come from data_issue_q.
   assign prefetch_room = (PrefetchFillWidth'(prefetch_fill) + PrefetchFillWidth'(issued_s1))
       < PrefetchFillWidth'(PrefetchDepth);
-  assign engine_grant = engine_ref_q ? ref_rd_grant : !wr_ram_write_s2;
-  assign engine_issue = engine_active_q && prefetch_room && engine_grant;
+  assign ref_issue = engine_active_q && engine_ref_q && prefetch_room && ref_rd_grant;
+  assign engine_issue = ref_issue || data_issue_q;
   assign engine_last = (engine_left_q == '0);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      engine_active_q <= 1'b0;
-    end else if (head_start) begin
-      engine_active_q <= 1'b1;
-    end else if (engine_issue && engine_last) begin
-      engine_active_q <= 1'b0;
+  always_comb begin
+    engine_active_next = engine_active_q;
+    engine_ref_next    = engine_ref_q;
+    engine_line_next   = engine_line_q;
+    engine_addr_next   = engine_addr_q;
+    engine_left_next   = engine_left_q;
+    if (head_start) begin
+      engine_active_next = 1'b1;
+      engine_ref_next    = que_rd_head.tag.ref_sym;
+      engine_line_next   = que_rd_head.line;
+      engine_addr_next   = que_rd_head.tag.ref_sym ? '0 : head_ptr;
+      engine_left_next   = symbol_words(que_rd_head.log2n) - 1'b1;
+    end else if (engine_issue) begin
+      engine_active_next = !engine_last;
+      engine_addr_next   = engine_addr_q + 1'b1;
+      engine_left_next   = engine_left_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      engine_ref_q  <= 1'b0;
-      engine_line_q <= '0;
+      engine_active_q <= 1'b0;
+      engine_ref_q    <= 1'b0;
+      engine_line_q   <= '0;
+      engine_addr_q   <= '0;
+      engine_left_q   <= '0;
+    end else begin
+      engine_active_q <= engine_active_next;
+      engine_ref_q    <= engine_ref_next;
+      engine_line_q   <= engine_line_next;
+      engine_addr_q   <= engine_addr_next;
+      engine_left_q   <= engine_left_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       engine_user_q <= '0;
     end else if (head_start) begin
-      engine_ref_q  <= que_rd_head.tag.ref_sym;
-      engine_line_q <= que_rd_head.line;
       engine_user_q <= '{tag: que_rd_head.tag, log2n: que_rd_head.log2n};
     end
   end
 
+  // Buffer read of the next cycle
+  // It needs the prefetch room of the next cycle, so this cycle's issue and
+  // pop are counted in, and it yields to the write that the write side
+  // registers now.
+  assign prefetch_fill_next = prefetch_fill + PrefetchFillWidth'(issued_s1)
+      - PrefetchFillWidth'(out_load);
+  assign prefetch_room_next = (prefetch_fill_next + PrefetchFillWidth'(engine_issue))
+      < PrefetchFillWidth'(PrefetchDepth);
+  assign data_issue_next = engine_active_next && !engine_ref_next && prefetch_room_next
+      && !wr_ram_write_s1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      engine_addr_q <= '0;
-      engine_left_q <= '0;
-    end else if (head_start) begin
-      engine_addr_q <= que_rd_head.tag.ref_sym ? '0 : head_ptr;
-      engine_left_q <= symbol_words(que_rd_head.log2n) - 1'b1;
-    end else if (engine_issue) begin
-      engine_addr_q <= engine_addr_q + 1'b1;
-      engine_left_q <= engine_left_q - 1'b1;
+      data_issue_q <= 1'b0;
+    end else begin
+      data_issue_q <= data_issue_next;
     end
   end
 
-  assign rd_ram_read = engine_issue && !engine_ref_q;
-  assign rd_ram_addr = BufAddrWidth'({engine_line_q, engine_addr_q});
-  assign rd_ref_read = engine_issue && engine_ref_q;
+  assign rd_ram_read_next = data_issue_next;
+  assign rd_ram_addr_next = BufAddrWidth'({engine_line_next, engine_addr_next});
+  assign rd_ref_read = ref_issue;
   assign rd_ref_addr = RefAddrWidth'({engine_line_q, engine_addr_q[RefPtrWidth-1:0]});
 
   // Read data, one cycle after the issue

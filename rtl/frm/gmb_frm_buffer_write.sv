@@ -35,10 +35,10 @@ module gmb_frm_buffer_write
     input gmb_buf_release_t rd_wr_sent,
     input gmb_buf_release_t rd_wr_skipped,
 
-    // Buffer RAM write port
-    output logic                    wr_ram_write_s2,
-    output logic [BufAddrWidth-1:0] wr_ram_addr_s2,
-    output logic [BufWordWidth-1:0] wr_ram_data_s2,
+    // Buffer RAM write, registered at the RAM port
+    output logic                    wr_ram_write_s1,
+    output logic [BufAddrWidth-1:0] wr_ram_addr_s1,
+    output logic [BufWordWidth-1:0] wr_ram_data_s1,
 
     // Control
     output logic                         wr_ctl_commit_valid_s2,
@@ -297,20 +297,9 @@ module gmb_frm_buffer_write
       };
 
   // RAM write
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_ram_write_s2 <= 1'b0;
-    end else begin
-      wr_ram_write_s2 <= pair_any;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pair_any) begin
-      wr_ram_addr_s2 <= BufAddrWidth'({sample_s1.line, pair_ptr});
-      wr_ram_data_s2 <= {sample_s1.value, pair_even};
-    end
-  end
+  assign wr_ram_write_s1 = pair_any;
+  assign wr_ram_addr_s1 = BufAddrWidth'({sample_s1.line, pair_ptr});
+  assign wr_ram_data_s1 = {sample_s1.value, pair_even};
 
   // Commit report
   always_ff @(posedge clk or negedge rst_n) begin

@@ -86,6 +86,7 @@ module gmb_frm_timing
   line_state_t                                       head_state;
   line_pending_t                                     head_pending;
   logic           [      GenWidth-1:0]               head_gen;
+  logic           [      GenWidth-1:0]               head_gen_current;
 
   // Values of a period that starts in this beat
   period_events_t                                    start_events;
@@ -105,22 +106,37 @@ module gmb_frm_timing
 
   assign head_index        = (NUM_LINES > 1) ? afe_tim_line[LineIndexWidth-1:0] : '0;
   assign head_line_present = (32'(afe_tim_line) < NUM_LINES);
-  assign head_cfg          = ctl_line_cfg[head_index];
-  assign head_state        = line_state_q[head_index];
-  assign head_pending      = line_pending_q[head_index];
-  assign head_soft_reset   = ctl_line_cmd[head_index].soft_reset;
   assign head_enabled      = head_line_present && head_cfg.enable;
+
+  // Head line context
+  // Selected by compare, so an index past the last line reads zero.
+  always_comb begin
+    head_cfg         = '0;
+    head_state       = '0;
+    head_pending     = '0;
+    head_soft_reset  = 1'b0;
+    head_gen_current = '0;
+    for (int unsigned l = 0; l < NUM_LINES; l++) begin
+      if (head_index == LineIndexWidth'(l)) begin
+        head_cfg |= ctl_line_cfg[l];
+        head_state |= line_state_q[l];
+        head_pending |= line_pending_q[l];
+        head_soft_reset |= ctl_line_cmd[l].soft_reset;
+        head_gen_current |= line_gen_q[l];
+      end
+    end
+  end
 
   // Pop control
   // Dropped beats do not wait for the TEQ, and the ready input only passes
   // through this OR gate and the enable of the state flops.
-  assign head_drop         = afe_tim_valid && !head_enabled;
-  assign tim_afe_ready     = teq_tim_ready || head_drop;
-  assign head_forward      = afe_tim_valid && head_enabled && teq_tim_ready;
+  assign head_drop     = afe_tim_valid && !head_enabled;
+  assign tim_afe_ready = teq_tim_ready || head_drop;
+  assign head_forward  = afe_tim_valid && head_enabled && teq_tim_ready;
 
   // A soft reset in the same cycle as the beat counts the beat in the new
   // generation, so it restarts the period and cancels the requests here too.
-  assign head_gen          = line_gen_q[head_index] + GenWidth'(head_soft_reset);
+  assign head_gen      = head_gen_current + GenWidth'(head_soft_reset);
 
   // Period start values
   always_comb begin

@@ -61,6 +61,8 @@ module gmb_teq
   sample_t window_next[WindowDepth];
   sample_t window_q[WindowDepth];
   logic [LineIndexWidth-1:0] beat_line;
+  sample_t beat_history[HistoryDepth];
+  logic [TeqShiftWidth-1:0] beat_shift;
 
   // Job in work
   logic [LineIndexWidth-1:0] job_line_q;
@@ -69,6 +71,7 @@ module gmb_teq
   logic issue_active_q;
   logic [StepWidth-1:0] issue_step_q;
   logic [SampleIndexWidth-1:0] issue_sample;
+  logic issue_bank;
   logic [GroupWidth-1:0] issue_group;
 
   // Multiplier feed
@@ -111,12 +114,29 @@ module gmb_teq
   // Window of the arriving beat, newest sample first
   assign beat_line = (NUM_LINES > 1) ? tim_teq_beat.tag[0].line[LineIndexWidth-1:0] : '0;
 
+  // Line context of the beat
+  // Selected by compare, so an index past the last line reads zero.
+  always_comb begin
+    beat_shift = '0;
+    for (int i = 0; i < HistoryDepth; i++) begin
+      beat_history[i] = '0;
+    end
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (beat_line == LineIndexWidth'(l)) begin
+        beat_shift |= ctl_line_cfg[l].teq_shift;
+        for (int i = 0; i < HistoryDepth; i++) begin
+          beat_history[i] |= history_q[l][i];
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int j = 0; j < WindowDepth; j++) begin
       if (j < SAMPLES_PER_BEAT) begin
         window_next[j] = tim_teq_beat.sample[SAMPLES_PER_BEAT-1-j];
       end else begin
-        window_next[j] = history_q[beat_line][j-SAMPLES_PER_BEAT];
+        window_next[j] = beat_history[j-SAMPLES_PER_BEAT];
       end
     end
   end
@@ -152,7 +172,7 @@ module gmb_teq
     if (tim_teq_valid) begin
       window_q    <= window_next;
       job_line_q  <= beat_line;
-      job_shift_q <= ctl_line_cfg[beat_line].teq_shift;
+      job_shift_q <= beat_shift;
       for (int s = 0; s < SAMPLES_PER_BEAT; s++) begin
         job_bank_q[s] <= tim_teq_beat.tag[s].bank;
       end
@@ -180,6 +200,16 @@ module gmb_teq
     assign issue_sample = issue_step_q[StepWidth-1-:SampleIndexWidth];
   end else begin : g_one_sample
     assign issue_sample = '0;
+  end
+
+  // Bank of the issued sample
+  always_comb begin
+    issue_bank = 1'b0;
+    for (int s = 0; s < SAMPLES_PER_BEAT; s++) begin
+      if (issue_sample == SampleIndexWidth'(s)) begin
+        issue_bank |= job_bank_q[s];
+      end
+    end
   end
 
   if (Groups > 1) begin : g_group_steps
@@ -213,7 +243,7 @@ module gmb_teq
       .teq_ctl_tbl_ack  (teq_ctl_tbl_ack),
       .teq_ctl_tbl_rsp  (teq_ctl_tbl_rsp),
       .mac_coef_line    (job_line_q),
-      .mac_coef_bank    (job_bank_q[issue_sample]),
+      .mac_coef_bank    (issue_bank),
       .mac_coef_group   (issue_group),
       .mac_coef_value   (teq_mac_coef)
   );

@@ -39,6 +39,7 @@ module gmb_teq_coef
   logic  [    GroupWidth-1:0] table_group;
   logic  [MultIndexWidth-1:0] table_mult;
   coef_t                      table_wdata;
+  coef_t                      table_word;
   logic                       table_ack_q;
   coef_t                      table_rdata_q;
 
@@ -83,9 +84,19 @@ module gmb_teq_coef
     end
   end
 
+  // Lines are selected by compare, so an index past the last line reads zero
+  always_comb begin
+    table_word = '0;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (table_line == LineIndexWidth'(l)) begin
+        table_word |= coef_q[l][table_bank][table_group][table_mult];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (table_serve) begin
-      table_rdata_q <= coef_q[table_line][table_bank][table_group][table_mult];
+      table_rdata_q <= table_word;
     end
   end
 
@@ -101,7 +112,12 @@ module gmb_teq_coef
 
   always_comb begin
     for (int m = 0; m < MULTS; m++) begin
-      mac_coef_value[m] = coef_q[read_line][mac_coef_bank][mac_coef_group][m];
+      mac_coef_value[m] = '0;
+      for (int l = 0; l < NUM_LINES; l++) begin
+        if (read_line == LineIndexWidth'(l)) begin
+          mac_coef_value[m] |= coef_q[l][mac_coef_bank][mac_coef_group][m];
+        end
+      end
     end
   end
 
