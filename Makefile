@@ -266,3 +266,65 @@ FORCE:
 .PHONY: lock
 lock: $(MODEL_LIB)
 	python3 $(ROOT)/dv/unit/trk/lock.py $(MODEL_LIB)
+
+# Line and branch coverage of the RTL over the top-level tests, in Verilator
+COV_DIR := $(BUILD)/coverage
+COV_SOURCES := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv \
+	$(ROOT)/dv/chk/* $(ROOT)/dv/tb/*)
+COV_VERILATOR := verilator $(ROOT)/lint/verilator.vlt --binary --timing --assert -Wno-fatal \
+	--x-assign unique --x-initial unique --coverage-line -CFLAGS -O1 -j $(JOBS)
+COV_DEFINE_cpe := +define+GMB_BUILD_CPE
+COV_DEFINE_lc := +define+GMB_BUILD_LC
+COV_RESULTS := $(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
+	$(COV_DIR)/$(build)/$(call test_name,$(entry))-$(call test_seed,$(entry)).result))
+
+.PHONY: coverage
+coverage: $(COV_RESULTS)
+	@rm -f $(COV_DIR)/merged.dat
+	@verilator_coverage --write $(COV_DIR)/merged.dat $(wildcard $(COV_RESULTS:.result=.dat))
+	@status=0; \
+	$(MAKE) --no-print-directory test-summary RESULTS="$(COV_RESULTS)" || status=1; \
+	python3 $(ROOT)/scripts/coverage/gmb_coverage_report.py $(COV_DIR)/merged.dat --root $(ROOT) \
+		--exclusions $(ROOT)/dv/coverage/exclusions --uncovered $(COV_DIR)/uncovered.txt \
+		--cover-points $(ROOT)/dv/coverage/cover_points \
+		--logs $(wildcard $(COV_RESULTS:.result=.log)) | tee $(COV_DIR)/report.txt || status=1; \
+	exit $$status
+
+$(COV_DIR)/%/obj/Vtb_top: $(MODEL_LIB) $(COV_SOURCES)
+	@mkdir -p $(COV_DIR)/$*
+	cd $(COV_DIR)/$* && $(COV_VERILATOR) -Mdir obj -F $(RTL_LIST_$*) -F $(MEM_SIM_LIST) \
+		-F $(CHK_LIST) -F $(TB_LIST) --top-module $(TB_TOP) $(COV_DEFINE_$*) \
+		$(MODEL_LIB) -LDFLAGS -Wl$(comma)-rpath$(comma)$(dir $(MODEL_LIB)) > build.log 2>&1 \
+		|| { tail -n 40 build.log; exit 1; }
+
+define coverage_test_rule
+$(COV_DIR)/$(1)/$(2)-$(3).result: $(COV_DIR)/$(1)/obj/Vtb_top FORCE
+	@rm -f $$@ $$(@:.result=.dat)
+	@cd $$(@D) && timeout $(TEST_TIMEOUT) ./obj/Vtb_top +TEST=$(2) +SEED=$(3) $$(TB_PLUSARGS_$(2)) \
+		+verilator+rand+reset+2 +verilator+seed+$(3) +verilator+coverage+file+$(2)-$(3).dat \
+		> $(2)-$(3).log 2>&1; echo $$$$? > $(2)-$(3).exit
+	@$$(call judge,$(COV_DIR)/$(1)/$(2)-$(3).log,$(COV_DIR)/$(1)/$(2)-$(3).exit,$$@)
+endef
+
+$(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
+	$(eval $(call coverage_test_rule,$(build),$(call test_name,$(entry)),$(call test_seed,$(entry))))))
+
+# Formal proofs, one set per folder of dv/formal with its .sby file. A set
+# passes only if every task of it ends in PASS.
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_SETS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard $(ROOT)/dv/formal/*/*.sby)))))
+FORMAL_RESULTS := $(foreach set,$(FORMAL_SETS),$(FORMAL_DIR)/$(set).result)
+FORMAL_TIMEOUT ?= 900
+
+.PHONY: formal
+formal: $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory test-summary RESULTS="$^"
+
+$(FORMAL_DIR)/%.result: FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@cd $(ROOT)/dv/formal/$* && timeout $(FORMAL_TIMEOUT) \
+		sby -f --prefix $(FORMAL_DIR)/$* $(notdir $(wildcard $(ROOT)/dv/formal/$*/*.sby)) \
+		> $(FORMAL_DIR)/$*.log 2>&1; echo $$? > $(FORMAL_DIR)/$*.exit
+	@done=$$(grep -c 'DONE (' $(FORMAL_DIR)/$*.log); passed=$$(grep -c 'DONE (PASS' $(FORMAL_DIR)/$*.log); \
+	if [[ "$$(cat $(FORMAL_DIR)/$*.exit)" == 0 && $$done -gt 0 && $$done == $$passed ]]; \
+	then echo passed > $@; else echo "failed (exit $$(cat $(FORMAL_DIR)/$*.exit))" > $@; fi

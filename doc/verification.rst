@@ -297,3 +297,98 @@ model with NumPy.
    * - Register header
      - every numeric constant of the register header
      - all match
+
+Coverage
+--------
+
+Line and branch coverage comes from Verilator, because the simulator counts
+neither. ``make coverage`` builds the top-level testbench of each build with
+``--coverage-line``, assertions on and the reference model linked, runs every
+entry of the test list on both builds in parallel, and merges the data with
+``verilator_coverage``. Toggle coverage is not collected. The report counts
+only files under ``rtl/``, so the testbench, the checkers and the reference
+model are left out. A source line is covered when any counter that spans it is
+nonzero in either build. Branches are the arms of ``if``, ``else if``,
+``case`` items and the conditional operator, implicit ``else`` arms included.
+
+The target is 90% of lines and 90% of branches. The target fails if it is
+missed, if any test of the list fails, if an exclusion no longer matches a
+counter, or if a cover point of the test plan was never hit. The cover
+points are listed in ``dv/coverage/cover_points`` and are counted from the
+``GMB-COVER`` lines of every log. The report goes to ``build/coverage/report.txt``
+and every uncovered line and branch to ``build/coverage/uncovered.txt``.
+
+Exclusions are listed in ``dv/coverage/exclusions``, one a line with the file,
+the lines and the reason. They cover the fakeram simulation model, the
+macro choice that runs only during elaboration, unreachable default arms, and
+the size clamp in the FEQ framing that no accepted frame can reach.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 41 of 41 (100.0%)
+     - 23 of 23 (100.0%)
+   * - ctl
+     - 400 of 406 (98.5%)
+     - 199 of 203 (98.0%)
+   * - feq
+     - 1,458 of 1,464 (99.6%)
+     - 1,210 of 1,220 (99.2%)
+   * - frm
+     - 370 of 371 (99.7%)
+     - 184 of 185 (99.5%)
+   * - teq
+     - 195 of 199 (98.0%)
+     - 85 of 87 (97.7%)
+   * - total
+     - 2,464 of 2,481 (99.3%)
+     - 1,701 of 1,718 (99.0%)
+
+All 46 runs passed and all 57 cover points were hit. The run took 4 min 42 s
+on 8 cores, of which the two Verilator builds take about 3 min. The
+feq figures include the rotor table, whose 1,025 case items make up most of
+the unit's branches. The correlator, solver and tracker are not in the build file
+lists yet, so they are not measured.
+
+Two limits of Verilator 5.052 matter when reading these numbers. Continuous
+assignments carry no line counter, so only procedural code is measured. An
+arm that leaves a function through ``return`` is never counted, even when it
+runs. We left those arms in the figures as uncovered and worked out their real
+counts as the function's entries minus the arm that follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function arm
+     - Taken
+   * - ``gmb_ctl_apb.sv``, register decode ``case`` items
+     - unknown (no per-item count, the decode runs 535,000 times)
+   * - ``gmb_feq_pipe.sv``, product saturation high
+     - 40
+   * - ``gmb_feq_pipe.sv``, product saturation low
+     - 0
+   * - ``gmb_feq_slicer.sv``, level clamp high and low
+     - 6,341,131 and 7,240,676
+   * - ``gmb_feq_slicer.sv``, error saturation high and low
+     - 274 and 303
+   * - ``gmb_frm_buffer_write.sv``, words released by a sent symbol
+     - 1,559
+
+The uncovered code that matters is the following:
+
+* TEQ output saturation (``gmb_teq_mac.sv``, both arms). No test drives the
+  filter output past 24 bits.
+* Negative saturation of the FEQ product (``gmb_feq_pipe.sv``), and the path
+  for a coefficient shift of zero.
+* A timing record that is missing or not yet written when the FEQ starts a
+  symbol (``gmb_feq_framing.sv``, the wait in the record state, the newer
+  record arm and the zero slope that goes with it). Control writes every
+  record at commit, long before the symbol returns from the FFT engine, so
+  the tests never see a record that is late or lost.

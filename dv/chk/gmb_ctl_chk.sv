@@ -40,7 +40,9 @@ module gmb_ctl_chk
     input logic         fgain_ctl_tbl_ack,
 
     input logic rec_feq_valid,
-    input logic irq
+    input logic irq,
+
+    input logic [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_word
 );
 
   localparam int unsigned TableCount = 5;
@@ -161,6 +163,9 @@ module gmb_ctl_chk
 
   a_refused_no_command :
   assert property (apb_done && pslverr |=> cmd_pulse == '0);
+
+  a_refused_keeps_config :
+  assert property (apb_done && pslverr && pwrite |=> $stable(ctl_line_cfg) && $stable(vcxo_word));
 
   // Table writes against the state of the line
   always_comb begin
@@ -304,5 +309,6 @@ bind gmb_ctl gmb_ctl_chk #(
     .ctl_fgain_tbl_valid(ctl_fgain_tbl_valid),
     .fgain_ctl_tbl_ack  (fgain_ctl_tbl_ack),
     .rec_feq_valid      (rec_feq_valid),
-    .irq                (irq)
+    .irq                (irq),
+    .vcxo_word          (vcxo_word)
 );

@@ -4,7 +4,10 @@ module gmb_feq_chk
   import gmb_pkg::*;
   import gmb_feq_pkg::*;
 #(
-    parameter int unsigned NUM_LINES = 1
+    parameter  int unsigned NUM_LINES     = 1,
+    parameter  int unsigned DESC_DEPTH    = 8,
+    localparam int unsigned AgeWidth      = $clog2(DESC_DEPTH),
+    localparam int unsigned DescFillWidth = $clog2(DESC_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,6 +29,16 @@ module gmb_feq_chk
     input logic                 buf_feq_desc_valid,
     input logic                 feq_buf_desc_ready,
     input logic [NUM_LINES-1:0] rec_overflow,
+
+    input gmb_desc_t                     buf_feq_desc,
+    input logic                          desc_match_found,
+    input logic      [     AgeWidth-1:0] desc_match_age,
+    input logic                          desc_pop,
+    input gmb_desc_t                     desc_head,
+    input logic      [DescFillWidth-1:0] desc_fill,
+    input logic      [              2:0] frame_state,
+    input logic                          frame_match_found,
+    input logic      [     AgeWidth-1:0] frame_skip,
 
     input logic                      tone_valid,
     input logic [     LineWidth-1:0] tone_line,
@@ -176,6 +189,82 @@ module gmb_feq_chk
     end
   end
 
+  // Descriptor matching
+  // The framing states are encoded in declaration order, so the look-up
+  // state is 0 and the retire state is 1.
+  localparam logic [2:0] FrameHead = 3'd0;
+  localparam logic [2:0] FrameRetire = 3'd1;
+
+  gmb_desc_t                     desc_copy    [$];
+  logic                          lookup;
+  logic      [    LineWidth-1:0] sym_line_q;
+  logic      [  SymTagWidth-1:0] sym_tag_q;
+  logic      [     AgeWidth-1:0] sym_age_q;
+  logic      [DescFillWidth-1:0] retired_q;
+  logic                          head_matches;
+
+  assign lookup = (frame_state == FrameHead) && s_fft_tvalid;
+  assign head_matches = (desc_head.line == sym_line_q) && (desc_head.tag == sym_tag_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_copy.delete();
+      sym_age_q <= '0;
+      retired_q <= '0;
+    end else begin
+      if (desc_pop && desc_copy.size() != 0) begin
+        void'(desc_copy.pop_front());
+      end
+      if (buf_feq_desc_valid && feq_buf_desc_ready) begin
+        desc_copy.push_back(buf_feq_desc);
+      end
+      if (lookup) begin
+        sym_age_q <= desc_match_age;
+        retired_q <= '0;
+      end else if (desc_pop) begin
+        retired_q <= retired_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup) begin
+      sym_line_q <= s_fft_tid;
+      sym_tag_q  <= s_fft_tuser;
+    end
+  end
+
+  a_desc_copy_fill :
+  assert property (32'(desc_fill) == desc_copy.size());
+
+  a_desc_lookup_latched :
+  assert property (lookup |=> frame_match_found == $past(
+      desc_match_found
+  ) && frame_skip == $past(
+      desc_match_age
+  ));
+
+  a_desc_pop_not_empty :
+  assert property (desc_pop |-> desc_fill != '0);
+
+  a_desc_in_order :
+  assert property (desc_pop && desc_copy.size() != 0 |-> desc_head == desc_copy[0]);
+
+  a_desc_pop_in_retire :
+  assert property (desc_pop |-> frame_state == FrameRetire && frame_match_found);
+
+  a_desc_retire_count :
+  assert property (desc_pop |-> retired_q <= DescFillWidth'(sym_age_q));
+
+  a_desc_skipped_unmatched :
+  assert property (desc_pop && frame_skip != '0 |-> !head_matches);
+
+  a_desc_retired_matches :
+  assert property (desc_pop && frame_skip == '0 |-> head_matches);
+
+  a_desc_skip_count :
+  assert property (desc_pop |-> (frame_skip != '0) == (retired_q != DescFillWidth'(sym_age_q)));
+
   // Reach
   c_fft_stalled_by_demapper :
   cover property (m_dmp_tvalid && !m_dmp_tready && s_fft_tvalid && !s_fft_tready);
@@ -186,7 +275,8 @@ module gmb_feq_chk
 endmodule
 
 bind gmb_feq gmb_feq_chk #(
-    .NUM_LINES(NUM_LINES)
+    .NUM_LINES (NUM_LINES),
+    .DESC_DEPTH(DESC_DEPTH)
 ) u_gmb_feq_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -205,6 +295,15 @@ bind gmb_feq gmb_feq_chk #(
     .buf_feq_desc_valid (buf_feq_desc_valid),
     .feq_buf_desc_ready (feq_buf_desc_ready),
     .rec_overflow       (rec_overflow),
+    .buf_feq_desc       (buf_feq_desc),
+    .desc_match_found   (desc_match_found),
+    .desc_match_age     (desc_match_age),
+    .desc_pop           (desc_pop),
+    .desc_head          (desc_head),
+    .desc_fill          (desc_fill),
+    .frame_state        (u_framing.state_q),
+    .frame_match_found  (u_framing.match_found_q),
+    .frame_skip         (u_framing.skip_q),
     .tone_valid         (tone_valid),
     .tone_line          (tone.line),
     .tone_index         (tone.index),

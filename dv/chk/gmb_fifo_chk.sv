@@ -10,6 +10,7 @@ module gmb_fifo_chk #(
     input logic                 flush,
     input logic                 in_valid,
     input logic                 in_ready,
+    input logic [    WIDTH-1:0] in_data,
     input logic                 out_valid,
     input logic                 out_ready,
     input logic [    WIDTH-1:0] out_data,
@@ -35,8 +36,12 @@ module gmb_fifo_chk #(
   a_status_known :
   assert property (!$isunknown({in_ready, out_valid, fill}));
 
-  a_fill_range :
-  assert property (fill <= FullFill);
+  // At a depth of 2^k - 1 the fill cannot pass the full count, so the check
+  // exists only where it can fail.
+  if (DEPTH < (2 ** FillWidth) - 1) begin : g_fill_range
+    a_fill_range :
+    assert property (fill <= FullFill);
+  end
 
   a_full_refuses_push :
   assert property (fill == FullFill |-> !in_ready);
@@ -66,6 +71,41 @@ module gmb_fifo_chk #(
   a_head_known :
   assert property (out_valid |-> !$isunknown(out_data));
 
+  // Order kept, nothing lost or duplicated
+  // A copy of the contents follows every push and pop, and the head must
+  // always be the oldest word of the copy.
+  logic [    WIDTH-1:0] copy_q          [DEPTH];
+  logic [FillWidth-1:0] copy_fill_q;
+  logic [FillWidth-1:0] copy_write_slot;
+
+  assign copy_write_slot = copy_fill_q - FillWidth'(fifo_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_fill_q <= '0;
+    end else if (flush) begin
+      copy_fill_q <= '0;
+    end else begin
+      copy_fill_q <= copy_fill_q + FillWidth'(fifo_push) - FillWidth'(fifo_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      if (fifo_push && copy_write_slot == FillWidth'(slot)) begin
+        copy_q[slot] <= in_data;
+      end else if (fifo_pop && slot + 1 < DEPTH) begin
+        copy_q[slot] <= copy_q[slot+1];
+      end
+    end
+  end
+
+  a_copy_fill :
+  assert property (fill == copy_fill_q);
+
+  a_head_in_order :
+  assert property (out_valid |-> out_data == copy_q[0]);
+
   // Ends of the range
   c_full :
   cover property (fill == FullFill);
@@ -84,6 +124,7 @@ bind gmb_fifo gmb_fifo_chk #(
     .flush    (flush),
     .in_valid (in_valid),
     .in_ready (in_ready),
+    .in_data  (in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),

@@ -6,7 +6,8 @@ module gmb_frm_buffer_chk
 #(
     parameter  int unsigned NUM_LINES    = 1,
     parameter  int unsigned LOG2N_MAX    = 14,
-    localparam int unsigned BufAddrWidth = $clog2(NUM_LINES << LOG2N_MAX)
+    localparam int unsigned BufAddrWidth = $clog2(NUM_LINES << LOG2N_MAX),
+    localparam int unsigned QueueFillWidth = $clog2(CommittedMax * NUM_LINES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,7 +48,12 @@ module gmb_frm_buffer_chk
     input logic                                     prefetch_push,
     input logic                                     prefetch_push_ready,
     input logic                                     spill_valid,
-    input logic             [   NUM_LINES-1:0][1:0] drop_owed
+    input logic             [   NUM_LINES-1:0][1:0] drop_owed,
+
+    input logic [QueueFillWidth-1:0]                     queue_fill,
+    input logic [     NUM_LINES-1:0][CommittedWidth-1:0] queue_count,
+    input logic [     NUM_LINES-1:0]                     queue_ref_push,
+    input logic                                          queue_head_valid
 );
 
   localparam int unsigned PtrWidth = LOG2N_MAX;
@@ -229,6 +235,51 @@ module gmb_frm_buffer_chk
   a_commit_writes_last_word :
   assert property (commit_s2 |-> wr_ram_write_s2);
 
+  // Commit queue counts against the queue itself
+  logic [QueueFillWidth-1:0] queue_count_sum;
+
+  always_comb begin
+    queue_count_sum = '0;
+    for (int unsigned l = 0; l < NUM_LINES; l++) begin
+      queue_count_sum = queue_count_sum + QueueFillWidth'(queue_count[l]);
+    end
+  end
+
+  a_queue_count_sum :
+  assert property (queue_count_sum == queue_fill);
+
+  a_queue_one_push :
+  assert property (!(wr_que_commit_valid && queue_ref_push != '0));
+
+  // The queue's line counts rely on this
+  a_queue_pop_valid :
+  assert property (rd_que_pop |-> queue_head_valid);
+
+  // Room held for the open symbol, and one queue entry per reference send
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_queue_line
+    logic ref_owed_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ref_owed_q <= 1'b0;
+      end else if (ctl_line_cmd[l].ref_send) begin
+        ref_owed_q <= 1'b1;
+      end else if (queue_ref_push[l] || ctl_line_cmd[l].soft_reset) begin
+        ref_owed_q <= 1'b0;
+      end
+    end
+
+    a_queue_count_with_open :
+    assert property (32'(queue_count[l]) + 32'(wr_que_open[l]) <= CommittedMax);
+
+    a_ref_push_once :
+    assert property (queue_ref_push[l] |-> ref_owed_q);
+
+    a_ref_push_line :
+    assert property (queue_ref_push[l] |-> queue_push_desc.line == LineWidth'(l)
+        && queue_push_desc.tag.ref_sym);
+  end
+
   for (genvar l = 0; l < NUM_LINES; l++) begin : g_line
     logic [CountWidth-1:0]                 committed_q;
     logic [ SlotCount-1:0]                 slot_valid_q;
@@ -375,8 +426,8 @@ bind gmb_frm_buffer gmb_frm_buffer_chk #(
     .wr_que_commit_valid(wr_que_commit_valid),
     .wr_que_commit_desc (wr_que_commit_desc),
     .wr_que_open        (wr_que_open),
-    .wr_ram_write_s2    (wr_ram_write_s2),
-    .wr_ram_addr_s2     (wr_ram_addr_s2),
+    .wr_ram_write_s2    (buf_ram_we_s2),
+    .wr_ram_addr_s2     (buf_ram_addr_s2),
     .rd_buf_skipped     (rd_buf_skipped),
     .queue_push         (u_queue.push_valid),
     .queue_push_desc    (u_queue.push_desc),
@@ -384,5 +435,9 @@ bind gmb_frm_buffer gmb_frm_buffer_chk #(
     .prefetch_push      (u_read.issued_s1),
     .prefetch_push_ready(u_read.prefetch_in_ready),
     .spill_valid        (u_write.spill_valid_q),
-    .drop_owed          (u_write.drop_owed_q)
+    .drop_owed          (u_write.drop_owed_q),
+    .queue_fill         (u_queue.queue_fill),
+    .queue_count        (u_queue.count_q),
+    .queue_ref_push     (u_queue.ref_push),
+    .queue_head_valid   (que_rd_head_valid)
 );

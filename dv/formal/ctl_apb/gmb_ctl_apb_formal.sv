@@ -1,0 +1,281 @@
+// Proof harness for the APB slave of the control unit
+
+module gmb_ctl_apb_formal
+  import gmb_pkg::*;
+#(
+    parameter  int unsigned NUM_LINES        = 1,
+    parameter  int unsigned LOG2N_MAX        = 9,
+    parameter  int unsigned SAMPLES_PER_BEAT = 2,
+    localparam int unsigned TableCount       = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [ApbAddrWidth-1:0] paddr,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pwrite,
+    input logic [ApbDataWidth-1:0] pwdata,
+    input logic [             3:0] pstrb,
+    input logic [             2:0] pprot,
+
+    input gmb_frm_status_t [NUM_LINES-1:0]               tim_ctl_status,
+    input gmb_frm_event_t  [NUM_LINES-1:0]               tim_ctl_event,
+    input logic            [NUM_LINES-1:0]               teq_ctl_bank_done,
+    input gmb_frm_event_t  [NUM_LINES-1:0]               buf_ctl_event,
+    input logic            [NUM_LINES-1:0]               buf_ctl_ref_pending,
+    input logic            [NUM_LINES-1:0][SeqWidth-1:0] buf_ctl_ref_count,
+
+    input logic                           buf_ctl_commit_valid,
+    input logic           [LineWidth-1:0] buf_ctl_commit_line,
+    input gmb_sym_tag_t                   buf_ctl_commit_tag,
+    input gmb_feq_event_t                 feq_ctl_event,
+    input logic           [NUM_LINES-1:0] feq_ctl_load_swapped,
+    input logic           [NUM_LINES-1:0] feq_ctl_load_bank,
+    input logic           [NUM_LINES-1:0] feq_ctl_load_armed,
+    input logic                           afe_ctl_overrun,
+
+    input logic         [TableCount-1:0] unit_ack,
+    input gmb_tbl_rsp_t [TableCount-1:0] unit_rsp
+);
+
+  localparam int unsigned ApbWaitMax = 20;
+  localparam int unsigned WaitWidth = 5;
+  localparam int unsigned AckWaitWidth = 5;
+
+  logic            [ApbDataWidth-1:0]                prdata;
+  logic                                              pready;
+  logic                                              pslverr;
+  gmb_line_cfg_t   [   NUM_LINES-1:0]                ctl_line_cfg;
+  gmb_line_cmd_t   [   NUM_LINES-1:0]                ctl_line_cmd;
+  logic                                              rec_feq_valid;
+  gmb_timing_rec_t                                   rec_feq_rec;
+  gmb_tbl_req_t                                      ctl_tbl_req;
+  logic            [  TableCount-1:0]                unit_valid;
+  logic            [   NUM_LINES-1:0][VcxoWidth-1:0] vcxo_word;
+  logic            [   NUM_LINES-1:0]                vcxo_update;
+  logic                                              irq;
+
+  gmb_ctl #(
+      .NUM_LINES       (NUM_LINES),
+      .LOG2N_MAX       (LOG2N_MAX),
+      .SAMPLES_PER_BEAT(SAMPLES_PER_BEAT)
+  ) u_ctl (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .paddr               (paddr),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      .ctl_line_cfg        (ctl_line_cfg),
+      .ctl_line_cmd        (ctl_line_cmd),
+      .tim_ctl_status      (tim_ctl_status),
+      .tim_ctl_event       (tim_ctl_event),
+      .teq_ctl_bank_done   (teq_ctl_bank_done),
+      .buf_ctl_event       (buf_ctl_event),
+      .buf_ctl_ref_pending (buf_ctl_ref_pending),
+      .buf_ctl_ref_count   (buf_ctl_ref_count),
+      .buf_ctl_commit_valid(buf_ctl_commit_valid),
+      .buf_ctl_commit_line (buf_ctl_commit_line),
+      .buf_ctl_commit_tag  (buf_ctl_commit_tag),
+      .rec_feq_valid       (rec_feq_valid),
+      .rec_feq_rec         (rec_feq_rec),
+      .feq_ctl_event       (feq_ctl_event),
+      .feq_ctl_load_swapped(feq_ctl_load_swapped),
+      .feq_ctl_load_bank   (feq_ctl_load_bank),
+      .feq_ctl_load_armed  (feq_ctl_load_armed),
+      .afe_ctl_overrun     (afe_ctl_overrun),
+      .ctl_tbl_req         (ctl_tbl_req),
+      .ctl_teq_tbl_valid   (unit_valid[0]),
+      .teq_ctl_tbl_ack     (unit_ack[0]),
+      .teq_ctl_tbl_rsp     (unit_rsp[0]),
+      .ctl_ref_tbl_valid   (unit_valid[1]),
+      .ref_ctl_tbl_ack     (unit_ack[1]),
+      .ref_ctl_tbl_rsp     (unit_rsp[1]),
+      .ctl_fcoef_tbl_valid (unit_valid[2]),
+      .fcoef_ctl_tbl_ack   (unit_ack[2]),
+      .fcoef_ctl_tbl_rsp   (unit_rsp[2]),
+      .ctl_fload_tbl_valid (unit_valid[3]),
+      .fload_ctl_tbl_ack   (unit_ack[3]),
+      .fload_ctl_tbl_rsp   (unit_rsp[3]),
+      .ctl_fgain_tbl_valid (unit_valid[4]),
+      .fgain_ctl_tbl_ack   (unit_ack[4]),
+      .fgain_ctl_tbl_rsp   (unit_rsp[4]),
+      .vcxo_word           (vcxo_word),
+      .vcxo_update         (vcxo_update),
+      .irq                 (irq)
+  );
+
+  // Start in reset
+  logic first_cycle_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_cycle_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  // APB master
+  // A transfer starts out of reset with a setup phase, then holds its access
+  // phase and its address, direction, data and strobes until PREADY.
+  logic                    in_access_q;
+  logic [ApbAddrWidth-1:0] paddr_q;
+  logic                    pwrite_q;
+  logic [ApbDataWidth-1:0] pwdata_q;
+  logic [             3:0] pstrb_q;
+  logic                    setup;
+  logic                    access;
+
+  assign setup  = psel && !penable;
+  assign access = psel && penable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_access_q <= 1'b0;
+    end else if (setup) begin
+      in_access_q <= 1'b1;
+    end else if (access && pready) begin
+      in_access_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      paddr_q  <= paddr;
+      pwrite_q <= pwrite;
+      pwdata_q <= pwdata;
+      pstrb_q  <= pstrb;
+    end
+  end
+
+  always_comb begin
+    if (!rst_n) begin
+      assume (!psel);
+    end
+    if (in_access_q) begin
+      assume (access && paddr == paddr_q && pwrite == pwrite_q && pwdata == pwdata_q &&
+              pstrb == pstrb_q);
+    end else begin
+      assume (!penable);
+    end
+  end
+
+  // Table units
+  // Each acknowledges a request of its own once, within the specification's
+  // limit.
+  logic [TableCount-1:0][AckWaitWidth-1:0] ack_wait_q;
+
+  for (genvar unit = 0; unit < TableCount; unit++) begin : g_unit
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ack_wait_q[unit] <= '0;
+      end else if (!unit_valid[unit] || unit_ack[unit]) begin
+        ack_wait_q[unit] <= '0;
+      end else begin
+        ack_wait_q[unit] <= ack_wait_q[unit] + 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (unit_ack[unit]) begin
+        assume (unit_valid[unit]);
+      end
+      if (unit_valid[unit] && ack_wait_q[unit] >= AckWaitWidth'(TableAckCyclesMax)) begin
+        assume (unit_ack[unit]);
+      end
+    end
+  end
+
+  // Transfer bookkeeping
+  logic          [WaitWidth-1:0]                wait_q;
+  logic                                         forwarded_q;
+  logic                                         unit_error_q;
+  logic                                         refused_write;
+  logic                                         refused_write_q;
+  gmb_line_cfg_t [NUM_LINES-1:0]                cfg_q;
+  logic          [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_q;
+
+  assign refused_write = access && pready && pslverr && pwrite;
+
+  // Command pulses, without the fields that travel with them
+  logic [NUM_LINES-1:0] command_pulse;
+
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_pulse
+    assign command_pulse[line] = ctl_line_cmd[line].soft_reset || ctl_line_cmd[line].slip ||
+        ctl_line_cmd[line].stuff || ctl_line_cmd[line].bank_switch ||
+        ctl_line_cmd[line].offset_load || ctl_line_cmd[line].ref_send ||
+        ctl_line_cmd[line].load_swap_arm;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q       <= '0;
+      forwarded_q  <= 1'b0;
+      unit_error_q <= 1'b0;
+    end else if (setup) begin
+      wait_q       <= '0;
+      forwarded_q  <= 1'b0;
+      unit_error_q <= 1'b0;
+    end else if (in_access_q) begin
+      if (wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+      if (unit_valid != '0) begin
+        forwarded_q <= 1'b1;
+      end
+      for (int unit = 0; unit < TableCount; unit++) begin
+        if (unit_ack[unit] && unit_rsp[unit].err) begin
+          unit_error_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_write_q <= 1'b0;
+    end else begin
+      refused_write_q <= refused_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cfg_q  <= ctl_line_cfg;
+    vcxo_q <= vcxo_word;
+  end
+
+  // Response only in the access phase
+  a_pready_in_access :
+  assert property (@(posedge clk) !rst_n || !pready || (access && in_access_q));
+
+  a_pslverr_with_pready :
+  assert property (@(posedge clk) !rst_n || !pslverr || pready);
+
+  // PREADY by the twentieth cycle after the setup phase
+  a_bounded_wait :
+  assert property (@(posedge clk) !rst_n || !in_access_q || pready ||
+      wait_q < WaitWidth'(ApbWaitMax - 1));
+
+  // A refused write changes nothing: no configuration, VCXO word, command or
+  // table write, unless the table unit itself refused it
+  a_refused_keeps_config :
+  assert property (@(posedge clk) !rst_n || !refused_write_q ||
+      (ctl_line_cfg == cfg_q && vcxo_word == vcxo_q));
+
+  a_refused_no_command :
+  assert property (@(posedge clk) !rst_n || !refused_write_q || command_pulse == '0);
+
+  a_refused_not_forwarded :
+  assert property (@(posedge clk) !rst_n || !refused_write || !forwarded_q || unit_error_q);
+
+endmodule

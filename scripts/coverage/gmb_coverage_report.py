@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL per unit, from merged Verilator data."""
+
+import argparse
+import collections
+import pathlib
+import re
+import sys
+
+FIELD_SEPARATOR = "\x01"
+VALUE_SEPARATOR = "\x02"
+POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
+SPAN = re.compile(r"^(\d+)(?:-(\d+))?$")
+BRANCH_ARMS = ("if", "else", "elsif", "case", "cond_then", "cond_else")
+
+
+def read_points(path):
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for text in data:
+            match = POINT_LINE.match(text.rstrip("\n"))
+            if not match:
+                continue
+            fields = {}
+            for item in match.group(1).split(FIELD_SEPARATOR):
+                if VALUE_SEPARATOR in item:
+                    key, value = item.split(VALUE_SEPARATOR, 1)
+                    fields[key] = value
+            fields["count"] = int(match.group(2))
+            points.append(fields)
+    return points
+
+
+def point_lines(point):
+    line = int(point["l"])
+    span = SPAN.match(point.get("S", ""))
+    if not span:
+        return [line]
+    first = int(span.group(1))
+    last = int(span.group(2) or first)
+    return list(range(first, last + 1))
+
+
+def read_exclusions(path, root):
+    exclusions = []
+    with open(path, encoding="utf-8") as listing:
+        for number, text in enumerate(listing, start=1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 2)
+            if len(parts) < 3 or not re.fullmatch(r"\*|\d+(-\d+)?", parts[1]):
+                sys.exit(f"{path}:{number}: expected 'FILE FIRST[-LAST] REASON' or 'FILE * REASON'")
+            first, _, last = parts[1].replace("*", "1-999999").partition("-")
+            exclusions.append({
+                "file": str((root / parts[0]).resolve()),
+                "first": int(first),
+                "last": int(last or first),
+                "where": f"{parts[0]} {parts[1]}",
+                "used": False,
+            })
+    return exclusions
+
+
+def excluded(exclusions, file, line):
+    for exclusion in exclusions:
+        if exclusion["file"] == file and exclusion["first"] <= line <= exclusion["last"]:
+            exclusion["used"] = True
+            return True
+    return False
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data", help="merged coverage data")
+    parser.add_argument("--root", required=True, help="project root")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--uncovered", help="write the uncovered lines and branches here")
+    parser.add_argument("--cover-points", help="cover points that the tests must hit")
+    parser.add_argument("--logs", nargs="*", default=[], help="test logs with GMB-COVER lines")
+    arguments = parser.parse_args()
+
+    root = pathlib.Path(arguments.root).resolve()
+    rtl = root / "rtl"
+    exclusions = read_exclusions(arguments.exclusions, root)
+
+    # Lines and branches of the RTL, merged over builds and instances
+    line_hits = collections.defaultdict(int)
+    branch_hits = collections.defaultdict(int)
+    for point in read_points(arguments.data):
+        file = str(pathlib.Path(point["f"]).resolve())
+        if not file.startswith(str(rtl) + "/"):
+            continue
+        # Case items and else-if arms come as line points, and they are branches too
+        arm = re.sub(r"S[0-9-]+$", "", point.get("o", ""))
+        if point.get("t") == "branch" or arm in BRANCH_ARMS:
+            line = int(point["l"])
+            if excluded(exclusions, file, line):
+                continue
+            key = (file, line, point.get("n", ""), point.get("o", ""))
+            branch_hits[key] += point["count"]
+        for line in point_lines(point):
+            if excluded(exclusions, file, line):
+                continue
+            line_hits[(file, line)] += point["count"]
+
+    # Sums per unit
+    units = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for (file, _), count in line_hits.items():
+        unit = pathlib.Path(file).relative_to(rtl).parts[0]
+        units[unit][0] += 1
+        units[unit][1] += count > 0
+    for (file, *_), count in branch_hits.items():
+        unit = pathlib.Path(file).relative_to(rtl).parts[0]
+        units[unit][2] += 1
+        units[unit][3] += count > 0
+
+    total = [sum(values[index] for values in units.values()) for index in range(4)]
+    print(f"{'unit':<10}{'lines':>16}{'%':>8}{'branches':>16}{'%':>8}")
+    for unit in sorted(units) + ["total"]:
+        lines, lines_hit, branches, branches_hit = total if unit == "total" else units[unit]
+        print(f"{unit:<10}{lines_hit:>7} of {lines:<6}{percent(lines_hit, lines):>7.1f}"
+              f"{branches_hit:>7} of {branches:<6}{percent(branches_hit, branches):>7.1f}")
+
+    if arguments.uncovered:
+        with open(arguments.uncovered, "w", encoding="utf-8") as listing:
+            for file, line in sorted(key for key, count in line_hits.items() if count == 0):
+                listing.write(f"line   {pathlib.Path(file).relative_to(root)}:{line}\n")
+            for file, line, column, comment in sorted(
+                    key for key, count in branch_hits.items() if count == 0):
+                listing.write(f"branch {pathlib.Path(file).relative_to(root)}:{line}:{column} {comment}\n")
+
+    stale = [exclusion["where"] for exclusion in exclusions if not exclusion["used"]]
+    for where in stale:
+        print(f"exclusion matches no coverage point: {where}")
+
+    # Named cover points of the test plan, summed over every run
+    missing = []
+    if arguments.cover_points:
+        hits = collections.defaultdict(int)
+        for log in arguments.logs:
+            with open(log, encoding="utf-8", errors="replace") as text:
+                for row in text:
+                    fields = row.split()
+                    if len(fields) >= 3 and fields[0] == "GMB-COVER" and fields[-1].isdigit():
+                        # Verilator pads the shorter string of a conditional with
+                        # blanks, so the name is joined back without them.
+                        hits["".join(fields[1:-1])] += int(fields[-1])
+        with open(arguments.cover_points, encoding="utf-8") as listing:
+            names = [row.strip() for row in listing if row.strip() and not row.startswith("#")]
+        print()
+        print(f"{'cover point':<36}{'hits':>10}")
+        for name in names:
+            print(f"{name:<36}{hits[name]:>10}")
+            if hits[name] == 0:
+                missing.append(name)
+        print(f"{len(names) - len(missing)} of {len(names)} cover points hit")
+
+    reached = (percent(total[1], total[0]) >= arguments.target
+               and percent(total[3], total[2]) >= arguments.target)
+    passed = reached and not stale and not missing
+    print(f"COVERAGE {'PASSED' if passed else 'FAILED'}: target {arguments.target:.0f}% "
+          f"of lines and branches, every cover point hit")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
