@@ -83,7 +83,7 @@ copy_tree "$work/baseline"
 baseline_tests=()
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r _ _ _ _ _ _ _ test <<< "$row"
-  if [[ -n $test && $test != waived:* && " ${baseline_tests[*]} " != *" $test "* ]]; then
+  if [[ -n $test && $test != waived:* && $test != eqy:* && " ${baseline_tests[*]} " != *" $test "* ]]; then
     baseline_tests+=("$test")
   fi
 done
@@ -105,6 +105,18 @@ for test in "${baseline_tests[@]}"; do
   echo "baseline $test: ${baseline[$test]}"
   index=$((index + 1))
 done
+
+# Equivalence of a mutant copy with the committed tree, by an eqy job whose
+# @GOLD@ and @GATE@ stand for the two trees; prints equivalent or not-proved
+prove_equivalent() {
+  local tree=$1 job=$2 log=$3
+  sed -e "s#@GOLD@#$work/baseline#g" -e "s#@GATE@#$tree#g" "$root/$job" > "$tree/equiv.eqy"
+  if (cd "$tree" && timeout 600 eqy -f equiv.eqy -d equiv > "$log" 2>&1); then
+    echo equivalent
+  else
+    echo not-proved
+  fi
+}
 
 # One mutant on its own copy; prints its outcome
 run_mutant() {
@@ -129,6 +141,10 @@ lines[int(os.environ["LINE"]) - 1] = os.environ["NEW"]
 with open(path, "w") as handle:
     handle.write("\n".join(lines))
 ' "$tree/$file"
+  if [[ $test == eqy:* ]]; then
+    prove_equivalent "$tree" "${test#eqy:}" "$tree/mutant.log"
+    return
+  fi
   outcome=$(run_test "$tree" "$test" "$tree/mutant.log")
   case $outcome in
     failed) echo killed ;;
@@ -155,7 +171,7 @@ for row in "${rows[@]}"; do
     echo unassigned > "$work/$id.outcome"
   elif [[ $test == waived:* ]]; then
     echo waived > "$work/$id.outcome"
-  elif [[ ${baseline[$test]} != passed ]]; then
+  elif [[ $test != eqy:* && ${baseline[$test]} != passed ]]; then
     echo "baseline-${baseline[$test]}" > "$work/$id.outcome"
   else
     while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
@@ -174,7 +190,7 @@ waived=0
 for id in "${ids[@]}"; do
   outcome=$(cat "$work/$id.outcome" 2> /dev/null || echo no-outcome)
   case $outcome in
-    killed) killed=$((killed + 1)) ;;
+    killed | equivalent) killed=$((killed + 1)) ;;
     waived) waived=$((waived + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     *) not_run=$((not_run + 1)) ;;
@@ -184,5 +200,5 @@ for id in "${ids[@]}"; do
 done
 
 # At most two survivors may be waived, each with its reason in the table
-echo "$killed killed, $survived survived, $waived waived, $not_run not run"
+echo "$killed killed or proved equivalent, $survived survived, $waived waived, $not_run not run"
 [[ $survived -eq 0 && $not_run -eq 0 && $waived -le 2 ]]
