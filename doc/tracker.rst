@@ -291,6 +291,18 @@ measured because its coefficient job may still be running at its first kept
 sample. Its frame change restarts the loop, so the next symbol is the start
 symbol.
 
+A symbol is updated at its last kept sample, so a restart from the tags
+always comes after the update of the symbol that ended before it. For example,
+when ``ev_frame`` shows at the period start of symbol 50, symbol 49 is still
+updated in its own gear, the loop then waits (``GEAR`` = 1), symbol 50 is not
+measured, and symbol 51 is the start symbol. A generation or ``log2n`` change
+is ordered in the same way. A pilot write and a change of ``track`` or
+``enable`` are not. They take effect when they are made, and an update still
+in work is dropped. After a pilot write, a symbol that ended shortly before it
+(within four updates of about 250 cycles) can then be taken as the start
+symbol. This is one more reason to write the pilot registers with ``TRACK``
+clear.
+
 Per-symbol update
 ~~~~~~~~~~~~~~~~~
 
@@ -339,8 +351,9 @@ slip or stuff request pending at the symbol's last kept sample.
      cleared and the loop enters capture with T = 0, or the wide gear if the
      reference has already been averaged.
    * capture: S_p = S_p + r_p for every pilot that takes part, where S_p is a
-     36-bit sum and r_p is taken as a signed number, and the count goes up by
-     one. When the count reaches 2^``CAPTURE``, every pilot that takes part
+     37-bit sum and r_p is taken as a signed number, and the count goes up by
+     one. The 37 bits hold 32 residuals of magnitude up to 2^31, so S_p never
+     wraps. When the count reaches 2^``CAPTURE``, every pilot that takes part
      gets ref_p = ref_p + rs(S_p, ``CAPTURE``) modulo 2^32, the sums and the
      count are cleared, the reference counts as averaged, and the loop enters
      the wide gear (the narrow gear if ``WIDE_LEN`` is 0).
@@ -356,7 +369,11 @@ slip or stuff request pending at the symbol's last kept sample.
    start symbol and ``ACQ_LEN`` is not 0, else to the wide gear if
    ``WIDE_LEN`` is not 0, and otherwise it stays in the narrow gear. The
    reference and T are kept, and acquisition is then followed by the wide
-   gear.
+   gear. This step sees the gear that step 9 left, so the symbol on which the
+   loop enters the narrow gear already counts. With the reset values and T
+   inside ``LOCK_THRESH`` from then on, the pulse comes with the update that
+   makes ``SYMBOLS`` = 64 (1 start, 8 acquisition, 16 capture and 32 wide
+   symbols, then 7 more).
 #. Slip or stuff, not on the start symbol, not when the loop is in capture
    after step 9, and only with no request pending: a stuff request if
    T > 2^19 + 2^16, a slip request if T < -(2^19 + 2^16).
@@ -717,7 +734,11 @@ used column by column for the wide products, and one phase CORDIC at two
 cycles per step. A symbol takes about 250 cycles. The shortest symbol in the
 line card lasts 5,632 cycles, so four lines ending together still finish long
 before their next symbols end. Records and bins of finished symbols wait in
-two four-entry queues that pair up in order.
+two queues that pair up in order. Restarts from the tags travel as records
+without bins in the same record queue, which is how they keep their place
+behind the symbol before them. The record queue has eight entries, so that each
+of four lines can have a symbol and a restart waiting, and the bins queue has
+four.
 
 Changes in this revision
 ------------------------
@@ -749,3 +770,9 @@ previous text:
   reads COS, SIN and R as 0.
 * The phase CORDIC keeps x and y in 48 bits, and the Goertzel pipeline folds
   the input term into the product sum. Neither changes a result.
+* The capture sums S_p are 37 bits wide, not 36, because 32 residuals of up
+  to 2^31 need 37 bits.
+* A restart from the tags follows the update of the symbol that ended before
+  it, and a pilot write or a change of ``track`` or ``enable`` takes effect at
+  once. The lock step counts the symbol on which the loop enters the narrow
+  gear. The previous text implied both and now states them.

@@ -41,28 +41,31 @@ module gmb_trk_chk
   import gmb_pkg::*;
   import gmb_trk_pkg::*;
 #(
-    parameter int unsigned NUM_LINES  = 1,
-    parameter int unsigned FILL_WIDTH = 3
+    parameter int unsigned NUM_LINES       = 1,
+    parameter int unsigned FILL_WIDTH      = 4,
+    parameter int unsigned BINS_FILL_WIDTH = 3
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic           [ NUM_LINES-1:0]                 loop_active,
-    input logic           [ NUM_LINES-1:0]                 loop_running,
-    input logic           [ NUM_LINES-1:0]                 loop_slip_pending,
-    input logic           [ NUM_LINES-1:0]                 loop_stuff_pending,
-    input trk_line_stat_t [ NUM_LINES-1:0]                 loop_stat,
-    input logic           [ NUM_LINES-1:0]                 trk_ctl_slip,
-    input logic           [ NUM_LINES-1:0]                 trk_ctl_stuff,
-    input logic           [ NUM_LINES-1:0][SlopeWidth-1:0] trk_ctl_slope,
-    input logic           [ NUM_LINES-1:0]                 trk_ctl_vcxo_update,
-    input logic           [ NUM_LINES-1:0]                 trk_ctl_lock,
-    input logic           [ NUM_LINES-1:0]                 trk_ctl_lock_lost,
-    input logic                                            record_push,
-    input logic                                            record_ready,
-    input logic                                            bins_push,
-    input logic                                            bins_ready,
-    input logic           [FILL_WIDTH-1:0]                 record_fill,
-    input logic           [FILL_WIDTH-1:0]                 bins_fill
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic           [      NUM_LINES-1:0]                 loop_active,
+    input logic           [      NUM_LINES-1:0]                 loop_running,
+    input logic           [      NUM_LINES-1:0]                 loop_slip_pending,
+    input logic           [      NUM_LINES-1:0]                 loop_stuff_pending,
+    input trk_line_stat_t [      NUM_LINES-1:0]                 loop_stat,
+    input logic           [      NUM_LINES-1:0]                 trk_ctl_slip,
+    input logic           [      NUM_LINES-1:0]                 trk_ctl_stuff,
+    input logic           [      NUM_LINES-1:0][SlopeWidth-1:0] trk_ctl_slope,
+    input logic           [      NUM_LINES-1:0]                 trk_ctl_vcxo_update,
+    input logic           [      NUM_LINES-1:0]                 trk_ctl_lock,
+    input logic           [      NUM_LINES-1:0]                 trk_ctl_lock_lost,
+    input logic                                                 record_push,
+    input logic                                                 record_ready,
+    input logic                                                 record_pop,
+    input trk_sym_end_t                                         record,
+    input logic                                                 bins_push,
+    input logic                                                 bins_ready,
+    input logic           [     FILL_WIDTH-1:0]                 record_fill,
+    input logic           [BINS_FILL_WIDTH-1:0]                 bins_fill
 );
 
   localparam logic signed [SlopeWidth-1:0] SlopeLimit = SlopeWidth'(1) <<< 30;
@@ -78,8 +81,16 @@ module gmb_trk_chk
   else $error("symbol bins dropped");
 
   bins_behind_records :
-  assert property (@(posedge clk) disable iff (!rst_n) bins_fill <= record_fill)
+  assert property (@(posedge clk) disable iff (!rst_n) FILL_WIDTH'(bins_fill) <= record_fill)
   else $error("bins of a symbol arrived before its record");
+
+  // Restarts from the tags, alone and behind a measured symbol
+  restart_alone_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) record_pop && !record.ended && record.restart);
+
+  restart_after_update_seen :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      record_pop && record.ended && record.measured && record.restart);
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
 
@@ -180,8 +191,9 @@ bind gmb_trk_goertzel gmb_trk_gz_chk #(
 );
 
 bind gmb_trk gmb_trk_chk #(
-    .NUM_LINES (NUM_LINES),
-    .FILL_WIDTH(RecordFillWidth)
+    .NUM_LINES      (NUM_LINES),
+    .FILL_WIDTH     (RecordFillWidth),
+    .BINS_FILL_WIDTH(BinsFillWidth)
 ) u_trk_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -198,6 +210,8 @@ bind gmb_trk gmb_trk_chk #(
     .trk_ctl_lock_lost  (trk_ctl_lock_lost),
     .record_push        (watch_end_valid),
     .record_ready       (record_ready),
+    .record_pop         (record_pop),
+    .record             (record),
     .bins_push          (bins_push_q),
     .bins_ready         (bins_in_ready),
     .record_fill        (record_fill),

@@ -37,7 +37,11 @@ module gmb_trk
 );
 
   localparam int unsigned LineIndexWidth = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1;
-  localparam int unsigned RecordDepth = 4;
+  localparam int unsigned BinsDepth = 4;
+  localparam int unsigned BinsFillWidth = $clog2(BinsDepth + 1);
+
+  // Each line can have a symbol and a restart waiting
+  localparam int unsigned RecordDepth = 2 * BinsDepth;
   localparam int unsigned RecordFillWidth = $clog2(RecordDepth + 1);
 
   trk_line_cfg_t  [      NUM_LINES-1:0]                 loop_cfg;
@@ -51,11 +55,8 @@ module gmb_trk
 
   logic           [      NUM_LINES-1:0]                 loop_active;
   logic           [      NUM_LINES-1:0]                 loop_running;
-  logic           [      NUM_LINES-1:0][  GenWidth-1:0] loop_gen;
-  logic           [      NUM_LINES-1:0][Log2nWidth-1:0] loop_log2n;
   logic           [      NUM_LINES-1:0]                 loop_slip_pending;
   logic           [      NUM_LINES-1:0]                 loop_stuff_pending;
-  logic           [      NUM_LINES-1:0]                 tag_restart;
 
   logic                                                 gz_valid;
   gz_entry_t                                            gz_entry;
@@ -81,16 +82,19 @@ module gmb_trk
   logic                                                 record_ready;
   logic                                                 record_valid;
   trk_sym_end_t                                         record;
+  logic                                                 record_pop;
   logic           [RecordFillWidth-1:0]                 record_fill;
   logic                                                 bins_in_ready;
   logic                                                 bins_valid;
   trk_bins_t                                            sym_bins;
-  logic                                                 bins_ready;
-  logic           [RecordFillWidth-1:0]                 bins_fill;
+  logic                                                 bins_pop;
+  logic           [  BinsFillWidth-1:0]                 bins_fill;
 
   // Seen by the bound checker only
   logic                                                 unused_flow;
-  assign unused_flow = ^{gz_ready, bin_line, record_ready, bins_in_ready, record_fill, bins_fill};
+  assign unused_flow = ^{
+      gz_ready, bin_line, record_ready, bins_in_ready, record_fill, bins_fill, loop_running
+  };
 
   // Line controls
   always_comb begin
@@ -181,9 +185,6 @@ module gmb_trk
       .beat_valid        (teq_buf_valid),
       .beat_tag          (teq_buf_beat.tag[SAMPLES_PER_BEAT-1:0]),
       .loop_active       (loop_active),
-      .loop_running      (loop_running),
-      .loop_gen          (loop_gen),
-      .loop_log2n        (loop_log2n),
       .loop_slip_pending (loop_slip_pending),
       .loop_stuff_pending(loop_stuff_pending),
       .pilot_write       (pilot_write),
@@ -195,11 +196,10 @@ module gmb_trk
       .start_line        (start_line),
       .start_seq         (start_seq),
       .start_move        (start_move),
-      .start_clear       (start_clear),
-      .tag_restart       (tag_restart)
+      .start_clear       (start_clear)
   );
 
-  // Symbol records and bins pair up in order
+  // Symbol records and bins pair up in order, and restart records pass alone
   gmb_fifo #(
       .WIDTH($bits(trk_sym_end_t)),
       .DEPTH(RecordDepth)
@@ -211,7 +211,7 @@ module gmb_trk
       .in_ready (record_ready),
       .in_data  (watch_end_record),
       .out_valid(record_valid),
-      .out_ready(bins_ready),
+      .out_ready(record_pop),
       .out_data (record),
       .fill     (record_fill)
   );
@@ -237,7 +237,7 @@ module gmb_trk
 
   gmb_fifo #(
       .WIDTH($bits(trk_bins_t)),
-      .DEPTH(RecordDepth)
+      .DEPTH(BinsDepth)
   ) u_bins (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -246,7 +246,7 @@ module gmb_trk
       .in_ready (bins_in_ready),
       .in_data  (bins_build_q),
       .out_valid(bins_valid),
-      .out_ready(bins_ready),
+      .out_ready(bins_pop),
       .out_data (sym_bins),
       .fill     (bins_fill)
   );
@@ -260,7 +260,6 @@ module gmb_trk
       .loop_cfg           (loop_cfg),
       .coef               (coef),
       .pilot_write        (pilot_write),
-      .tag_restart        (tag_restart),
       .start_valid        (start_valid),
       .start_line         (start_line),
       .start_seq          (start_seq),
@@ -270,11 +269,10 @@ module gmb_trk
       .end_record         (record),
       .bins_valid         (bins_valid),
       .sym_bins           (sym_bins),
-      .end_ready          (bins_ready),
+      .end_ready          (record_pop),
+      .bins_ready         (bins_pop),
       .loop_active        (loop_active),
       .loop_running       (loop_running),
-      .loop_gen           (loop_gen),
-      .loop_log2n         (loop_log2n),
       .loop_slip_pending  (loop_slip_pending),
       .loop_stuff_pending (loop_stuff_pending),
       .loop_stat          (loop_stat),

@@ -4,7 +4,9 @@
 // and its four bins, copies the line's loop state into working registers, and
 // steps through phase, prediction, reference, error, integrator, word, gear,
 // lock and request, one multiply at a time. It then writes the state back in
-// one cycle. A restart of the line while its symbol is in work drops the result.
+// one cycle. Restarts from the tags come in the same queue and apply after the
+// symbol before them. A pilot write or a stop applies at once and drops the
+// symbol in work.
 
 module gmb_trk_loop
   import gmb_pkg::*;
@@ -20,7 +22,6 @@ module gmb_trk_loop
     input trk_line_cfg_t [NUM_LINES-1:0]                loop_cfg,
     input trk_coef_t     [NUM_LINES-1:0][PilotsMax-1:0] coef,
     input logic          [NUM_LINES-1:0]                pilot_write,
-    input logic          [NUM_LINES-1:0]                tag_restart,
 
     input logic                             start_valid,
     input logic        [LineIndexWidth-1:0] start_line,
@@ -33,14 +34,13 @@ module gmb_trk_loop
     input  logic         bins_valid,
     input  trk_bins_t    sym_bins,
     output logic         end_ready,
+    output logic         bins_ready,
 
-    output logic           [NUM_LINES-1:0]                 loop_active,
-    output logic           [NUM_LINES-1:0]                 loop_running,
-    output logic           [NUM_LINES-1:0][  GenWidth-1:0] loop_gen,
-    output logic           [NUM_LINES-1:0][Log2nWidth-1:0] loop_log2n,
-    output logic           [NUM_LINES-1:0]                 loop_slip_pending,
-    output logic           [NUM_LINES-1:0]                 loop_stuff_pending,
-    output trk_line_stat_t [NUM_LINES-1:0]                 loop_stat,
+    output logic           [NUM_LINES-1:0] loop_active,
+    output logic           [NUM_LINES-1:0] loop_running,
+    output logic           [NUM_LINES-1:0] loop_slip_pending,
+    output logic           [NUM_LINES-1:0] loop_stuff_pending,
+    output trk_line_stat_t [NUM_LINES-1:0] loop_stat,
 
     output logic [NUM_LINES-1:0]                 trk_ctl_slip,
     output logic [NUM_LINES-1:0]                 trk_ctl_stuff,
@@ -91,6 +91,7 @@ module gmb_trk_loop
     SqProportionalWait,
     SqWord,
     SqGear,
+    SqLock,
     SqAverage,
     SqAverageApply,
     SqRequest,
@@ -111,7 +112,6 @@ module gmb_trk_loop
     logic                                      locked;
     logic                                      averaged;
     logic [SymbolsWidth-1:0]                   symbols;
-    logic [GenWidth-1:0]                       gen;
     logic [Log2nWidth-1:0]                     log2n;
     logic [SeqWidth-1:0]                       timing_seq;
     phase_t [PilotsMax-1:0]                    phase;
@@ -125,6 +125,10 @@ module gmb_trk_loop
   logic           [      NUM_LINES-1:0] stuff_pending_q;
   logic           [      NUM_LINES-1:0] abort_q;
   logic           [      NUM_LINES-1:0] restart;
+  logic           [      NUM_LINES-1:0] restart_now;
+  logic           [      NUM_LINES-1:0] restart_queued;
+  logic                                 record_take;
+  logic                                 record_work;
   logic           [       SeqWidth-1:0] period_seq_q         [NUM_LINES];
   logic signed    [                1:0] period_move_q        [NUM_LINES];
   logic signed    [  SlopeSumWidth-1:0] slope_ahead_q        [NUM_LINES];
@@ -137,7 +141,7 @@ module gmb_trk_loop
   logic signed    [                1:0] work_move_q;
   logic                                 work_recapture_q;
   logic           [       SeqWidth-1:0] work_seq_q;
-  logic           [       GenWidth-1:0] work_gen_q;
+  logic                                 work_restart_q;
   logic           [     Log2nWidth-1:0] work_log2n_q;
   logic                                 work_slip_pending_q;
   logic                                 work_stuff_pending_q;
@@ -302,7 +306,13 @@ module gmb_trk_loop
       (work_stuff_pending_q ? -OneSample : timing_t'(0));
 
   assign phase_start = (seq_q == SqPhase) && work_take_q[work_pilot_q];
-  assign end_ready = (seq_q == SqIdle) && end_valid && bins_valid;
+
+  // A restart record has no bins, and any other record waits for its own
+  assign record_take = (seq_q == SqIdle) && end_valid && (!end_record.ended || bins_valid);
+  assign record_work = end_record.ended && end_record.measured &&
+      (line_q[LineIndexWidth'(end_record.line)&LineMask].gear != GearIdle);
+  assign end_ready = record_take;
+  assign bins_ready = record_take && end_record.ended;
 
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,11 +323,10 @@ module gmb_trk_loop
     end else begin
       unique case (seq_q)
         SqIdle: begin
-          if (end_ready) begin
+          if (record_take) begin
             work_line_q  <= LineIndexWidth'(end_record.line) & LineMask;
             work_pilot_q <= 1'b0;
-            if (end_record.measured &&
-                (line_q[LineIndexWidth'(end_record.line)&LineMask].gear != GearIdle)) begin
+            if (record_work) begin
               seq_q <= SqPhase;
             end
           end
@@ -411,7 +420,8 @@ module gmb_trk_loop
           end
         end
         SqWord: seq_q <= SqGear;
-        SqGear: seq_q <= SqAverage;
+        SqGear: seq_q <= SqLock;
+        SqLock: seq_q <= SqAverage;
         SqAverage: seq_q <= SqAverageApply;
         SqAverageApply: seq_q <= SqRequest;
         SqRequest: seq_q <= SqWrite;
@@ -424,11 +434,11 @@ module gmb_trk_loop
   always_ff @(posedge clk) begin
     unique case (seq_q)
       SqIdle: begin
-        if (end_ready) begin
+        if (record_take) begin
           work_move_q <= end_record.move;
           work_recapture_q <= end_record.recapture;
           work_seq_q <= end_record.seq;
-          work_gen_q <= end_record.gen;
+          work_restart_q <= end_record.restart;
           work_log2n_q <= end_record.log2n;
           work_slip_pending_q <= end_record.slip_pending;
           work_stuff_pending_q <= end_record.stuff_pending;
@@ -558,7 +568,6 @@ module gmb_trk_loop
           work_q.locked <= 1'b0;
           work_q.averaged <= 1'b0;
           work_q.capture_sum <= '0;
-          work_q.gen <= work_gen_q;
           work_q.log2n <= work_log2n_q;
           work_q.gear <= (work_take_q[0] && (work_cfg.acq_len != '0)) ? GearAcquire : GearCapture;
         end else begin
@@ -598,37 +607,42 @@ module gmb_trk_loop
                 work_q.gear  <= GearNarrow;
               end
             end
-            GearNarrow: begin
-              if (!work_q.locked) begin
-                if (magnitude(work_q.timing) <= 32'(work_cfg.lock_thresh)) begin
-                  work_q.lock_run <= work_q.lock_run + 1'b1;
-                  if (work_q.lock_run + 1'b1 >= work_cfg.lock_count) begin
-                    work_q.lock_run <= '0;
-                    work_q.locked <= 1'b1;
-                    work_lock_q <= 1'b1;
-                  end
-                end else begin
-                  work_q.lock_run <= '0;
-                end
-              end else if (magnitude(work_q.timing) > 32'(work_cfg.loss_thresh)) begin
-                work_q.lock_run <= work_q.lock_run + 1'b1;
-                if (work_q.lock_run + 1'b1 >= work_cfg.loss_count) begin
-                  work_q.lock_run <= '0;
-                  work_q.locked <= 1'b0;
-                  work_lock_lost_q <= 1'b1;
-                  if (work_q.ref_valid[0] && (work_cfg.acq_len != '0)) begin
-                    work_q.gear <= GearAcquire;
-                  end else if (work_cfg.wide_len != '0) begin
-                    work_q.gear <= GearWide;
-                  end
-                end
-              end else begin
-                work_q.lock_run <= '0;
-              end
-            end
             default: begin
             end
           endcase
+        end
+      end
+
+      // Lock runs on the gear that the gear step left, so the symbol that
+      // ends the wide gear already counts
+      SqLock: begin
+        if (work_q.gear == GearNarrow) begin
+          if (!work_q.locked) begin
+            if (magnitude(work_q.timing) <= 32'(work_cfg.lock_thresh)) begin
+              work_q.lock_run <= work_q.lock_run + 1'b1;
+              if (work_q.lock_run + 1'b1 >= work_cfg.lock_count) begin
+                work_q.lock_run <= '0;
+                work_q.locked <= 1'b1;
+                work_lock_q <= 1'b1;
+              end
+            end else begin
+              work_q.lock_run <= '0;
+            end
+          end else if (magnitude(work_q.timing) > 32'(work_cfg.loss_thresh)) begin
+            work_q.lock_run <= work_q.lock_run + 1'b1;
+            if (work_q.lock_run + 1'b1 >= work_cfg.loss_count) begin
+              work_q.lock_run <= '0;
+              work_q.locked <= 1'b0;
+              work_lock_lost_q <= 1'b1;
+              if (work_q.ref_valid[0] && (work_cfg.acq_len != '0)) begin
+                work_q.gear <= GearAcquire;
+              end else if (work_cfg.wide_len != '0) begin
+                work_q.gear <= GearWide;
+              end
+            end
+          end else begin
+            work_q.lock_run <= '0;
+          end
         end
       end
 
@@ -664,11 +678,20 @@ module gmb_trk_loop
     endcase
   end
 
-  // Restarts: a new generation, frame or pilot, or the loop stopped
+  // Restarts: a pilot write or a start or stop at once, and a restart record
+  // after the symbol that came before it
   always_comb begin
     for (int line = 0; line < NUM_LINES; line++) begin
-      restart[line] = tag_restart[line] || pilot_write[line] || (active_q[line] != loop_enable[line]);
+      restart_now[line] = pilot_write[line] || (active_q[line] != loop_enable[line]);
+      restart_queued[line] = 1'b0;
     end
+    if ((seq_q == SqIdle) && record_take && !record_work && end_record.restart) begin
+      restart_queued[LineIndexWidth'(end_record.line)&LineMask] = 1'b1;
+    end
+    if (work_restart_q && ((seq_q == SqWrite) || ((seq_q == SqPhase) && (work_take_q == '0)))) begin
+      restart_queued[work_line_q&LineMask] = 1'b1;
+    end
+    restart = restart_now | restart_queued;
   end
 
   // Line state
@@ -705,14 +728,15 @@ module gmb_trk_loop
         end
       end
 
-      // Write back unless the line restarted meanwhile
+      // Write back unless the line restarted meanwhile. A queued restart of the
+      // same line overrides the fields below, after the write.
       if (seq_q == SqIdle) begin
         abort_q <= '0;
       end else begin
-        abort_q <= abort_q | restart;
+        abort_q <= abort_q | restart_now;
       end
       if ((seq_q == SqWrite) && !abort_q[work_line_q&LineMask] &&
-          !restart[work_line_q&LineMask]) begin
+          !restart_now[work_line_q&LineMask]) begin
         line_q[work_line_q&LineMask] <= work_q;
         trk_ctl_vcxo_update[work_line_q&LineMask] <= 1'b1;
         trk_ctl_lock[work_line_q&LineMask] <= work_lock_q;
@@ -783,8 +807,6 @@ module gmb_trk_loop
     for (int line = 0; line < NUM_LINES; line++) begin
       loop_active[line] = active_q[line];
       loop_running[line] = (line_q[line].gear != GearIdle) && (line_q[line].gear != GearWait);
-      loop_gen[line] = line_q[line].gen;
-      loop_log2n[line] = line_q[line].log2n;
       loop_slip_pending[line] = slip_pending_q[line];
       loop_stuff_pending[line] = stuff_pending_q[line];
       trk_ctl_vcxo_word[line] = line_q[line].word;

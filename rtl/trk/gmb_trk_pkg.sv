@@ -189,15 +189,17 @@ package gmb_trk_pkg;
     bin_t [PilotsMax-1:0]                 bin_im;
   } trk_line_stat_t;
 
-  // End of one symbol, as the tags showed it
+  // End of one symbol as the tags showed it, a restart from the tags, or both.
+  // A record without a symbol carries no bins.
   typedef struct packed {
     logic [LineWidth-1:0]  line;
+    logic                  ended;
+    logic                  restart;
     logic                  measured;
     logic [PilotsMax-1:0]  take;
     logic signed [1:0]     move;
     logic                  recapture;
     logic [SeqWidth-1:0]   seq;
-    logic [GenWidth-1:0]   gen;
     logic [Log2nWidth-1:0] log2n;
     logic                  slip_pending;
     logic                  stuff_pending;

@@ -1,9 +1,11 @@
 // Symbol bookkeeping of the pilot tracker from the sample tags
 //
 // Each line keeps one open symbol from its first kept sample to its last. The
-// symbol stays measurable only while the loop is running, its generation and
+// symbol stays measurable only while the loop is active, its generation and
 // frame size hold, and no restart comes between. At the last kept sample a
 // record goes to the loop, in the same order as the Goertzel bins that follow.
+// Restarts seen in the tags travel in the same queue, so that the loop applies
+// them only after the updates of the symbols that ended before them.
 
 module gmb_trk_watch
   import gmb_pkg::*;
@@ -20,9 +22,6 @@ module gmb_trk_watch
     input gmb_sample_tag_t [SAMPLES_PER_BEAT-1:0] beat_tag,
 
     input logic      [NUM_LINES-1:0]                 loop_active,
-    input logic      [NUM_LINES-1:0]                 loop_running,
-    input logic      [NUM_LINES-1:0][  GenWidth-1:0] loop_gen,
-    input logic      [NUM_LINES-1:0][Log2nWidth-1:0] loop_log2n,
     input logic      [NUM_LINES-1:0]                 loop_slip_pending,
     input logic      [NUM_LINES-1:0]                 loop_stuff_pending,
     input logic      [NUM_LINES-1:0]                 pilot_write,
@@ -35,8 +34,7 @@ module gmb_trk_watch
     output logic         [LineIndexWidth-1:0] start_line,
     output logic         [      SeqWidth-1:0] start_seq,
     output logic signed  [               1:0] start_move,
-    output logic                              start_clear,
-    output logic         [     NUM_LINES-1:0] tag_restart
+    output logic                              start_clear
 );
 
   localparam logic [LineIndexWidth-1:0] LineMask = LineIndexWidth'(NUM_LINES - 1);
@@ -51,10 +49,19 @@ module gmb_trk_watch
     logic [Log2nWidth-1:0] log2n;
   } open_sym_t;
 
-  open_sym_t                         open_q           [NUM_LINES];
+  // The loop as it will be once it has taken every record sent so far
+  typedef struct packed {
+    logic                  running;
+    logic [GenWidth-1:0]   gen;
+    logic [Log2nWidth-1:0] log2n;
+  } loop_view_t;
+
+  open_sym_t                         open_q            [NUM_LINES];
   open_sym_t                         open_next;
+  loop_view_t                        view_q            [NUM_LINES];
+  loop_view_t                        view_next;
   logic         [LineIndexWidth-1:0] beat_line;
-  logic                              beat_restart;
+  logic                              beat_restart_sent;
   logic                              beat_end;
   trk_sym_end_t                      beat_record;
   logic                              beat_start;
@@ -78,21 +85,24 @@ module gmb_trk_watch
   // Samples of the beat in time order
   always_comb begin
     logic line_active;
-    logic line_running;
-    open_next        = open_q[beat_line&LineMask];
-    beat_restart     = 1'b0;
-    beat_end         = 1'b0;
-    beat_record      = '0;
-    beat_start       = 1'b0;
-    beat_start_seq   = '0;
-    beat_start_move  = '0;
-    beat_start_clear = 1'b0;
-    line_active      = loop_active[beat_line&LineMask];
-    line_running     = loop_running[beat_line&LineMask];
+    logic sample_restart;
+    open_next         = open_q[beat_line&LineMask];
+    view_next         = view_q[beat_line&LineMask];
+    beat_restart_sent = 1'b0;
+    beat_end          = 1'b0;
+    beat_record       = '0;
+    beat_start        = 1'b0;
+    beat_start_seq    = '0;
+    beat_start_move   = '0;
+    beat_start_clear  = 1'b0;
+    line_active       = loop_active[beat_line&LineMask];
     if (!line_active || pilot_write[beat_line&LineMask]) begin
-      open_next.open = 1'b0;
+      open_next.open    = 1'b0;
+      view_next.running = 1'b0;
     end
     for (int j = 0; j < SAMPLES_PER_BEAT; j++) begin
+      sample_restart = 1'b0;
+
       // Period start: the move that applied and the end of a pending request
       if (beat_tag[j].period_start) begin
         beat_start = 1'b1;
@@ -101,16 +111,23 @@ module gmb_trk_watch
             tag_move(beat_tag[j].ev_slip, beat_tag[j].ev_stuff, beat_tag[j].ev_stuff_refused);
         beat_start_clear = beat_tag[j].ev_slip || beat_tag[j].ev_stuff || beat_tag[j].ev_stuff_refused;
         if (beat_tag[j].ev_frame && line_active) begin
-          beat_restart = 1'b1;
+          sample_restart = 1'b1;
         end
       end
 
       // A new generation or frame size restarts a running loop
-      if (line_running &&
-          ((beat_tag[j].gen != loop_gen[beat_line&LineMask]) || (beat_tag[j].log2n != loop_log2n[beat_line&LineMask]))) begin
-        beat_restart = 1'b1;
+      if (view_next.running &&
+          ((beat_tag[j].gen != view_next.gen) || (beat_tag[j].log2n != view_next.log2n))) begin
+        sample_restart = 1'b1;
       end
-      if (beat_restart || (beat_tag[j].gen != open_next.gen) || (beat_tag[j].log2n != open_next.log2n)) begin
+
+      // A restart of a loop that is already waiting changes nothing, so only
+      // one that follows a measured symbol is sent
+      if (sample_restart) begin
+        beat_restart_sent = beat_restart_sent || view_next.running;
+        view_next.running = 1'b0;
+      end
+      if (sample_restart || (beat_tag[j].gen != open_next.gen) || (beat_tag[j].log2n != open_next.log2n)) begin
         open_next.open = 1'b0;
       end
 
@@ -132,55 +149,64 @@ module gmb_trk_watch
       // Close at the last kept sample
       if (beat_tag[j].last_kept) begin
         beat_end                  = 1'b1;
-        beat_record.line          = beat_tag[0].line;
+        beat_record.ended         = 1'b1;
         beat_record.measured      = open_next.open && (open_next.take != '0);
         beat_record.take          = open_next.take;
         beat_record.move          = open_next.move;
         beat_record.recapture     = open_next.recapture;
         beat_record.seq           = open_next.seq;
-        beat_record.gen           = open_next.gen;
         beat_record.log2n         = open_next.log2n;
         beat_record.slip_pending  = loop_slip_pending[beat_line&LineMask];
         beat_record.stuff_pending = loop_stuff_pending[beat_line&LineMask];
         open_next.open            = 1'b0;
+        if (beat_record.measured && !view_next.running) begin
+          view_next.running = 1'b1;
+          view_next.gen     = open_next.gen;
+          view_next.log2n   = open_next.log2n;
+        end
       end
     end
+
+    // A restart in the same beat as a symbol end is applied after its update.
+    // Where the restart came first the symbol is not measured, so the order
+    // makes no difference there.
+    beat_record.line    = beat_tag[0].line;
+    beat_record.restart = beat_restart_sent;
   end
 
-  // Open symbols
+  // Open symbols and the loop view
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int line = 0; line < NUM_LINES; line++) begin
         open_q[line] <= '0;
+        view_q[line] <= '0;
       end
     end else begin
       for (int line = 0; line < NUM_LINES; line++) begin
         if (beat_valid && (beat_line == LineIndexWidth'(line))) begin
           open_q[line] <= open_next;
+          view_q[line] <= view_next;
         end else if (!loop_active[line] || pilot_write[line]) begin
-          open_q[line].open <= 1'b0;
+          open_q[line].open    <= 1'b0;
+          view_q[line].running <= 1'b0;
         end
       end
     end
   end
 
-  // Records and events, one cycle later
+  // Records and period starts, one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_valid   <= 1'b0;
       start_valid <= 1'b0;
-      tag_restart <= '0;
     end else begin
-      end_valid   <= beat_valid && beat_end;
+      end_valid   <= beat_valid && (beat_end || beat_restart_sent);
       start_valid <= beat_valid && beat_start;
-      for (int line = 0; line < NUM_LINES; line++) begin
-        tag_restart[line] <= beat_valid && beat_restart && (beat_line == LineIndexWidth'(line));
-      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_valid && beat_end) begin
+    if (beat_valid && (beat_end || beat_restart_sent)) begin
       end_record <= beat_record;
     end
     if (beat_valid && beat_start) begin
