@@ -17,7 +17,7 @@ typedef __int128 wide_t;
 #define ONE_SAMPLE ((int64_t)1 << 20)
 #define HALF_SAMPLE ((int64_t)1 << 19)
 #define REQUEST_MARGIN (HALF_SAMPLE + ((int64_t)1 << 16))
-#define CAPTURE_SUM_BITS 36
+#define CAPTURE_SUM_BITS 37
 #define CAPTURE_LOG2_MAX 5
 #define MIX_ONE 256
 #define SEQ_HALF 0x8000

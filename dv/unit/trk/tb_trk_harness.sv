@@ -701,15 +701,19 @@ module tb_trk_harness
     access_busy = 1'b0;
 
     // Start the loops and the framers together
-    for (int l = 0; l < NUM_LINES; l++) begin
-      gmb_line_cfg_t cfg;
-      cfg = '0;
-      cfg.enable = 1'b1;
-      cfg.track = 1'b1;
-      cfg.log2n = Log2nWidth'(test.log2n);
-      cfg.ce = CeWidth'(test.ce);
-      ctl_line_cfg[l] <= cfg;
-      gmb_trk_config(l, 1, 1);
+    // The whole vector is written at once, because Verilator keeps only the
+    // last of several indexed nonblocking writes made in one loop.
+    begin
+      gmb_line_cfg_t [NUM_LINES-1:0] start_cfg;
+      start_cfg = '0;
+      for (int l = 0; l < NUM_LINES; l++) begin
+        start_cfg[l].enable = 1'b1;
+        start_cfg[l].track = 1'b1;
+        start_cfg[l].log2n = Log2nWidth'(test.log2n);
+        start_cfg[l].ce = CeWidth'(test.ce);
+        gmb_trk_config(l, 1, 1);
+      end
+      ctl_line_cfg <= start_cfg;
     end
     repeat (8) @(posedge clk);
     stream(test.symbols);
