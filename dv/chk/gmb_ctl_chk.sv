@@ -38,6 +38,11 @@ module gmb_ctl_chk
     input logic         fload_ctl_tbl_ack,
     input logic         ctl_fgain_tbl_valid,
     input logic         fgain_ctl_tbl_ack,
+    input logic         ctl_trk_tbl_valid,
+    input logic         trk_ctl_tbl_ack,
+
+    input logic [NUM_LINES-1:0] trk_ctl_slip,
+    input logic [NUM_LINES-1:0] trk_ctl_stuff,
 
     input logic rec_feq_valid,
     input logic irq,
@@ -45,7 +50,8 @@ module gmb_ctl_chk
     input logic [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_word
 );
 
-  localparam int unsigned TableCount = 5;
+  localparam int unsigned TableCount = 6;
+  localparam int unsigned TrkTable = 5;
   localparam int unsigned ApbWaitMax = 20;
   localparam int unsigned TeqBankBit = 5;
   localparam int unsigned LoadBankBit = LOG2N_MAX - 4;
@@ -56,6 +62,7 @@ module gmb_ctl_chk
   logic            [TableCount-1:0] tbl_valid;
   logic            [TableCount-1:0] tbl_ack;
   logic                             tbl_any_valid;
+  logic                             tbl_checked_valid;
   logic                             apb_setup;
   logic                             apb_access;
   logic                             apb_done;
@@ -63,6 +70,11 @@ module gmb_ctl_chk
   logic                             issued_q;
   logic            [ NUM_LINES-1:0] bank_outstanding_q;
   logic            [ NUM_LINES-1:0] cmd_pulse;
+  logic            [ NUM_LINES-1:0] cmd_from_write;
+  logic                             write_done_q;
+  logic            [ NUM_LINES-1:0] trk_slip_q;
+  logic            [ NUM_LINES-1:0] trk_stuff_q;
+  logic            [ NUM_LINES-1:0] track_q;
   logic                             teq_write_illegal;
   logic                             fload_write_illegal;
   logic                             fcoef_write_illegal;
@@ -74,6 +86,7 @@ module gmb_ctl_chk
   logic                             req_load_armed;
 
   assign tbl_valid = {
+    ctl_trk_tbl_valid,
     ctl_fgain_tbl_valid,
     ctl_fload_tbl_valid,
     ctl_fcoef_tbl_valid,
@@ -81,9 +94,18 @@ module gmb_ctl_chk
     ctl_teq_tbl_valid
   };
   assign tbl_ack = {
-    fgain_ctl_tbl_ack, fload_ctl_tbl_ack, fcoef_ctl_tbl_ack, ref_ctl_tbl_ack, teq_ctl_tbl_ack
+    trk_ctl_tbl_ack,
+    fgain_ctl_tbl_ack,
+    fload_ctl_tbl_ack,
+    fcoef_ctl_tbl_ack,
+    ref_ctl_tbl_ack,
+    teq_ctl_tbl_ack
   };
   assign tbl_any_valid = |tbl_valid;
+
+  // The tracker judges its own words, so a refused access of its window has
+  // already been forwarded
+  assign tbl_checked_valid = |(tbl_valid & ~(TableCount'(1) << TrkTable));
 
   assign apb_setup = psel && !penable;
   assign apb_access = psel && penable;
@@ -153,19 +175,36 @@ module gmb_ctl_chk
       issued_q <= 1'b0;
     end else if (apb_done) begin
       issued_q <= 1'b0;
-    end else if (tbl_any_valid) begin
+    end else if (tbl_checked_valid) begin
       issued_q <= 1'b1;
     end
   end
 
   a_refused_not_forwarded :
-  assert property (apb_done && pslverr |-> !issued_q && !tbl_any_valid);
+  assert property (apb_done && pslverr |-> !issued_q && !tbl_checked_valid);
 
   a_refused_no_command :
-  assert property (apb_done && pslverr |=> cmd_pulse == '0);
+  assert property (apb_done && pslverr |=> cmd_from_write == '0);
+
+  // Sources of a command pulse, one cycle back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_done_q <= 1'b0;
+      trk_slip_q   <= '0;
+      trk_stuff_q  <= '0;
+      track_q      <= '0;
+    end else begin
+      write_done_q <= apb_done && pwrite && !pslverr;
+      trk_slip_q   <= trk_ctl_slip;
+      trk_stuff_q  <= trk_ctl_stuff;
+      for (int line = 0; line < NUM_LINES; line++) begin
+        track_q[line] <= ctl_line_cfg[line].track;
+      end
+    end
+  end
 
   a_refused_keeps_config :
-  assert property (apb_done && pslverr && pwrite |=> $stable(ctl_line_cfg) && $stable(vcxo_word));
+  assert property (apb_done && pslverr && pwrite |=> $stable(ctl_line_cfg));
 
   // Table writes against the state of the line
   always_comb begin
@@ -222,6 +261,12 @@ module gmb_ctl_chk
     assign cmd_pulse[line] = cmd.slip || cmd.stuff || cmd.bank_switch || cmd.offset_load ||
         cmd.ref_send || cmd.load_swap_arm || cmd.soft_reset;
 
+    // Slips and stuffs may also come from the tracker, even beside a refused
+    // write, so only the rest of the pulse needs an accepted write
+    assign cmd_from_write[line] = cmd.bank_switch || cmd.offset_load || cmd.ref_send ||
+        cmd.load_swap_arm || cmd.soft_reset ||
+        (cmd.slip && !trk_slip_q[line]) || (cmd.stuff && !trk_stuff_q[line]);
+
     // A switch is outstanding from its pulse until the TEQ reports it. A soft
     // reset ends it here, which can only make the checks below weaker.
     always_ff @(posedge clk or negedge rst_n) begin
@@ -256,11 +301,24 @@ module gmb_ctl_chk
     a_load_swap_legal :
     assert property (cmd.load_swap_arm |-> !feq_ctl_load_armed[line]);
 
+    // The tracker's words keep coming while its line tracks
+    a_refused_keeps_vcxo :
+    assert property (apb_done && pslverr && pwrite && !ctl_line_cfg[line].track |=> $stable(
+        vcxo_word[line]
+    ));
+
     a_pulse_one_cycle :
     assert property (cmd_pulse[line] |=> !cmd_pulse[line]);
 
     a_pulse_after_write :
-    assert property (cmd_pulse[line] |-> $past(apb_done && pwrite && !pslverr));
+    assert property (cmd_from_write[line] |-> write_done_q);
+
+    a_tracker_owns_moves :
+    assert property (track_q[line] |-> (!cmd.slip || trk_slip_q[line]) &&
+                                       (!cmd.stuff || trk_stuff_q[line]));
+
+    c_tracker_move :
+    cover property (track_q[line] && (cmd.slip || cmd.stuff));
   end
 
   // Outputs out of reset
@@ -308,6 +366,10 @@ bind gmb_ctl gmb_ctl_chk #(
     .fload_ctl_tbl_ack  (fload_ctl_tbl_ack),
     .ctl_fgain_tbl_valid(ctl_fgain_tbl_valid),
     .fgain_ctl_tbl_ack  (fgain_ctl_tbl_ack),
+    .ctl_trk_tbl_valid  (ctl_trk_tbl_valid),
+    .trk_ctl_tbl_ack    (trk_ctl_tbl_ack),
+    .trk_ctl_slip       (trk_ctl_slip),
+    .trk_ctl_stuff      (trk_ctl_stuff),
     .rec_feq_valid      (rec_feq_valid),
     .irq                (irq),
     .vcxo_word          (vcxo_word)
