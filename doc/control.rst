@@ -177,14 +177,17 @@ accepted in that cycle. An accepted request leaves on ``ctl_line_cmd`` in the
 next cycle, exactly as a ``CMD`` write would, and sets our pending flag. Any
 other request is dropped, and we keep no record of it.
 
-The tracker itself holds a request pending until a period start shows a slip,
-a stuff or a refused stuff. A request dropped because a firmware slip or stuff
-was already pending is therefore cleared by that command's own event. One
-dropped for the correlator's hold stays pending in the tracker until another
-move shows or its loop restarts, and the tracker asks for nothing meanwhile.
-This is what we want during a correlation job, whose passes must not see the
-window move, but firmware should restart the loop (a pilot register write)
-after the job if the tracker's ``STATUS`` still shows a pending request.
+The tracker keeps each request pending until the period start where it should
+apply shows a slip, a stuff or a refused stuff, and gives up on it at the
+period start after that one (see the pilot tracker document, section "Slip
+and stuff requests"). A request dropped because a firmware slip or stuff was
+already pending is cleared by that command's event if it shows where ours
+should have applied, and one period later otherwise. A request dropped for
+the correlator's hold is forgotten in the same way, and the tracker may then
+ask again. During a long
+correlation job it keeps asking about every third symbol while its timing is
+off by more than half a sample, and we drop each of those requests, so the
+window stays still for the job's passes.
 
 A tracker request may meet a firmware ``CMD`` or ``OFFSET`` write that is
 accepted in the same cycle. Both then leave in one pulse, as if they had been
@@ -346,4 +349,10 @@ within 20 cycles of its setup phase), the table handshakes (one valid at a
 time, held with a stable request until the ack, one ack per request, within
 16 cycles), that a refused transfer raises no table valid and no command
 pulse, that every forwarded table write is legal against the state of its
-line, and that every command pulse is legal when it leaves.
+line, and that every command pulse is legal when it leaves. The tracker's
+window is checked for its handshake only, because the tracker refuses an
+access after it has been forwarded. A slip or stuff pulse must follow an
+accepted APB write or a tracker request of the same kind in the cycle before,
+and while TRACK is set only the tracker request will do. The other command
+bits always need an accepted write, and a refused write may share its cycle
+with a tracker request, whose slip or stuff then leaves alone.

@@ -269,6 +269,8 @@ A symbol is measured when all of these hold:
   idle,
 * one generation and one ``log2n`` hold throughout the symbol,
 * its tags do not show ``ev_frame``,
+* none of its kept samples was dropped at the Goertzel queue (see
+  `Throughput`_),
 * at least one pilot takes part.
 
 A pilot takes part when it is valid at the symbol's first kept sample (see
@@ -390,21 +392,35 @@ Slip and stuff requests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A request is a one-cycle pulse on ``trk_ctl_slip`` or ``trk_ctl_stuff``, and
-the pending flag rises with it. It is pending from then until the tracker sees
-a period start of the line whose tag shows ``ev_slip``, ``ev_stuff`` or
-``ev_stuff_refused``, and no new request is made meanwhile. Any of the three
-clears it, because control may have passed on a firmware request in place of
-ours. A refused stuff is simply asked for again at a later symbol if T is
-still too late. With CE = 0 and no offset every stuff is refused, and the
-VCXO alone brings T back.
+the pending flag rises with it. A request leaves after the symbol's last kept
+sample, when the next period has already begun, so the request that the
+update of symbol q makes should apply at the period start of symbol q + 2. The
+flag is cleared by the first of these:
 
-A request leaves after the symbol's last kept sample, when the next period
-has already begun, so it applies one period later, at the symbol after next.
-The tracker can therefore make at most one request every two symbols. This is
-the case of the design review where a slip landed a symbol late and was asked
-for twice, and the pending rule is what keeps the second request away. The
-decision in step 11 uses the pending state at the symbol's last kept sample,
-so the outcome does not depend on how fast the sequencer runs.
+* the period start of symbol q + 2, if its tag shows ``ev_slip``,
+  ``ev_stuff`` or ``ev_stuff_refused``,
+* the period start of symbol q + 3, whatever its tag shows,
+* a restart of the loop, or the loop going idle.
+
+Sequence numbers are compared modulo 2^16, and period starts of other symbols
+leave the flag alone. Any of the three events clears it at q + 2, because
+control may have passed on a firmware request in place of ours. A refused
+stuff is simply asked for again at a later symbol if T is still too late. With
+CE = 0 and no offset every stuff is refused, and the VCXO alone brings T back.
+
+Control drops a request that meets a pending slip or stuff, the correlator's
+hold or a soft reset of the line. Such a request shows nothing at q + 2, and
+we give up on it one period later so that the loop can ask again. For
+example, a slip requested by the update of symbol 40 during a correlation job
+is still pending at the update of symbol 42, is forgotten at the period start
+of symbol 43, and the update of symbol 43 may request it again if T is still
+beyond the limit.
+
+The tracker makes at most one request every two symbols. This is the case of
+the design review where a slip landed a symbol late and was asked for twice,
+and the pending flag is what keeps the second request away. The decision in
+step 11 uses the pending state at the symbol's last kept sample, so the
+outcome does not depend on how fast the sequencer runs.
 
 Rotor slope
 ~~~~~~~~~~~
@@ -644,6 +660,12 @@ made with ``TRACK`` clear, since they restart the loop.
      - RO
      - 0
      - [15:0] measured symbols since the loop left idle, saturating
+   * - 27
+     - ``DROPS``
+     - RO
+     - 0
+     - [15:0] kept samples dropped at the Goertzel queue, saturating,
+       cleared only by reset
    * - 32 to 39
      - ``COS0``, ``SIN0``, ``COS1``, ``SIN1``
      - RO
@@ -729,6 +751,19 @@ takes exactly 8 cycles, and the line card's four lines take 8 of every 11.
 The two bins of each pilot are four more operations at the end of a symbol,
 which the queue absorbs.
 
+At the contracted sample rate the queue never fills. When the AFE runs above
+its contract, the TEQ can deliver a beat every 8 cycles in the CPE and every
+2 cycles in the line card. The CPE then leaves no time for the bins, and in
+the line card the recursion can't follow one line at that rate. A beat that finds
+the queue full is dropped whole and its kept samples are counted in
+``DROPS``. Its symbol is not measured, so no update comes from it, and a
+symbol whose last kept sample was dropped sends neither a record nor bins.
+The next beat of the line that enters the queue starts both pilot states from
+zero, because the bound on the state holds only over the samples of one
+symbol. The core shows the tracker kept samples only of lines with
+``ENABLE`` and ``TRACK`` set, so a burst on a line that does not track can't
+take queue entries from one that does.
+
 The per-symbol steps run on a shared sequencer with one 17 x 17 multiplier,
 used column by column for the wide products, and one phase CORDIC at two
 cycles per step. A symbol takes about 250 cycles. The shortest symbol in the
@@ -772,6 +807,14 @@ previous text:
   the input term into the product sum. Neither changes a result.
 * The capture sums S_p are 37 bits wide, not 36, because 32 residuals of up
   to 2^31 need 37 bits.
+* A request made by the update of symbol q is forgotten at the period start
+  of symbol q + 3 whatever its tag shows, and only the period start of
+  symbol q + 2 can clear it through ``ev_slip``, ``ev_stuff`` or
+  ``ev_stuff_refused``. Before, a request that control dropped stayed pending
+  until a restart.
+* A beat that finds the Goertzel queue full is dropped and its kept samples
+  are counted in the new ``DROPS`` register (word 27). Its symbol is not
+  measured, and the next beat of the line starts the pilot states from zero.
 * A restart from the tags follows the update of the symbol that ended before
   it, and a pilot write or a change of ``track`` or ``enable`` takes effect at
   once. The lock step counts the symbol on which the loop enters the narrow

@@ -18,9 +18,8 @@ module gmb_trk_gz_chk
   localparam logic signed [RESULT_WIDTH-1:0] StateLimit = RESULT_WIDTH'(1) <<< 48;
   localparam logic signed [RESULT_WIDTH-1:0] BinLimit = RESULT_WIDTH'(1) <<< (BinWidth - 1);
 
-  queue_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) gz_valid |-> gz_ready)
-  else $error("Goertzel queue refused a kept sample");
+  queue_full_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) gz_valid && !gz_ready);
 
   state_within_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -41,35 +40,114 @@ module gmb_trk_chk
   import gmb_pkg::*;
   import gmb_trk_pkg::*;
 #(
-    parameter int unsigned NUM_LINES       = 1,
-    parameter int unsigned FILL_WIDTH      = 4,
-    parameter int unsigned BINS_FILL_WIDTH = 3
+    parameter  int unsigned NUM_LINES        = 1,
+    parameter  int unsigned SAMPLES_PER_BEAT = 2,
+    parameter  int unsigned FILL_WIDTH       = 4,
+    parameter  int unsigned BINS_FILL_WIDTH  = 3,
+    localparam int unsigned LineIndexWidth   = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1
 ) (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input logic           [      NUM_LINES-1:0]                 loop_active,
-    input logic           [      NUM_LINES-1:0]                 loop_running,
-    input logic           [      NUM_LINES-1:0]                 loop_slip_pending,
-    input logic           [      NUM_LINES-1:0]                 loop_stuff_pending,
-    input trk_line_stat_t [      NUM_LINES-1:0]                 loop_stat,
-    input logic           [      NUM_LINES-1:0]                 trk_ctl_slip,
-    input logic           [      NUM_LINES-1:0]                 trk_ctl_stuff,
-    input logic           [      NUM_LINES-1:0][SlopeWidth-1:0] trk_ctl_slope,
-    input logic           [      NUM_LINES-1:0]                 trk_ctl_vcxo_update,
-    input logic           [      NUM_LINES-1:0]                 trk_ctl_lock,
-    input logic           [      NUM_LINES-1:0]                 trk_ctl_lock_lost,
-    input logic                                                 record_push,
-    input logic                                                 record_ready,
-    input logic                                                 record_pop,
-    input trk_sym_end_t                                         record,
-    input logic                                                 bins_push,
-    input logic                                                 bins_ready,
-    input logic           [     FILL_WIDTH-1:0]                 record_fill,
-    input logic           [BINS_FILL_WIDTH-1:0]                 bins_fill
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   beat_valid,
+    input gmb_sample_tag_t [SAMPLES_PER_BEAT-1:0]                 beat_tag,
+    input logic                                                   beat_dropped,
+    input logic            [       NUM_LINES-1:0][DropsWidth-1:0] drop_count,
+    input logic            [       NUM_LINES-1:0]                 loop_active,
+    input logic            [       NUM_LINES-1:0]                 loop_running,
+    input logic            [       NUM_LINES-1:0]                 loop_slip_pending,
+    input logic            [       NUM_LINES-1:0]                 loop_stuff_pending,
+    input trk_line_stat_t  [       NUM_LINES-1:0]                 loop_stat,
+    input logic            [       NUM_LINES-1:0]                 trk_ctl_slip,
+    input logic            [       NUM_LINES-1:0]                 trk_ctl_stuff,
+    input logic            [       NUM_LINES-1:0][SlopeWidth-1:0] trk_ctl_slope,
+    input logic            [       NUM_LINES-1:0]                 trk_ctl_vcxo_update,
+    input logic            [       NUM_LINES-1:0]                 trk_ctl_lock,
+    input logic            [       NUM_LINES-1:0]                 trk_ctl_lock_lost,
+    input logic                                                   record_push,
+    input logic                                                   record_ready,
+    input logic                                                   record_pop,
+    input trk_sym_end_t                                           record,
+    input logic                                                   bins_push,
+    input logic                                                   bins_ready,
+    input logic            [      FILL_WIDTH-1:0]                 record_fill,
+    input logic            [ BINS_FILL_WIDTH-1:0]                 bins_fill
 );
 
   localparam logic signed [SlopeWidth-1:0] SlopeLimit = SlopeWidth'(1) <<< 30;
   localparam logic signed [TimingWidth-1:0] TimingLimit = TimingWidth'(1) <<< TimingLimitLog2;
+  localparam logic [LineIndexWidth-1:0] LineMask = LineIndexWidth'(NUM_LINES - 1);
+
+  logic [NUM_LINES-1:0] lost_q;
+  logic [NUM_LINES-1:0] lost_next;
+  logic [LineIndexWidth-1:0] beat_line;
+  logic beat_last;
+  logic beat_symbol_lost;
+  logic [NUM_LINES-1:0] drop_line;
+
+  // Our own view of which symbols lost a sample at the Goertzel queue
+  assign beat_line = LineIndexWidth'(beat_tag[0].line) & LineMask;
+
+  always_comb begin
+    logic lost;
+    lost_next        = lost_q;
+    lost             = lost_q[beat_line];
+    beat_last        = 1'b0;
+    beat_symbol_lost = 1'b0;
+    for (int j = 0; j < SAMPLES_PER_BEAT; j++) begin
+      if (beat_tag[j].keep) begin
+        if (beat_tag[j].first_kept) begin
+          lost = 1'b0;
+        end
+        if (beat_dropped) begin
+          lost = 1'b1;
+        end
+        if (beat_tag[j].last_kept) begin
+          beat_last        = 1'b1;
+          beat_symbol_lost = lost;
+        end
+      end
+    end
+    if (beat_valid) begin
+      lost_next[beat_line] = lost;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= '0;
+    end else begin
+      lost_q <= lost_next;
+    end
+  end
+
+  always_comb begin
+    drop_line = '0;
+    if (beat_valid && beat_dropped) begin
+      drop_line[beat_line] = 1'b1;
+    end
+  end
+
+  // A symbol that lost a sample is never measured, and one that lost its last
+  // sample has no bins and so no record
+  dropped_symbol_not_measured :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_last && beat_symbol_lost |=>
+      !(record_push && record.ended && record.measured))
+  else $error("a symbol with a dropped sample was measured");
+
+  dropped_last_no_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_last && beat_dropped |=> !(record_push && record.ended))
+  else $error("a symbol whose last sample was dropped sent a record");
+
+  drop_needs_kept_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_dropped |-> beat_valid &&
+      ((beat_tag[0].keep) || (beat_tag[SAMPLES_PER_BEAT-1].keep)))
+  else $error("a beat without kept samples was dropped");
+
+  dropped_symbol_seen :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_last && beat_symbol_lost && !beat_dropped);
 
   // Records and bins pair up in order, so bins never run ahead
   record_never_lost :
@@ -162,6 +240,20 @@ module gmb_trk_chk
         (loop_stat[line].timing <= TimingLimit) && (loop_stat[line].timing >= -TimingLimit))
     else $error("line %0d: timing %0d beyond 2^27", line, loop_stat[line].timing);
 
+    // Every dropped beat is counted until the count saturates
+    drops_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drop_line[line] |=> (drop_count[line] > $past(
+        drop_count[line]
+    )) || (drop_count[line] == '1))
+    else $error("line %0d: dropped samples not counted", line);
+
+    drops_only_grow :
+    assert property (@(posedge clk) disable iff (!rst_n) !drop_line[line] |=> $stable(
+        drop_count[line]
+    ))
+    else $error("line %0d: drop count changed without a drop", line);
+
     slip_seen :
     cover property (@(posedge clk) disable iff (!rst_n) trk_ctl_slip[line]);
 
@@ -191,12 +283,17 @@ bind gmb_trk_goertzel gmb_trk_gz_chk #(
 );
 
 bind gmb_trk gmb_trk_chk #(
-    .NUM_LINES      (NUM_LINES),
-    .FILL_WIDTH     (RecordFillWidth),
-    .BINS_FILL_WIDTH(BinsFillWidth)
+    .NUM_LINES       (NUM_LINES),
+    .SAMPLES_PER_BEAT(SAMPLES_PER_BEAT),
+    .FILL_WIDTH      (RecordFillWidth),
+    .BINS_FILL_WIDTH (BinsFillWidth)
 ) u_trk_chk (
     .clk                (clk),
     .rst_n              (rst_n),
+    .beat_valid         (teq_buf_valid),
+    .beat_tag           (teq_buf_beat.tag[SAMPLES_PER_BEAT-1:0]),
+    .beat_dropped       (gz_drop),
+    .drop_count         (drop_count_q),
     .loop_active        (loop_active),
     .loop_running       (loop_running),
     .loop_slip_pending  (loop_slip_pending),

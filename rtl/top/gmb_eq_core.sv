@@ -304,8 +304,9 @@ module gmb_eq_core
 
   // Tracker input
   // Only lines that track show kept samples to the tracker. Its Goertzel queue
-  // is sized for the contracted sample rate, and a burst above that rate on a
-  // line that does not track would otherwise overflow it for nothing.
+  // is shared by all lines and drops beats when full, so a burst above the
+  // contracted rate on a line that does not track would otherwise cost the
+  // tracking lines their symbols.
   always_comb begin
     teq_trk_beat = teq_buf_beat;
     for (int slot = 0; slot < SamplesPerBeatMax; slot++) begin

@@ -37,6 +37,8 @@ module gmb_trk
 );
 
   localparam int unsigned LineIndexWidth = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1;
+  localparam logic [LineIndexWidth-1:0] LineMask = LineIndexWidth'(NUM_LINES - 1);
+  localparam int unsigned KeptCountWidth = $clog2(SAMPLES_PER_BEAT + 1);
   localparam int unsigned BinsDepth = 4;
   localparam int unsigned BinsFillWidth = $clog2(BinsDepth + 1);
 
@@ -61,6 +63,12 @@ module gmb_trk
   logic                                                 gz_valid;
   gz_entry_t                                            gz_entry;
   logic                                                 gz_ready;
+  logic                                                 gz_drop;
+  logic           [ LineIndexWidth-1:0]                 gz_line;
+  logic           [      NUM_LINES-1:0]                 gz_fresh_q;
+  logic           [ KeptCountWidth-1:0]                 gz_kept_count;
+  logic           [       DropsWidth:0]                 drop_sum;
+  logic           [      NUM_LINES-1:0][DropsWidth-1:0] drop_count_q;
   coef_t          [      NUM_LINES-1:0][ PilotsMax-1:0] coef_cos;
   coef_t          [      NUM_LINES-1:0][ PilotsMax-1:0] coef_sin;
   logic                                                 bin_valid;
@@ -120,6 +128,7 @@ module gmb_trk
       .trk_ctl_tbl_rsp  (trk_ctl_tbl_rsp),
       .loop_stat        (loop_stat),
       .coef             (coef),
+      .drop_count       (drop_count_q),
       .loop_cfg         (loop_cfg),
       .pilot_write      (pilot_write)
   );
@@ -138,16 +147,45 @@ module gmb_trk
   );
 
   // Kept samples to the Goertzel engine
+  assign gz_line = LineIndexWidth'(teq_buf_beat.tag[0].line);
+
   always_comb begin
+    logic fresh;
     gz_valid = 1'b0;
     gz_entry = '0;
     gz_entry.line = teq_buf_beat.tag[0].line;
+    gz_kept_count = '0;
+    fresh = gz_fresh_q[gz_line&LineMask];
     for (int j = 0; j < SAMPLES_PER_BEAT; j++) begin
       gz_entry.sample[j].kept = teq_buf_beat.tag[j].keep;
-      gz_entry.sample[j].first = teq_buf_beat.tag[j].first_kept;
+      gz_entry.sample[j].first = teq_buf_beat.tag[j].first_kept ||
+          (fresh && teq_buf_beat.tag[j].keep);
       gz_entry.sample[j].last = teq_buf_beat.tag[j].last_kept;
       gz_entry.sample[j].value = teq_buf_beat.sample[j];
       gz_valid = gz_valid || (teq_buf_valid && teq_buf_beat.tag[j].keep);
+      gz_kept_count = gz_kept_count + KeptCountWidth'(teq_buf_beat.tag[j].keep);
+      if (teq_buf_beat.tag[j].keep) begin
+        fresh = 1'b0;
+      end
+    end
+  end
+
+  // Above the contracted rate the queue can fill. We drop the whole beat and
+  // count its kept samples, and the watcher keeps the symbol from being
+  // measured. The next beat of the line that gets in starts its states from
+  // zero, because the recursion is bounded only over one symbol.
+  assign gz_drop  = gz_valid && !gz_ready;
+  assign drop_sum = {1'b0, drop_count_q[gz_line&LineMask]} + (DropsWidth + 1)'(gz_kept_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gz_fresh_q   <= '0;
+      drop_count_q <= '0;
+    end else if (gz_valid) begin
+      gz_fresh_q[gz_line&LineMask] <= gz_drop;
+      if (gz_drop) begin
+        drop_count_q[gz_line&LineMask] <= drop_sum[DropsWidth] ? '1 : drop_sum[DropsWidth-1:0];
+      end
     end
   end
 
@@ -183,6 +221,7 @@ module gmb_trk
       .clk               (clk),
       .rst_n             (rst_n),
       .beat_valid        (teq_buf_valid),
+      .beat_dropped      (gz_drop),
       .beat_tag          (teq_buf_beat.tag[SAMPLES_PER_BEAT-1:0]),
       .loop_active       (loop_active),
       .loop_slip_pending (loop_slip_pending),

@@ -64,6 +64,9 @@ module gmb_trk_loop
   localparam timing_t OneSample = timing_t'(1) <<< SampleShift;
   localparam timing_t RequestLimit = (timing_t'(1) <<< PiClampLog2) + (timing_t'(1) <<< 16);
 
+  // A request from the update of symbol q applies at the period start of q + 2
+  localparam logic [SeqWidth-1:0] RequestApplyDistance = 2;
+
   typedef logic signed [FreqWidth-1:0] freq_t;
   typedef logic signed [VcxoWidth-1:0] word_t;
   typedef logic signed [ErrorWidth-1:0] error_t;
@@ -123,6 +126,8 @@ module gmb_trk_loop
   logic           [      NUM_LINES-1:0] active_q;
   logic           [      NUM_LINES-1:0] slip_pending_q;
   logic           [      NUM_LINES-1:0] stuff_pending_q;
+  logic           [       SeqWidth-1:0] request_seq_q        [NUM_LINES];
+  logic                                 request_over;
   logic           [      NUM_LINES-1:0] abort_q;
   logic           [      NUM_LINES-1:0] restart;
   logic           [      NUM_LINES-1:0] restart_now;
@@ -694,6 +699,12 @@ module gmb_trk_loop
     restart = restart_now | restart_queued;
   end
 
+  // Only the period start where the request should apply can show it. One
+  // that control dropped shows nothing there, so we give up on it at the next
+  // period start, or the loop would wait for it until a restart.
+  assign request_over = ((start_seq == request_seq_q[start_line&LineMask]) && start_clear) ||
+      (start_seq == request_seq_q[start_line&LineMask] + SeqWidth'(1));
+
   // Line state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -701,6 +712,7 @@ module gmb_trk_loop
         line_q[line] <= '0;
         period_seq_q[line] <= '0;
         period_move_q[line] <= '0;
+        request_seq_q[line] <= '0;
       end
       active_q            <= '0;
       slip_pending_q      <= '0;
@@ -722,7 +734,7 @@ module gmb_trk_loop
       if (start_valid) begin
         period_seq_q[start_line&LineMask]  <= start_seq;
         period_move_q[start_line&LineMask] <= start_move;
-        if (start_clear) begin
+        if (request_over) begin
           slip_pending_q[start_line&LineMask]  <= 1'b0;
           stuff_pending_q[start_line&LineMask] <= 1'b0;
         end
@@ -741,6 +753,9 @@ module gmb_trk_loop
         trk_ctl_vcxo_update[work_line_q&LineMask] <= 1'b1;
         trk_ctl_lock[work_line_q&LineMask] <= work_lock_q;
         trk_ctl_lock_lost[work_line_q&LineMask] <= work_lock_lost_q;
+        if (work_slip_q || work_stuff_q) begin
+          request_seq_q[work_line_q&LineMask] <= work_seq_q + RequestApplyDistance;
+        end
         if (work_slip_q) begin
           slip_pending_q[work_line_q&LineMask] <= 1'b1;
           trk_ctl_slip[work_line_q&LineMask]   <= 1'b1;

@@ -26,6 +26,7 @@ package gmb_trk_pkg;
   localparam int unsigned LockCountWidth = 8;
   localparam int unsigned ThreshWidth = 27;
   localparam int unsigned SymbolsWidth = 16;
+  localparam int unsigned DropsWidth = 16;
   localparam int unsigned CaptureSumWidth = PhaseWidth + CaptureLog2Max;
 
   // Timing and integrator limits, in 2^-20 sample and 2^-16 VCXO LSB
@@ -79,6 +80,7 @@ package gmb_trk_pkg;
   localparam int unsigned RegPhase0 = 21;
   localparam int unsigned RegError0 = 23;
   localparam int unsigned RegSymbols = 25;
+  localparam int unsigned RegDrops = 27;
   localparam int unsigned RegCos0 = 32;
   localparam int unsigned RegRecip0 = 40;
   localparam int unsigned RegBin0 = 44;

@@ -14,8 +14,9 @@ module gmb_trk_regs
     output logic         trk_ctl_tbl_ack,
     output gmb_tbl_rsp_t trk_ctl_tbl_rsp,
 
-    input trk_line_stat_t [NUM_LINES-1:0]                loop_stat,
-    input trk_coef_t      [NUM_LINES-1:0][PilotsMax-1:0] coef,
+    input trk_line_stat_t [NUM_LINES-1:0]                 loop_stat,
+    input trk_coef_t      [NUM_LINES-1:0][ PilotsMax-1:0] coef,
+    input logic           [NUM_LINES-1:0][DropsWidth-1:0] drop_count,
 
     output trk_line_cfg_t [NUM_LINES-1:0] loop_cfg,
     output logic          [NUM_LINES-1:0] pilot_write
@@ -120,6 +121,7 @@ module gmb_trk_regs
       RegPhase0, RegPhase0 + 1: read_word = stat_now.phase[req_word[0]^1'b1];
       RegError0, RegError0 + 1: read_word = word_t'(signed'(stat_now.error[req_word[0]^1'b1]));
       RegSymbols: read_word[SymbolsWidth-1:0] = stat_now.symbols;
+      RegDrops: read_word[DropsWidth-1:0] = drop_count[req_line&LineMask];
       default: begin
         if ((int'(req_word) >= RegCos0) && (int'(req_word) < RegRecip0)) begin
           // COS and SIN of both pilots, low word first

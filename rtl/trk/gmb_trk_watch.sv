@@ -19,6 +19,7 @@ module gmb_trk_watch
     input logic rst_n,
 
     input logic                                   beat_valid,
+    input logic                                   beat_dropped,
     input gmb_sample_tag_t [SAMPLES_PER_BEAT-1:0] beat_tag,
 
     input logic      [NUM_LINES-1:0]                 loop_active,
@@ -146,8 +147,14 @@ module gmb_trk_watch
         end
       end
 
-      // Close at the last kept sample
-      if (beat_tag[j].last_kept) begin
+      // A sample lost at the Goertzel queue spoils its symbol
+      if (beat_dropped && beat_tag[j].keep) begin
+        open_next.open = 1'b0;
+      end
+
+      // Close at the last kept sample. A symbol whose last sample was dropped
+      // has no bins, so it gets no record either.
+      if (beat_tag[j].last_kept && !beat_dropped) begin
         beat_end                  = 1'b1;
         beat_record.ended         = 1'b1;
         beat_record.measured      = open_next.open && (open_next.take != '0);
