@@ -43,5 +43,10 @@ TESTS_TRACK := \
 	track:1 \
 	track:2
 
+# A line-card symbol at N = 4,096 and CE = 640 lasts 52,096 cycles. Lock may
+# take up to 104 symbols and 40 more are judged after it, so the tracking tests
+# need about 7.9 million cycles at worst.
+TB_PLUSARGS_track := +MAX_CYCLES=9000000
+
 TESTS_CPE := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK)
 TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK) track_lines:1
