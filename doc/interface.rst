@@ -570,9 +570,10 @@ TRACK hands the line's timing over to it:
 * A request is carried out only if no slip or stuff of the line is pending,
   ``COR_STATUS.BUSY`` is clear and no soft reset of the line is accepted in
   the same cycle. Otherwise it is dropped without a status bit. The tracker
-  counts its request as pending until a period start of the line shows a
-  slip, a stuff or a refused stuff, so after a dropped request it makes no
-  new one until such a period start comes or its loop restarts.
+  counts its request as pending until the period start where it should apply
+  shows a slip, a stuff or a refused stuff, and forgets it one period later
+  otherwise (see the pilot tracker document, section "Slip and stuff
+  requests").
 * ``CMD.SLIP`` and ``CMD.STUFF`` are refused with PSLVERR, so firmware and
   tracker never race for the window. A soft reset and the other command bits
   are accepted as usual.
@@ -1158,8 +1159,8 @@ follows.
    * - Tracker request while a slip or stuff of the line is pending, while
        ``COR_STATUS.BUSY``, or in the cycle a soft reset of the line is
        accepted
-     - dropped without a status bit, and the tracker keeps it pending (see
-       `Pilot tracking`_)
+     - dropped without a status bit, and the tracker forgets it one period
+       after it should have applied (see `Pilot tracking`_)
    * - Tracker request in the cycle of an accepted ``CMD`` write without
        SOFT_RESET, or of an accepted ``OFFSET`` write
      - both are carried out, as if written together

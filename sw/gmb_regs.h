@@ -248,6 +248,8 @@
 #define GMB_TRK_ERROR1 0x00660u
 #define GMB_TRK_ERROR(pilot) (GMB_TRK_ERROR0 + (unsigned)(pilot) * 4u)
 #define GMB_TRK_SYMBOLS 0x00664u
+#define GMB_TRK_DROPS 0x0066Cu
+#define GMB_TRK_DROPS_MASK 0x0000FFFFu
 #define GMB_TRK_COS0 0x00680u
 #define GMB_TRK_SIN0 0x00688u
 #define GMB_TRK_COS1 0x00690u
