@@ -219,11 +219,15 @@ test-summary:
 	echo "$$passed passed, $$failed failed" $(if $(SUMMARY),| tee $(SUMMARY)); \
 	[[ $$failed == 0 ]]
 
-# Implementation noise per FFT size, from the noise test of each build
+# Implementation noise per FFT size, with loaded coefficients and with
+# coefficients the FEQ trained, held and adapting
 .PHONY: noise
-noise: $(foreach build,$(BUILDS),$(TEST_DIR)/$(build)/noise-1.result)
+NOISE_TESTS := noise noise_trained
+noise: $(foreach build,$(BUILDS),$(foreach test,$(NOISE_TESTS),$(TEST_DIR)/$(build)/$(test)-1.result))
 	@for build in $(BUILDS); do \
-		grep -h 'GMB-NOISE' $(TEST_DIR)/$$build/noise-1.log | sed "s/^/$$build: /"; \
+		for test in $(NOISE_TESTS); do \
+			grep -h 'GMB-NOISE' $(TEST_DIR)/$$build/$$test-1.log | sed "s/^/$$build: /"; \
+		done; \
 	done
 	@for result in $^; do [[ "$$(cat $$result)" == passed ]] || { echo "FAIL $$result"; exit 1; }; done
 

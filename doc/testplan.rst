@@ -186,6 +186,23 @@ on 8 cores.
        ``GMB-NOISE log2n=<L> worst_db=<x>`` and must be at least 60 dB.
      - as ``sizes``
      - implementation noise target
+   * - ``noise_trained``
+     - The noise target again with coefficients that the FEQ trained itself.
+       At each size one line (in turn through the line card's lines) averages
+       four periodic symbols through the loaded TEQ and a flat or six-tap loop
+       at 60 dB, then gets its reference symbol. At least three random 16-QAM
+       symbols run on the held coefficients, and as many again with
+       ``CTRL.ADAPT`` and STEP 0. The double-precision path takes, tone by tone
+       and symbol by symbol, the coefficient that the model holds, which the
+       bit-exact demapper check proves equal to the block's, so training error
+       and LMS drift stay out of the figure. Each mode prints
+       ``GMB-NOISE-TRAINED log2n=<L> mode=<trained|adapting> worst_db=<x>``
+       and must reach 60 dB with every loaded tone of every symbol measured.
+       Every decision must equal the transmitted point, and 64 sampled
+       coefficients are read back after each mode, at least half of which
+       must have moved while adapting.
+     - ``decision_against_transmitter``
+     - implementation noise target
    * - ``slip_bank``
      - Slips and stuffs by command at CE = 0 and CE = 1,280, a slip with a
        TEQ bank switch in one write and in two writes of the same period, an

@@ -78,6 +78,7 @@ static struct {
 static struct {
   double signal[GMB_M_LINES_MAX][NOISE_SIZES][GMB_TONES_MAX];
   double noise[GMB_M_LINES_MAX][NOISE_SIZES][GMB_TONES_MAX];
+  long beats[NOISE_SIZES];
 } stats;
 
 /* Adaptation and training arithmetic */
@@ -720,6 +721,7 @@ int gmb_m_dmp_beat(int line, int tuser, int zr, int zi, int er, int ei, int last
     int size = beat->log2n - GMB_M_LOG2N_MIN;
     stats.signal[line][size][tone] += beat->ideal_re * beat->ideal_re + beat->ideal_im * beat->ideal_im;
     stats.noise[line][size][tone] += dr * dr + di * di;
+    stats.beats[size]++;
   }
   return 0;
 }
@@ -742,6 +744,13 @@ int gmb_feq_final(void) {
 
 /* Implementation noise */
 void gmb_noise_reset(void) { memset(&stats, 0, sizeof stats); }
+
+/* Demapper beats that entered the figures, so a test can tell that every loaded tone was measured */
+int gmb_noise_beats(int log2n) {
+  int size = log2n - GMB_M_LOG2N_MIN;
+  if (size < 0 || size >= NOISE_SIZES) return 0;
+  return (int)stats.beats[size];
+}
 
 double gmb_noise_worst_db(int log2n) {
   double worst = 999.0;

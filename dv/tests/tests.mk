@@ -40,3 +40,8 @@ TESTS_TRAIN := \
 
 TESTS_CPE := $(TESTS_COMMON) $(TESTS_TRAIN)
 TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN)
+
+# Implementation noise on coefficients the FEQ trained, held and then adapting, every size in one run
+TESTS_CPE += noise_trained:1
+TESTS_LC += noise_trained:1
+TB_PLUSARGS_noise_trained := +MAX_CYCLES=8000000
