@@ -120,6 +120,7 @@ double gmb_track_held_delay(int line);
 /* Implementation noise against a double-precision copy of the chain */
 void gmb_noise_reset(void);
 double gmb_noise_worst_db(int log2n);
+int gmb_noise_beats(int log2n);
 
 /* Constants of the register header by macro name (the GMB_ prefix may be
    left out). An unknown name prints an error and returns -1. A mask with bit

@@ -50,3 +50,8 @@ TB_PLUSARGS_track := +MAX_CYCLES=9000000
 
 TESTS_CPE := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK)
 TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK) track_lines:1
+
+# Implementation noise on coefficients the FEQ trained, held and then adapting, every size in one run
+TESTS_CPE += noise_trained:1
+TESTS_LC += noise_trained:1
+TB_PLUSARGS_noise_trained := +MAX_CYCLES=8000000
