@@ -88,21 +88,6 @@ module gmb_feq_adapt
     gmb_feq_acc_t  acc;
   } slot_t;
 
-  function automatic logic signed [WideWidth-1:0] saturate(input logic signed [WideWidth-1:0] value,
-                                                           input int unsigned width);
-    logic signed [WideWidth-1:0] high;
-    logic signed [WideWidth-1:0] low;
-    high = (WideWidth'(1) <<< (width - 1)) - 1;
-    low  = -(WideWidth'(1) <<< (width - 1));
-    if (value > high) begin
-      return high;
-    end
-    if (value < low) begin
-      return low;
-    end
-    return value;
-  endfunction
-
   function automatic logic [FeqCoefWidth-1:0] top_magnitude(
       input logic signed [FeqCoefWidth-1:0] top);
     return top[FeqCoefWidth-1] ? FeqCoefWidth'(-top) : FeqCoefWidth'(top);
@@ -463,8 +448,8 @@ module gmb_feq_adapt
 
   always_ff @(posedge clk) begin
     if (valid_q[StageDifference]) begin
-      saturated_re_q <= CoefExtWidth'(saturate(WideWidth'(difference_re_q), CoefExtWidth));
-      saturated_im_q <= CoefExtWidth'(saturate(WideWidth'(difference_im_q), CoefExtWidth));
+      saturated_re_q <= CoefExtWidth'(feq_saturate(WideWidth'(difference_re_q), CoefExtWidth));
+      saturated_im_q <= CoefExtWidth'(feq_saturate(WideWidth'(difference_im_q), CoefExtWidth));
     end
   end
 

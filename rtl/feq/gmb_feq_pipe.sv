@@ -60,21 +60,6 @@ module gmb_feq_pipe
     logic [PhaseWidth-1:0]     phase;
   } side_t;
 
-  function automatic logic signed [WideWidth-1:0] saturate(input logic signed [WideWidth-1:0] value,
-                                                           input int unsigned width);
-    logic signed [WideWidth-1:0] high;
-    logic signed [WideWidth-1:0] low;
-    high = (WideWidth'(1) <<< (width - 1)) - 1;
-    low  = -(WideWidth'(1) <<< (width - 1));
-    if (value > high) begin
-      return high;
-    end
-    if (value < low) begin
-      return low;
-    end
-    return value;
-  endfunction
-
   // Rounding right shift by 16 of an exact product, then saturation
   function automatic logic [StageWidth-1:0] scale_down(
       input logic signed [GainProductWidth-1:0] product);
@@ -83,7 +68,7 @@ module gmb_feq_pipe
     if (product[UnitShift-1]) begin
       rounded = rounded + 1;
     end
-    return StageWidth'(saturate(rounded, StageWidth));
+    return StageWidth'(feq_saturate(rounded, StageWidth));
   endfunction
 
   logic          [  StageOut:StageTable] valid_q;
@@ -276,8 +261,8 @@ module gmb_feq_pipe
 
   always_ff @(posedge clk) begin
     if (valid_q[StageShift]) begin
-      u_re_q <= StageWidth'(saturate(WideWidth'(q_re_q) + WideWidth'(round_re_q), StageWidth));
-      u_im_q <= StageWidth'(saturate(WideWidth'(q_im_q) + WideWidth'(round_im_q), StageWidth));
+      u_re_q <= StageWidth'(feq_saturate(WideWidth'(q_re_q) + WideWidth'(round_re_q), StageWidth));
+      u_im_q <= StageWidth'(feq_saturate(WideWidth'(q_im_q) + WideWidth'(round_im_q), StageWidth));
       gain_q <= gain_value;
     end
   end
@@ -389,8 +374,8 @@ module gmb_feq_pipe
 
   always_ff @(posedge clk) begin
     if (valid_q[StageRotorSum]) begin
-      z_re_q[StageSlice] <= EqWidth'(saturate(WideWidth'(x_re_q) >>> UnitShift, EqWidth));
-      z_im_q[StageSlice] <= EqWidth'(saturate(WideWidth'(x_im_q) >>> UnitShift, EqWidth));
+      z_re_q[StageSlice] <= EqWidth'(feq_saturate(WideWidth'(x_re_q) >>> UnitShift, EqWidth));
+      z_im_q[StageSlice] <= EqWidth'(feq_saturate(WideWidth'(x_im_q) >>> UnitShift, EqWidth));
     end
   end
 

@@ -128,4 +128,22 @@ package gmb_feq_pkg;
     return length;
   endfunction
 
+  // Clamp to the range of a signed field of the given width
+  localparam int unsigned FeqWideWidth = 64;
+
+  function automatic logic signed [FeqWideWidth-1:0] feq_saturate(
+      input logic signed [FeqWideWidth-1:0] value, input int unsigned width);
+    logic signed [FeqWideWidth-1:0] high;
+    logic signed [FeqWideWidth-1:0] low;
+    high = (FeqWideWidth'(1) <<< (width - 1)) - 1;
+    low  = -(FeqWideWidth'(1) <<< (width - 1));
+    if (value > high) begin
+      return high;
+    end
+    if (value < low) begin
+      return low;
+    end
+    return value;
+  endfunction
+
 endpackage
