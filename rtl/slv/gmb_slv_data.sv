@@ -139,9 +139,12 @@ module gmb_slv_data
   assign bank_write = wb_ram;
   assign bank_addr = wb_ram ? wb_tag_q.dest_addr : issue_data_word_s0.ram_addr;
 
+  // The enables are gated by the reset itself. Before the first reset edge the
+  // issue and write-back flops can hold any value, and these RAMs are not a
+  // power of two deep, so an address could lie past their end.
   always_comb begin
     for (int bank = 0; bank < SlvLanes; bank++) begin
-      bank_enable[bank] = ram_read_s0 || (wb_ram && (wb_tag_q.dest_bank == 2'(bank)));
+      bank_enable[bank] = rst_n && (ram_read_s0 || (wb_ram && (wb_tag_q.dest_bank == 2'(bank))));
     end
   end
 
@@ -413,7 +416,7 @@ module gmb_slv_data
 
   // c is read at stage 0 of a Z pass, one word per issue, and written only by the conversion
   assign cross_write  = cor_data_valid && (cor_data_target == COR_CROSS);
-  assign cross_enable = cross_write || (issue_data_word_s0.valid && (kind == PASS_Z));
+  assign cross_enable = rst_n && (cross_write || (issue_data_word_s0.valid && (kind == PASS_Z)));
   assign cross_addr   = cross_write ? cor_data_index : issue_data_word_s0.base_index;
 
   gmb_ram_sp #(
