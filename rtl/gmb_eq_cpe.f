@@ -5,5 +5,6 @@ pkg/gmb_pkg.sv
 -F teq/teq.f
 -F feq/feq.f
 -F cor/cor.f
+-F slv/slv.f
 -F ctl/ctl.f
 -F top/top.f

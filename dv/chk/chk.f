@@ -8,3 +8,5 @@ gmb_ctl_chk.sv
 gmb_feq_chk.sv
 gmb_frm_buffer_chk.sv
 gmb_cor_chk.sv
+gmb_slv_chk.sv
+gmb_ctl_slv_chk.sv

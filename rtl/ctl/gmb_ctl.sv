@@ -5,10 +5,12 @@
 // against the state of the line and answer in the access phase. Accepted
 // commands leave as one-cycle pulses. Timing records are written here for
 // every committed data symbol, and the VCXO words come from the registers.
+// Solver jobs of the lines share one job port.
 
 module gmb_ctl
   import gmb_pkg::*;
   import gmb_ctl_pkg::*;
+  import gmb_slv_pkg::*;
 #(
     parameter int unsigned NUM_LINES        = 1,
     parameter int unsigned LOG2N_MAX        = 14,
@@ -68,7 +70,14 @@ module gmb_ctl
     input  logic         [NUM_LINES-1:0] cor_ctl_busy,
     input  logic         [NUM_LINES-1:0] cor_ctl_done,
     input  logic         [NUM_LINES-1:0] cor_ctl_saturated,
-    input  logic         [NUM_LINES-1:0] slv_ctl_busy,
+
+    // Eigen-solver jobs
+    output logic            ctl_slv_job_valid,
+    input  logic            slv_ctl_job_ready,
+    output gmb_slv_job_t    ctl_slv_job,
+    input  logic            slv_ctl_job_refused,
+    input  logic            slv_ctl_done,
+    input  gmb_slv_result_t slv_ctl_result,
 
     // Table windows
     output gmb_tbl_req_t ctl_tbl_req,
@@ -116,6 +125,12 @@ module gmb_ctl
   logic            [NUM_LINES-1:0][ VcxoWidth-1:0] line_vcxo_word;
   logic            [NUM_LINES-1:0][SlopeWidth-1:0] line_rec_slope;
   logic                                            pprot_unused;
+  logic            [NUM_LINES-1:0]                 line_slv_job_valid;
+  gmb_slv_job_t    [NUM_LINES-1:0]                 line_slv_job;
+  logic            [NUM_LINES-1:0]                 slv_line_job_taken;
+  logic            [NUM_LINES-1:0]                 slv_line_job_refused;
+  logic            [NUM_LINES-1:0]                 slv_line_done;
+  logic            [NUM_LINES-1:0]                 line_locked;
 
   // Protection attributes carry no meaning for this block
   assign pprot_unused = ^pprot;
@@ -145,9 +160,13 @@ module gmb_ctl
       .tbl_apb_rsp         (tbl_apb_rsp)
   );
 
+  // Pilot lock is not wired to control yet, so training never waits for it
+  assign line_locked = '1;
+
   // Line blocks
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
     gmb_ctl_line #(
+        .LINE     (line),
         .LOG2N_MAX(LOG2N_MAX)
     ) u_line (
         .clk                 (clk),
@@ -169,7 +188,13 @@ module gmb_ctl
         .cor_ctl_busy        (cor_ctl_busy[line]),
         .cor_ctl_done        (cor_ctl_done[line]),
         .cor_ctl_saturated   (cor_ctl_saturated[line]),
-        .slv_ctl_busy        (slv_ctl_busy[line]),
+        .line_locked         (line_locked[line]),
+        .line_slv_job_valid  (line_slv_job_valid[line]),
+        .line_slv_job        (line_slv_job[line]),
+        .slv_line_job_taken  (slv_line_job_taken[line]),
+        .slv_line_job_refused(slv_line_job_refused[line]),
+        .slv_line_done       (slv_line_done[line]),
+        .slv_ctl_result      (slv_ctl_result),
         .ctl_line_cfg        (ctl_line_cfg[line]),
         .ctl_line_cmd        (ctl_line_cmd[line]),
         .ctl_feq_cfg         (ctl_feq_cfg[line]),
@@ -181,6 +206,22 @@ module gmb_ctl
         .line_vcxo_word      (line_vcxo_word[line])
     );
   end
+
+  gmb_ctl_slv_port #(
+      .NUM_LINES(NUM_LINES)
+  ) u_slv_port (
+      .line_slv_job_valid  (line_slv_job_valid),
+      .line_slv_job        (line_slv_job),
+      .slv_line_job_taken  (slv_line_job_taken),
+      .slv_line_job_refused(slv_line_job_refused),
+      .slv_line_done       (slv_line_done),
+      .ctl_slv_job_valid   (ctl_slv_job_valid),
+      .slv_ctl_job_ready   (slv_ctl_job_ready),
+      .ctl_slv_job         (ctl_slv_job),
+      .slv_ctl_job_refused (slv_ctl_job_refused),
+      .slv_ctl_done        (slv_ctl_done),
+      .slv_ctl_result_line (slv_ctl_result.line)
+  );
 
   gmb_ctl_global #(
       .NUM_LINES       (NUM_LINES),

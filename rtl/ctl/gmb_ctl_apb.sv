@@ -76,7 +76,9 @@ module gmb_ctl_apb
       RegCtrl, RegCmd, RegFrame, RegOffset, RegTeq, RegSlope, RegVcxo, RegLoadSwap, RegStatus,
       RegSeq, RegLineIrqStatus, RegLineIrqEnable, RegDropCount, RegSentCount,
       RegStuffRefusedCount, RegCorCfg0, RegCorCfg1, RegCorCmd, RegCorStatus, RegFeqAdapt,
-      RegFeqEpower, RegFeqTrain, RegFeqScale, RegFeqTrainStatus:
+      RegFeqEpower, RegFeqTrain, RegFeqScale, RegFeqTrainStatus, RegSlvCfg0, RegSlvCfg1, RegSlvExp0,
+      RegSlvExp1, RegSlvCmd, RegSlvStatus, RegSlvDelay, RegSlvMse, RegSlvFailed, RegSlvResidual,
+      RegSlvScale, RegTseqCfg, RegTseqCmd, RegTseqStatus:
       return 1'b1;
       default: return 1'b0;
     endcase

@@ -4,7 +4,8 @@ module gmb_ctl_irq
   import gmb_pkg::*;
   import gmb_ctl_pkg::*;
 #(
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned             WIDTH = 8,
+    parameter logic        [WIDTH-1:0] USED  = '1
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -37,7 +38,7 @@ module gmb_ctl_irq
     if (!rst_n) begin
       enable_q <= '0;
     end else if (enable_write) begin
-      enable_q <= WIDTH'(strobe_merge(ApbDataWidth'(enable_q), wdata, strb));
+      enable_q <= WIDTH'(strobe_merge(ApbDataWidth'(enable_q), wdata, strb)) & USED;
     end
   end
 

@@ -5,12 +5,15 @@
 // pending flags combine the units' status with flags of our own, which cover
 // the cycles before a unit shows a command and, for a bank switch, the time
 // the switching sample spends in the TEQ. The training registers sit in a
-// block of their own, and a write goes ahead only if both blocks accept it.
+// block of their own, and so do the solver job and the training sequencer. A
+// write goes ahead only if every block accepts it.
 
 module gmb_ctl_line
   import gmb_pkg::*;
   import gmb_ctl_pkg::*;
+  import gmb_slv_pkg::*;
 #(
+    parameter int unsigned LINE      = 0,
     parameter int unsigned LOG2N_MAX = 14
 ) (
     input logic clk,
@@ -34,7 +37,14 @@ module gmb_ctl_line
     input logic                                cor_ctl_busy,
     input logic                                cor_ctl_done,
     input logic                                cor_ctl_saturated,
-    input logic                                slv_ctl_busy,
+    input logic                                line_locked,
+
+    output logic            line_slv_job_valid,
+    output gmb_slv_job_t    line_slv_job,
+    input  logic            slv_line_job_taken,
+    input  logic            slv_line_job_refused,
+    input  logic            slv_line_done,
+    input  gmb_slv_result_t slv_ctl_result,
 
     output gmb_line_cfg_t                     ctl_line_cfg,
     output gmb_line_cmd_t                     ctl_line_cmd,
@@ -99,6 +109,20 @@ module gmb_ctl_line
   logic                               epower_busy;
   logic                               cor_busy;
 
+  // Solver job and training sequence
+  logic                               slv_refused;
+  logic           [ ApbDataWidth-1:0] slv_rdata;
+  logic                               slv_busy;
+  logic                               tseq_busy;
+  logic                               slv_hold;
+  ctl_tseq_cmd_t                      tseq_line_cmd;
+  logic                               slv_done_event;
+  logic                               slv_failed_event;
+  logic                               tseq_done_event;
+  logic                               tseq_failed_event;
+  logic                               bank_switch_issue;
+  logic                               offset_issue;
+
   // Pending flags
   logic                               slip_pending;
   logic                               stuff_pending;
@@ -150,7 +174,7 @@ module gmb_ctl_line
   assign cmd_conflict = !cmd_soft_reset &&
       ((cmd_slip && cmd_stuff) ||
        ((cmd_slip || cmd_stuff) && (slip_pending || stuff_pending || cor_busy)) ||
-       (cmd_bank_switch && bank_pending) ||
+       (cmd_bank_switch && (bank_pending || slv_hold)) ||
        (cmd_ref_send && ref_pending));
 
   // Refusals
@@ -159,11 +183,11 @@ module gmb_ctl_line
     if (write_request) begin
       unique case (apb_reg_access.reg_offset)
         RegCmd: refused = !strobe_full || cmd_conflict || train_refused;
-        RegOffset: refused = !strobe_full || offset_pending || cor_busy;
+        RegOffset: refused = !strobe_full || offset_pending || cor_busy || tseq_busy;
         RegLoadSwap: refused = !strobe_full || load_armed;
         RegFrame: refused = !frame_in_range || cor_busy;
         RegStatus, RegSeq, RegDropCount, RegSentCount, RegStuffRefusedCount: refused = 1'b1;
-        default: refused = train_refused;
+        default: refused = train_refused || slv_refused;
       endcase
     end
   end
@@ -180,6 +204,11 @@ module gmb_ctl_line
       cmd_ref_send;
   assign offset_accept = write_accept && (apb_reg_access.reg_offset == RegOffset);
   assign load_swap_accept = write_accept && (apb_reg_access.reg_offset == RegLoadSwap);
+
+  // The sequencer's switch carries its offset, and both apply at one period
+  // start. Firmware's own switch and offset are refused while it runs.
+  assign bank_switch_issue = bank_switch_accept || tseq_line_cmd.bank_switch;
+  assign offset_issue = offset_accept || tseq_line_cmd.bank_switch;
 
   // Configuration registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -247,7 +276,8 @@ module gmb_ctl_line
       .cor_ctl_busy     (cor_ctl_busy),
       .cor_ctl_done     (cor_ctl_done),
       .cor_ctl_saturated(cor_ctl_saturated),
-      .slv_ctl_busy     (slv_ctl_busy),
+      .slv_ctl_busy     (slv_hold),
+      .tseq_cor_start   (tseq_line_cmd.cor_start),
       .ctl_feq_cfg      (ctl_feq_cfg),
       .ctl_feq_cmd      (ctl_feq_cmd),
       .ctl_cor_cfg      (ctl_cor_cfg),
@@ -256,6 +286,47 @@ module gmb_ctl_line
       .epower_busy      (epower_busy),
       .cor_busy         (cor_busy)
   );
+
+  // Solver job and training sequence
+  gmb_ctl_slv #(
+      .LINE(LINE)
+  ) u_slv (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .apb_reg_access      (apb_reg_access),
+      .write_request       (write_request),
+      .write_accept        (write_accept),
+      .soft_reset_accept   (soft_reset_accept),
+      .slv_refused         (slv_refused),
+      .slv_rdata           (slv_rdata),
+      .line_enable         (ctrl_q[CtrlEnableBit]),
+      .line_gen            (tim_ctl_status.gen),
+      .line_locked         (line_locked),
+      .bank_pending        (bank_pending),
+      .offset_pending      (offset_pending),
+      .cor_busy            (cor_busy),
+      .cor_ctl_done        (cor_ctl_done),
+      .cor_ctl_saturated   (cor_ctl_saturated),
+      .line_slv_job_valid  (line_slv_job_valid),
+      .line_slv_job        (line_slv_job),
+      .slv_line_job_taken  (slv_line_job_taken),
+      .slv_line_job_refused(slv_line_job_refused),
+      .slv_line_done       (slv_line_done),
+      .slv_ctl_result      (slv_ctl_result),
+      .tseq_line_cmd       (tseq_line_cmd),
+      .slv_busy            (slv_busy),
+      .tseq_busy           (tseq_busy),
+      .slv_done_event      (slv_done_event),
+      .slv_failed_event    (slv_failed_event),
+      .tseq_done_event     (tseq_done_event),
+      .tseq_failed_event   (tseq_failed_event)
+  );
+
+  assign slv_hold = slv_busy || tseq_busy;
+
+  // The sequencer's job start stays inside the solver block
+  logic tseq_job_start_unused;
+  assign tseq_job_start_unused = tseq_line_cmd.job_start;
 
   // Command pulses
   always_ff @(posedge clk or negedge rst_n) begin
@@ -271,8 +342,8 @@ module gmb_ctl_line
       cmd_q.soft_reset    <= soft_reset_accept;
       cmd_q.slip          <= slip_accept;
       cmd_q.stuff         <= stuff_accept;
-      cmd_q.bank_switch   <= bank_switch_accept;
-      cmd_q.offset_load   <= offset_accept;
+      cmd_q.bank_switch   <= bank_switch_issue;
+      cmd_q.offset_load   <= offset_issue;
       cmd_q.ref_send      <= ref_send_accept;
       cmd_q.load_swap_arm <= load_swap_accept;
     end
@@ -281,6 +352,8 @@ module gmb_ctl_line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_q.offset <= '0;
+    end else if (tseq_line_cmd.bank_switch) begin
+      cmd_q.offset <= tseq_line_cmd.offset;
     end else if (offset_accept) begin
       cmd_q.offset <= wdata[OffsetWidth-1:0];
     end
@@ -316,7 +389,7 @@ module gmb_ctl_line
   gmb_ctl_pending u_offset_pending (
       .clk         (clk),
       .rst_n       (rst_n),
-      .command     (offset_accept),
+      .command     (offset_issue),
       .cancel      (soft_reset_accept),
       .unit_pending(tim_ctl_status.offset_pending),
       .pending     (offset_pending)
@@ -348,7 +421,7 @@ module gmb_ctl_line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_requested_q <= 1'b0;
-    end else if (bank_switch_accept) begin
+    end else if (bank_switch_issue) begin
       bank_requested_q <= 1'b1;
     end else if (soft_reset_accept || tim_ctl_event.bank_switched) begin
       bank_requested_q <= 1'b0;
@@ -382,10 +455,15 @@ module gmb_ctl_line
     irq_event[LineIrqTrainDone]     = feq_ctl_line_event.train_done;
     irq_event[LineIrqEpowerDone]    = feq_ctl_line_event.epower_done;
     irq_event[LineIrqCorDone]       = cor_ctl_done;
+    irq_event[LineIrqSlvDone]       = slv_done_event;
+    irq_event[LineIrqSlvFailed]     = slv_failed_event;
+    irq_event[LineIrqTseqDone]      = tseq_done_event;
+    irq_event[LineIrqTseqFailed]    = tseq_failed_event;
   end
 
   gmb_ctl_irq #(
-      .WIDTH(LineIrqWidth)
+      .WIDTH(LineIrqWidth),
+      .USED (LineIrqUsed)
   ) u_irq (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -465,7 +543,7 @@ module gmb_ctl_line
       RegDropCount: rdata = drop_count;
       RegSentCount: rdata = sent_count;
       RegStuffRefusedCount: rdata = stuff_refused_count;
-      default: rdata = train_rdata;
+      default: rdata = train_rdata | slv_rdata;
     endcase
   end
 
@@ -492,7 +570,7 @@ module gmb_ctl_line
   assign line_tbl_state.active_load_bank = feq_ctl_load_bank;
   assign line_tbl_state.load_armed = load_armed;
   assign line_tbl_state.cor_busy = cor_busy;
-  assign line_tbl_state.slv_busy = slv_ctl_busy;
+  assign line_tbl_state.slv_busy = slv_hold;
 
   assign line_vcxo_word = vcxo_q;
 

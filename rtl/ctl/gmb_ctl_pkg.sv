@@ -38,6 +38,20 @@ package gmb_ctl_pkg;
   localparam logic [RegOffsetWidth-1:0] RegFeqTrain = 8'h68;
   localparam logic [RegOffsetWidth-1:0] RegFeqScale = 8'h6C;
   localparam logic [RegOffsetWidth-1:0] RegFeqTrainStatus = 8'h70;
+  localparam logic [RegOffsetWidth-1:0] RegSlvCfg0 = 8'h80;
+  localparam logic [RegOffsetWidth-1:0] RegSlvCfg1 = 8'h84;
+  localparam logic [RegOffsetWidth-1:0] RegSlvExp0 = 8'h88;
+  localparam logic [RegOffsetWidth-1:0] RegSlvExp1 = 8'h8C;
+  localparam logic [RegOffsetWidth-1:0] RegSlvCmd = 8'h90;
+  localparam logic [RegOffsetWidth-1:0] RegSlvStatus = 8'h94;
+  localparam logic [RegOffsetWidth-1:0] RegSlvDelay = 8'h98;
+  localparam logic [RegOffsetWidth-1:0] RegSlvMse = 8'h9C;
+  localparam logic [RegOffsetWidth-1:0] RegSlvFailed = 8'hA0;
+  localparam logic [RegOffsetWidth-1:0] RegSlvResidual = 8'hA4;
+  localparam logic [RegOffsetWidth-1:0] RegSlvScale = 8'hA8;
+  localparam logic [RegOffsetWidth-1:0] RegTseqCfg = 8'hB0;
+  localparam logic [RegOffsetWidth-1:0] RegTseqCmd = 8'hB4;
+  localparam logic [RegOffsetWidth-1:0] RegTseqStatus = 8'hB8;
 
   // Global register offsets
   localparam logic [RegOffsetWidth-1:0] RegId = 8'h00;
@@ -105,6 +119,55 @@ package gmb_ctl_pkg;
   localparam int unsigned CorStatusDoneBit = 1;
   localparam int unsigned CorStatusSaturatedBit = 2;
 
+  // Solver job and result fields
+  localparam int unsigned SlvCfgTapsLow = 0;
+  localparam int unsigned SlvCfgWindowLow = 8;
+  localparam int unsigned SlvCfgDelaysLow = 16;
+  localparam int unsigned SlvCfgDelay0Low = 0;
+  localparam int unsigned SlvCfgIterationsLow = 16;
+  localparam int unsigned SlvExpCorLow = 0;
+  localparam int unsigned SlvExpRxxLow = 8;
+  localparam int unsigned SlvExpLoadLow = 0;
+  localparam int unsigned SlvExpShiftLow = 8;
+  localparam int unsigned SlvExpPivotLow = 16;
+  localparam int unsigned SlvCmdStartBit = 0;
+  localparam int unsigned SlvStatusBusyBit = 0;
+  localparam int unsigned SlvStatusDoneBit = 1;
+  localparam int unsigned SlvStatusResultLow = 2;
+  localparam int unsigned SlvStatusRefusedBit = 4;
+  localparam int unsigned SlvDelayIndexLow = 16;
+
+  // Reset values of the job fields, the typical job of the solver document
+  localparam int unsigned SlvIterationsReset = 24;
+  localparam int unsigned SlvLoadExpReset = 12;
+  localparam int unsigned SlvShiftExpReset = 16;
+  localparam int unsigned SlvPivotExpReset = 20;
+
+  // Training sequencer fields
+  localparam int unsigned TseqCmdStartBit = 0;
+  localparam int unsigned TseqStatusBusyBit = 0;
+  localparam int unsigned TseqStatusDoneBit = 1;
+  localparam int unsigned TseqStatusFailedBit = 2;
+  localparam int unsigned TseqStatusStepLow = 4;
+  localparam int unsigned TseqStatusRestartsLow = 8;
+  localparam int unsigned TseqRestartsWidth = 8;
+
+  typedef enum logic [2:0] {
+    TSEQ_IDLE      = 3'd0,
+    TSEQ_LOCK      = 3'd1,
+    TSEQ_CORRELATE = 3'd2,
+    TSEQ_SOLVE     = 3'd3,
+    TSEQ_SWITCH    = 3'd4
+  } ctl_tseq_step_e;
+
+  // Commands of the training sequencer to its line
+  typedef struct packed {
+    logic                   cor_start;
+    logic                   job_start;
+    logic                   bank_switch;
+    logic [OffsetWidth-1:0] offset;
+  } ctl_tseq_cmd_t;
+
   localparam int unsigned BuildLinesLow = 0;
   localparam int unsigned BuildLinesWidth = 3;
   localparam int unsigned BuildLog2nLow = 8;
@@ -122,7 +185,12 @@ package gmb_ctl_pkg;
   localparam int unsigned LineIrqTrainDone = 7;
   localparam int unsigned LineIrqEpowerDone = 8;
   localparam int unsigned LineIrqCorDone = 9;
-  localparam int unsigned LineIrqWidth = 10;
+  localparam int unsigned LineIrqSlvDone = 12;
+  localparam int unsigned LineIrqSlvFailed = 13;
+  localparam int unsigned LineIrqTseqDone = 14;
+  localparam int unsigned LineIrqTseqFailed = 15;
+  localparam int unsigned LineIrqWidth = 16;
+  localparam logic [LineIrqWidth-1:0] LineIrqUsed = 16'hF3FF;
 
   localparam int unsigned GlobalIrqAfeOverrun = 0;
   localparam int unsigned GlobalIrqDescSkipped = 1;

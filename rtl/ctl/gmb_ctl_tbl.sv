@@ -102,7 +102,8 @@ module gmb_ctl_tbl
     unique case (apb_tbl_access.table_sel)
       TBL_TEQ:
       write_refused = line_state.bank_pending ||
-          (line_state.enable && (apb_tbl_access.bank == line_state.active_bank));
+          (line_state.enable && (apb_tbl_access.bank == line_state.active_bank)) ||
+          (line_state.slv_busy && (apb_tbl_access.bank != line_state.active_bank));
       TBL_FLOAD:
       write_refused = (apb_tbl_access.bank == line_state.active_load_bank) ? line_state.enable :
           line_state.load_armed;

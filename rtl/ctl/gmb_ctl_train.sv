@@ -27,6 +27,7 @@ module gmb_ctl_train
     input logic                 cor_ctl_done,
     input logic                 cor_ctl_saturated,
     input logic                 slv_ctl_busy,
+    input logic                 tseq_cor_start,
 
     output gmb_feq_line_cfg_t ctl_feq_cfg,
     output gmb_feq_line_cmd_t ctl_feq_cmd,
@@ -124,8 +125,8 @@ module gmb_ctl_train
   // Accepted commands
   assign train_start_accept = write_accept && cmd_write && !cmd_soft_reset && cmd_train_start;
   assign epower_start_accept = write_accept && cmd_write && !cmd_soft_reset && cmd_epower_start;
-  assign cor_start_accept = write_accept && (apb_reg_access.reg_offset == RegCorCmd) &&
-      wdata[CorCmdStartBit];
+  assign cor_start_accept = (write_accept && (apb_reg_access.reg_offset == RegCorCmd) &&
+      wdata[CorCmdStartBit]) || tseq_cor_start;
 
   // FEQ registers
   assign feq_train_word = (ApbDataWidth'(feq_cfg_q.train_epoch) << FeqTrainEpochLow) |

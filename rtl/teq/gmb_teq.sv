@@ -21,8 +21,9 @@ module gmb_teq
     output logic         teq_tim_ready,
     input  gmb_in_beat_t tim_teq_beat,
 
-    input gmb_line_cfg_t [NUM_LINES-1:0] ctl_line_cfg,
-    input gmb_line_cmd_t [NUM_LINES-1:0] ctl_line_cmd,
+    input gmb_line_cfg_t   [NUM_LINES-1:0] ctl_line_cfg,
+    input gmb_line_cmd_t   [NUM_LINES-1:0] ctl_line_cmd,
+    input gmb_frm_status_t [NUM_LINES-1:0] tim_ctl_status,
 
     output logic                          teq_buf_valid,
     output gmb_teq_beat_t                 teq_buf_beat,
@@ -31,7 +32,15 @@ module gmb_teq
     input  logic         ctl_teq_tbl_valid,
     input  gmb_tbl_req_t ctl_tbl_req,
     output logic         teq_ctl_tbl_ack,
-    output gmb_tbl_rsp_t teq_ctl_tbl_rsp
+    output gmb_tbl_rsp_t teq_ctl_tbl_rsp,
+
+    input logic                    slv_teq_tap_valid,
+    input logic [   LineWidth-1:0] slv_teq_tap_line,
+    input logic [ TeqTapWidth-1:0] slv_teq_tap_index,
+    input logic [TeqCoefWidth-1:0] slv_teq_tap_value,
+    input logic                    slv_teq_commit,
+    input logic [   LineWidth-1:0] slv_teq_commit_line,
+    input logic [    GenWidth-1:0] slv_teq_commit_gen
 );
 
   localparam int unsigned LineIndexWidth = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1;
@@ -91,6 +100,13 @@ module gmb_teq
   logic out_valid_q;
   logic [NUM_LINES-1:0] bank_done_q;
   logic [NUM_LINES-1:0] bank_done_next;
+
+  // Solver commit
+  logic commit_line_exists;
+  logic [LineIndexWidth-1:0] commit_line;
+  logic commit_take;
+  logic commit_bank;
+  logic stage_line_unused;
 
   // Pacing
   // A beat seen ready in one cycle arrives in the next, so ready looks one
@@ -202,6 +218,18 @@ module gmb_teq
     end
   end
 
+  // Solver commit
+  // The commit goes to the line's inactive bank and only if the job's
+  // generation is still the line's. The generation steps a cycle after the
+  // soft reset pulse, so the pulse itself also refuses a commit of its cycle.
+  assign commit_line_exists = (32'(slv_teq_commit_line) < NUM_LINES);
+  assign commit_line = (NUM_LINES > 1) ? slv_teq_commit_line[LineIndexWidth-1:0] : '0;
+  assign commit_take = slv_teq_commit && commit_line_exists &&
+      (slv_teq_commit_gen == tim_ctl_status[commit_line].gen) &&
+      !ctl_line_cmd[commit_line].soft_reset;
+  assign commit_bank = !tim_ctl_status[commit_line].active_bank;
+  assign stage_line_unused = ^slv_teq_tap_line;
+
   gmb_teq_coef #(
       .NUM_LINES(NUM_LINES),
       .MULTS    (MULTS)
@@ -212,6 +240,12 @@ module gmb_teq
       .ctl_tbl_req      (ctl_tbl_req),
       .teq_ctl_tbl_ack  (teq_ctl_tbl_ack),
       .teq_ctl_tbl_rsp  (teq_ctl_tbl_rsp),
+      .stage_valid      (slv_teq_tap_valid),
+      .stage_index      (slv_teq_tap_index),
+      .stage_value      (slv_teq_tap_value),
+      .commit_valid     (commit_take),
+      .commit_line      (commit_line),
+      .commit_bank      (commit_bank),
       .mac_coef_line    (job_line_q),
       .mac_coef_bank    (job_bank_q[issue_sample]),
       .mac_coef_group   (issue_group),

@@ -1,4 +1,4 @@
-// TEQ coefficient banks and their table port
+// TEQ coefficient banks, their table port and the solver's staging copy
 
 module gmb_teq_coef
   import gmb_pkg::*;
@@ -17,6 +17,13 @@ module gmb_teq_coef
     output logic         teq_ctl_tbl_ack,
     output gmb_tbl_rsp_t teq_ctl_tbl_rsp,
 
+    input logic                      stage_valid,
+    input logic [   TeqTapWidth-1:0] stage_index,
+    input logic [  TeqCoefWidth-1:0] stage_value,
+    input logic                      commit_valid,
+    input logic [LineIndexWidth-1:0] commit_line,
+    input logic                      commit_bank,
+
     input  logic [LineIndexWidth-1:0]                   mac_coef_line,
     input  logic                                        mac_coef_bank,
     input  logic [    GroupWidth-1:0]                   mac_coef_group,
@@ -30,13 +37,15 @@ module gmb_teq_coef
 
   // Taps are stored as group and multiplier, so the datapath picks a whole
   // group without index arithmetic.
-  coef_t                      coef_q        [NUM_LINES][Banks][Groups][MULTS];
+  coef_t                      coef_q        [NUM_LINES][Banks] [Groups][MULTS];
+  coef_t                      stage_q       [   Groups][MULTS];
 
   logic  [LineIndexWidth-1:0] read_line;
   logic                       table_serve;
   logic  [LineIndexWidth-1:0] table_line;
   logic                       table_bank;
   logic  [    GroupWidth-1:0] table_group;
+  logic  [    GroupWidth-1:0] stage_group;
   logic  [MultIndexWidth-1:0] table_mult;
   coef_t                      table_wdata;
   logic                       table_ack_q;
@@ -53,8 +62,10 @@ module gmb_teq_coef
 
   if (Groups > 1) begin : g_group_decode
     assign table_group = ctl_tbl_req.entry[TeqTapWidth-1:MultIndexWidth];
+    assign stage_group = stage_index[TeqTapWidth-1:MultIndexWidth];
   end else begin : g_single_group
     assign table_group = '0;
+    assign stage_group = '0;
   end
 
   // Banks
@@ -69,8 +80,24 @@ module gmb_teq_coef
           end
         end
       end
+    end else if (commit_valid) begin
+      coef_q[commit_line][commit_bank] <= stage_q;
     end else if (table_serve && ctl_tbl_req.write) begin
       coef_q[table_line][table_bank][table_group][table_mult] <= table_wdata;
+    end
+  end
+
+  // Solver staging, one copy for all lines, because the solver writes the taps
+  // of one job and commits them before the next job can write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < Groups; g++) begin
+        for (int m = 0; m < MULTS; m++) begin
+          stage_q[g][m] <= '0;
+        end
+      end
+    end else if (stage_valid) begin
+      stage_q[stage_group][stage_index[MultIndexWidth-1:0]] <= stage_value;
     end
   end
 

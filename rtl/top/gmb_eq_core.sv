@@ -3,10 +3,12 @@
 // The AFE stream is tagged once by the framer's timing stage, filtered by the
 // TEQ, buffered and framed toward the FFT engine. Returned tones are equalized
 // by the FEQ. The correlator gathers the TEQ training statistics from the
-// tagged input. Control holds the registers, tables and interrupts.
+// tagged input, and the eigen-solver turns them into taps that it commits into
+// a TEQ bank. Control holds the registers, tables and interrupts.
 
 module gmb_eq_core
   import gmb_pkg::*;
+  import gmb_slv_pkg::*;
 #(
     parameter int unsigned NUM_LINES = 1,
     parameter int unsigned LOG2N_MAX = 14,
@@ -127,7 +129,22 @@ module gmb_eq_core
   logic                 [        LineWidth-1:0]                     slv_cor_rd_line;
   logic                 [ CorWordAddrWidth-1:0]                     slv_cor_rd_addr;
   logic                 [     CorWordWidth-1:0]                     cor_slv_rd_data;
-  logic                 [        NUM_LINES-1:0]                     slv_ctl_busy;
+
+  // Eigen-solver
+  logic                                                             ctl_slv_job_valid;
+  logic                                                             slv_ctl_job_ready;
+  gmb_slv_job_t                                                     ctl_slv_job;
+  logic                                                             slv_ctl_job_refused;
+  logic                 [         LinesMax-1:0]                     ctl_slv_abort;
+  logic                                                             slv_ctl_done;
+  gmb_slv_result_t                                                  slv_ctl_result;
+  logic                                                             slv_teq_tap_valid;
+  logic                 [        LineWidth-1:0]                     slv_teq_tap_line;
+  logic                 [      TeqTapWidth-1:0]                     slv_teq_tap_index;
+  logic                 [     TeqCoefWidth-1:0]                     slv_teq_tap_value;
+  logic                                                             slv_teq_commit;
+  logic                 [        LineWidth-1:0]                     slv_teq_commit_line;
+  logic                 [         GenWidth-1:0]                     slv_teq_commit_gen;
   logic                                                             ctl_cor_tbl_valid;
   logic                                                             cor_ctl_tbl_ack;
   gmb_tbl_rsp_t                                                     cor_ctl_tbl_rsp;
@@ -205,20 +222,28 @@ module gmb_eq_core
       .SAMPLES_PER_BEAT(SAMPLES_PER_BEAT),
       .MULTS           (TEQ_MULTS)
   ) u_teq (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .tim_teq_valid    (tim_teq_valid),
-      .teq_tim_ready    (teq_tim_ready),
-      .tim_teq_beat     (tim_teq_beat),
-      .ctl_line_cfg     (ctl_line_cfg),
-      .ctl_line_cmd     (ctl_line_cmd),
-      .teq_buf_valid    (teq_buf_valid),
-      .teq_buf_beat     (teq_buf_beat),
-      .teq_ctl_bank_done(teq_ctl_bank_done),
-      .ctl_teq_tbl_valid(ctl_teq_tbl_valid),
-      .ctl_tbl_req      (ctl_tbl_req),
-      .teq_ctl_tbl_ack  (teq_ctl_tbl_ack),
-      .teq_ctl_tbl_rsp  (teq_ctl_tbl_rsp)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .tim_teq_valid      (tim_teq_valid),
+      .teq_tim_ready      (teq_tim_ready),
+      .tim_teq_beat       (tim_teq_beat),
+      .ctl_line_cfg       (ctl_line_cfg),
+      .ctl_line_cmd       (ctl_line_cmd),
+      .tim_ctl_status     (tim_ctl_status),
+      .teq_buf_valid      (teq_buf_valid),
+      .teq_buf_beat       (teq_buf_beat),
+      .teq_ctl_bank_done  (teq_ctl_bank_done),
+      .ctl_teq_tbl_valid  (ctl_teq_tbl_valid),
+      .ctl_tbl_req        (ctl_tbl_req),
+      .teq_ctl_tbl_ack    (teq_ctl_tbl_ack),
+      .teq_ctl_tbl_rsp    (teq_ctl_tbl_rsp),
+      .slv_teq_tap_valid  (slv_teq_tap_valid),
+      .slv_teq_tap_line   (slv_teq_tap_line),
+      .slv_teq_tap_index  (slv_teq_tap_index),
+      .slv_teq_tap_value  (slv_teq_tap_value),
+      .slv_teq_commit     (slv_teq_commit),
+      .slv_teq_commit_line(slv_teq_commit_line),
+      .slv_teq_commit_gen (slv_teq_commit_gen)
   );
 
   gmb_frm_buffer #(
@@ -287,14 +312,38 @@ module gmb_eq_core
       .cor_ctl_tbl_rsp  (cor_ctl_tbl_rsp)
   );
 
-  // Solver side, until the solver is in the core
-  logic solver_read_unused;
+  // A soft reset aborts the line's solver job
+  always_comb begin
+    ctl_slv_abort = '0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      ctl_slv_abort[line] = ctl_line_cmd[line].soft_reset;
+    end
+  end
 
-  assign slv_cor_rd_valid = 1'b0;
-  assign slv_cor_rd_line = '0;
-  assign slv_cor_rd_addr = '0;
-  assign slv_ctl_busy = '0;
-  assign solver_read_unused = ^cor_slv_rd_data;
+  gmb_slv #(
+      .NUM_LINES(NUM_LINES)
+  ) u_slv (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .ctl_slv_job_valid  (ctl_slv_job_valid),
+      .slv_ctl_job_ready  (slv_ctl_job_ready),
+      .ctl_slv_job        (ctl_slv_job),
+      .slv_ctl_job_refused(slv_ctl_job_refused),
+      .ctl_slv_abort      (ctl_slv_abort),
+      .slv_cor_rd_valid   (slv_cor_rd_valid),
+      .slv_cor_rd_line    (slv_cor_rd_line),
+      .slv_cor_rd_addr    (slv_cor_rd_addr),
+      .cor_slv_rd_data    (cor_slv_rd_data),
+      .slv_teq_tap_valid  (slv_teq_tap_valid),
+      .slv_teq_tap_line   (slv_teq_tap_line),
+      .slv_teq_tap_index  (slv_teq_tap_index),
+      .slv_teq_tap_value  (slv_teq_tap_value),
+      .slv_teq_commit     (slv_teq_commit),
+      .slv_teq_commit_line(slv_teq_commit_line),
+      .slv_teq_commit_gen (slv_teq_commit_gen),
+      .slv_ctl_done       (slv_ctl_done),
+      .slv_ctl_result     (slv_ctl_result)
+  );
 
   gmb_feq #(
       .NUM_LINES (NUM_LINES),
@@ -390,7 +439,12 @@ module gmb_eq_core
       .cor_ctl_busy        (cor_ctl_busy),
       .cor_ctl_done        (cor_ctl_done),
       .cor_ctl_saturated   (cor_ctl_saturated),
-      .slv_ctl_busy        (slv_ctl_busy),
+      .ctl_slv_job_valid   (ctl_slv_job_valid),
+      .slv_ctl_job_ready   (slv_ctl_job_ready),
+      .ctl_slv_job         (ctl_slv_job),
+      .slv_ctl_job_refused (slv_ctl_job_refused),
+      .slv_ctl_done        (slv_ctl_done),
+      .slv_ctl_result      (slv_ctl_result),
       .ctl_tbl_req         (ctl_tbl_req),
       .ctl_teq_tbl_valid   (ctl_teq_tbl_valid),
       .teq_ctl_tbl_ack     (teq_ctl_tbl_ack),
