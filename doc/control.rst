@@ -22,6 +22,13 @@ The unit is split into small modules:
    * - ``gmb_ctl_train``
      - one line's FEQ adaptation, error power and training registers and its
        correlation job registers, with their refusals and busy flags
+   * - ``gmb_ctl_slv``
+     - one line's solver job and result registers, its job offer and busy
+       flag, and the training sequencer's registers
+   * - ``gmb_ctl_tseq``
+     - one line's TEQ training sequencer
+   * - ``gmb_ctl_slv_port``
+     - the solver job port shared by the lines
    * - ``gmb_ctl_global``
      - ``ID``, ``BUILD``, ``SCRATCH``, global interrupts and counters, ``irq``
    * - ``gmb_ctl_tbl``
@@ -82,12 +89,14 @@ applied to the old value first, and any range check looks at the merged value.
        together, SLIP or STUFF while either is pending or while the
        correlator is busy, BANK_SWITCH while BANK_PENDING, REF_SEND while
        REF_PENDING, TRAIN_START together with EPOWER_START, TRAIN_START or
-       EPOWER_START while TRAIN_BUSY or EPOWER_BUSY
+       EPOWER_START while TRAIN_BUSY or EPOWER_BUSY, BANK_SWITCH while the
+       solver hold is set
      - ``tim_ctl_status``, ``tim_ctl_event``, ``teq_ctl_bank_done``,
        ``buf_ctl_ref_pending``, ``feq_ctl_status``, ``cor_ctl_busy`` and our
        own flags
    * - ``OFFSET``
-     - ``pstrb`` not 4'b1111, OFFSET_PENDING, or the correlator busy
+     - ``pstrb`` not 4'b1111, OFFSET_PENDING, the correlator busy, or the
+       training sequence running
      - ``tim_ctl_status.offset_pending``, ``cor_ctl_busy`` and our own flags
    * - ``LOAD_SWAP``
      - ``pstrb`` not 4'b1111, or LOAD_ARMED
@@ -109,8 +118,22 @@ applied to the old value first, and any range check looks at the merged value.
      - the correlator busy
      - ``cor_ctl_busy`` and our own flag
    * - ``COR_CMD``
-     - ``pstrb`` not 4'b1111, or the line's solver job in flight
-     - ``slv_ctl_busy``
+     - ``pstrb`` not 4'b1111, or the solver hold set
+     - our own flags
+   * - ``SLV_CFG0``, ``SLV_CFG1``
+     - a field out of range, or the solver hold set
+     - register value and our own flags
+   * - ``SLV_EXP0``, ``SLV_EXP1``, ``TSEQ_CFG``
+     - the solver hold set
+     - our own flags
+   * - ``SLV_CMD``
+     - ``pstrb`` not 4'b1111, or START with the solver hold, BANK_PENDING or
+       the correlator busy
+     - our own flags
+   * - ``TSEQ_CMD``
+     - ``pstrb`` not 4'b1111, or START with the solver hold, BANK_PENDING,
+       OFFSET_PENDING, the correlator busy or ENABLE clear
+     - our own flags
    * - read-only registers
      - always
      - none
@@ -146,9 +169,14 @@ are built the same way from ``CMD.TRAIN_START``, ``CMD.EPOWER_START`` and
 shows busy two cycles after our start pulse, so our own flag is what refuses
 a slip written right after a start. The correlator's busy flag is the hold on
 sample timing: while it is set, slips, stuffs, offsets and frame changes are
-refused so that no pass sees its samples move. The solver's
-``slv_ctl_busy`` has no flag of ours, because the solver is not yet in the
-core and the port is tied low.
+refused so that no pass sees its samples move.
+
+The solver hold of a line is the OR of its job in flight (``SLV_STATUS.BUSY``)
+and its running training sequence. It refuses correlation restarts,
+correlation table writes, bank switches, writes to the inactive TEQ bank and
+changes of the job registers. The job flag is entirely ours, since the solver
+reports no busy of its own. It is set by the accepted start, one cycle before
+the offer leaves, and cleared by the solver's done pulse for the line.
 
 BANK_PENDING lasts longer than the timing stage's own ``bank_pending``, because
 the samples computed with the old bank are still in the TEQ after the period
@@ -181,7 +209,8 @@ write is refused with ``pslverr`` in its first access cycle when:
      - Refused when
    * - ``teq``
      - BANK_PENDING, or the line is enabled and the bank is the active one
-       (``tim_ctl_status.active_bank``)
+       (``tim_ctl_status.active_bank``), or the solver hold is set and the bank
+       is the inactive one
    * - ``fload``
      - the bank is the active one (``feq_ctl_load_bank``) and the line is
        enabled, or the bank is the inactive one and LOAD_ARMED
@@ -192,8 +221,8 @@ write is refused with ``pslverr`` in its first access cycle when:
    * - ``ref``
      - REF_PENDING
    * - ``cor``
-     - the correlator is busy, or the line's solver job is in flight (word 0
-       and word 1 alike)
+     - the correlator is busy, or the solver hold is set (word 0 and word 1
+       alike)
    * - any
      - ``pstrb`` not 4'b1111
 
@@ -267,6 +296,10 @@ two cycles after its pulse.
      - ``feq_ctl_line_event``
    * - COR_DONE
      - ``cor_ctl_done``
+   * - SLV_DONE, SLV_FAILED
+     - ``slv_ctl_done`` for the line, or a refused offer (FAILED)
+   * - TSEQ_DONE, TSEQ_FAILED
+     - the line's training sequencer
    * - global framing bits and counters
      - ``feq_ctl_event``
    * - AFE_OVERRUN, AFE_OVERRUN_COUNT
@@ -275,6 +308,85 @@ two cycles after its pulse.
 The two framer event vectors of a line are ORed, because each unit drives
 only its own fields. Counters are 32 bits, stop at all ones, and are cleared
 only by global reset.
+
+Solver jobs
+-----------
+
+Each line keeps its job registers in ``gmb_ctl_slv``. A start, from
+``SLV_CMD`` or from the line's sequencer, sets the line's offer flag, and the
+job leaves on ``ctl_slv_job`` with the register values and the line's
+generation as ``tim_ctl_status`` shows it. ``gmb_ctl_slv_port`` passes the
+lowest offering line to the solver, holds the others, and sends each done
+pulse back to the line named in the result. A line has one job at most and the
+queue has four entries, so ``slv_ctl_job_ready`` is always high for an offer
+in practice, and a sequencer that starts a job in the same cycle as another
+line's waits a cycle or two.
+
+The line's busy flag runs from the accepted start to the done pulse. A soft
+reset in that time marks the job as aborted. The solver gets the soft reset
+pulse on ``ctl_slv_abort`` one cycle after the accepted write and ends the job
+with ``SLV_ABORTED``, and we store ABORTED with zero results and raise no
+interrupt, whatever the solver reports. This also covers a job whose done
+pulse and commit fall in the cycle of the soft reset pulse. The TEQ refuses
+that commit because the pulse is in the same cycle, so both sides agree that
+the taps did not arrive. A job that ends in the cycle of the accepted write
+itself commits and is reported as usual, because its soft reset comes later.
+
+An offer that the solver has not taken when a soft reset is accepted is
+withdrawn, and the flag clears without a done. A refused offer clears the flag
+at once and sets ``SLV_STATUS.REFUSED``. The registers never hold an
+out-of-range field and the port lets one job per line through, so the checker
+treats a refusal as an error.
+
+The TEQ keeps one staging copy of 32 taps for all lines. The solver writes the
+taps of one job and commits them before the next job can write any, so a
+second copy per line would never be used.
+
+Training sequencer
+------------------
+
+``gmb_ctl_tseq`` runs one line's sequence as a small state machine. Its
+commands leave as one-cycle pulses from flops and enter the line block like
+firmware's own commands, so they set the same pending flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Leaves when
+     - Command on leaving
+   * - idle
+     - an accepted ``TSEQ_CMD.START``
+     - none
+   * - lock
+     - the line is locked
+     - correlation start
+   * - correlate
+     - ``cor_ctl_done``, outside the guard cycles
+     - none (a correlation start on each loss of lock while waiting)
+   * - check
+     - one cycle later, to fail if ``cor_ctl_saturated`` is set
+     - solver job start
+   * - solve
+     - the line's job ends
+     - bank switch with the offset, if RESULT is OK
+   * - switch issued
+     - one cycle later
+     - none
+   * - switch wait
+     - BANK_PENDING and OFFSET_PENDING are both clear
+     - none
+
+A correlator done pulse within four cycles of a correlation start is ignored,
+because it can only belong to the job that the start replaced. The bank switch
+and offset share one pulse from the sequencer, which the line turns into
+``bank_switch`` and ``offset_load`` in one ``ctl_line_cmd``. The state after
+issuing waits one cycle so that our own pending flags, which rise on the
+command, are visible before we look for them to clear. Any command of the
+sequencer that meets an accepted soft reset in the same cycle is dropped.
+
+The lock input is tied high until the pilot tracker's lock reaches control, so
+the lock state lasts one cycle.
 
 Timing records and VCXO words
 -----------------------------
@@ -303,3 +415,9 @@ time, held with a stable request until the ack, one ack per request, within
 16 cycles), that a refused transfer raises no table valid and no command
 pulse, that every forwarded table write is legal against the state of its
 line, and that every command pulse is legal when it leaves.
+
+``gmb_ctl_slv_chk``, also bound to ``gmb_ctl``, checks the solver job port:
+no offer is refused, a line never has two jobs in the solver, an offer
+carries the line's current generation and never meets a pending bank switch,
+every done pulse belongs to a job in flight, and no bank switch of a line
+leaves, and its active bank does not change, while its job is in flight.

@@ -575,30 +575,168 @@ wrapping), and:
   older generation are discarded by the FEQ,
 * a pending reference send and an armed loading swap are cancelled,
 * a running correlation job ends without ``COR_DONE``, and its words keep
-  what they held.
+  what they held,
+* the line's solver job, queued or running, is aborted and ends with
+  ``SLV_STATUS.RESULT`` = ABORTED and no interrupt, and its taps are not
+  committed (see `TEQ training`_),
+* a running training sequence ends at once without an event.
 
 Registers, the TEQ banks and the active bank, the loading banks and the active
 loading bank, tables and counters are kept. Other lines are not disturbed.
 
-TEQ training rules
-------------------
+TEQ training
+------------
 
-The correlator, the eigen-solver and the training sequence follow these rules
-where they meet the main path (their registers and arithmetic are in the
-correlator and solver documents):
+A line's TEQ is trained in three steps: a correlation job, a solver job on the
+correlations, and a bank switch together with a symbol offset. Firmware can
+run each step itself (``COR_CMD``, ``SLV_CMD``, then ``CMD.BANK_SWITCH`` and
+``OFFSET``), or start the line's training sequencer, which runs them in order.
 
-* A solver job of a line is refused while the line's BANK_PENDING is set, and
-  from a job's start until its taps are committed or it ends, writes to the
-  line's inactive TEQ bank and bank switches are refused. So staged taps never
-  go live without the symbol offset that belongs to them, and firmware's own
-  taps are never overwritten by a job that was started before a switch.
-* The solver's pivot test runs on a factorization of the unloaded Ryy, before
-  the diagonal loading is added for the solve. A silent or DC-only line
-  therefore ends in the conditioning flag whatever the loading.
-* The training sequence starts with a pass-through TEQ bank and waits for pilot
-  lock before the correlator starts. Slips, stuffs and offsets of the line are
-  refused while a correlation pass runs, and a loss of lock during correlation
-  restarts the correlation.
+Training expects the line's active TEQ bank to pass the samples through (for
+example tap 0 = 2^``TEQ.SHIFT`` and the other taps zero) and the pilot loop to
+be locked before the correlation starts. The sequencer writes no taps of its
+own, so firmware loads the pass-through bank.
+
+Solver jobs
+~~~~~~~~~~~
+
+A job reads the line's 350 correlation words and finds the TEQ taps for the
+best of D candidate delays. Its arithmetic, its result fields and the word
+layout it expects are given in the solver document (sections "Job
+parameters", "Result", "Correlation memory" and "Algorithm"), and the C model
+follows them. The job fields come from the line's registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job field
+     - Register field
+   * - ``taps``, ``window``, ``delays``
+     - ``SLV_CFG0`` TAPS, WINDOW, DELAYS
+   * - ``delay0``, ``iterations``
+     - ``SLV_CFG1`` DELAY0, ITERATIONS
+   * - ``cor_exp``, ``rxx_exp``
+     - ``SLV_EXP0`` COR_EXP, RXX_EXP
+   * - ``load_exp``, ``shift_exp``, ``pivot_exp``
+     - ``SLV_EXP1`` LOAD_EXP, SHIFT_EXP, PIVOT_EXP
+   * - ``line``, ``gen``
+     - the line, and its generation when the job is offered
+
+The words mean what the solver expects only if TAPS, WINDOW and DELAY0 equal
+those of the correlation job that filled them and DELAYS is at most its
+DELAYS. Control does not compare them.
+
+Writing ``SLV_CMD.START`` starts a job. ``SLV_STATUS.BUSY`` is set from the
+accepted write until the job ends, DONE is cleared by the start and set at the
+end, and the result registers take the job's result at its end and keep it
+until the next end. The jobs of all lines share one solver and run one at a
+time, in the order in which they were started, so a job may wait for up to
+three jobs of other lines before it runs.
+
+.. list-table:: ``SLV_STATUS.RESULT``
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Outcome
+   * - 0
+     - OK
+     - the taps are in the line's inactive bank and ``SLV_DONE`` fires
+   * - 1
+     - COND
+     - conditioning flag, the banks are unchanged and ``SLV_FAILED`` fires
+   * - 2
+     - ALL_FAILED
+     - every delay failed, the banks are unchanged and ``SLV_FAILED`` fires
+   * - 3
+     - ABORTED
+     - a soft reset of the line met the job, no interrupt
+
+With OK the solver writes taps 0 to L-1 of the result and zero into taps L to
+31 of the bank that is inactive when the job ends, all in one cycle. Taps are
+applied as round(w x 2^s) with s in ``SLV_SCALE``, so firmware sets
+``TEQ.SHIFT`` to suit s before it switches banks. ``SLV_DELAY``, ``SLV_MSE``,
+``SLV_RESIDUAL`` and ``SLV_SCALE`` are zero unless RESULT is OK, and
+``SLV_FAILED`` is valid with OK and ALL_FAILED and zero otherwise.
+
+While a job is in flight (``SLV_STATUS.BUSY``), the line's correlation
+restart, correlation table writes, bank switches, writes to its inactive TEQ
+bank, a second job and changes of the job registers are refused with PSLVERR.
+A job start is also refused while BANK_PENDING or ``COR_STATUS.BUSY`` is set.
+So staged taps never go live without the offset that belongs to them, and
+firmware's own taps are never overwritten by a job that was started before a
+switch.
+
+A soft reset of the line aborts its job. BUSY stays set until the solver ends
+the job, within 64 cycles of the soft reset for a running job, and when it reaches the
+head of the queue for a waiting one. The job then ends with RESULT = ABORTED,
+zero in the other result registers, DONE set and no interrupt, and none of its
+taps reaches a bank. A job that ends in the cycle in which the soft reset is
+accepted has already committed its taps and ends normally.
+
+``SLV_STATUS.REFUSED`` is set, together with DONE and ``SLV_FAILED``, if the
+solver refuses a job. Control checks every field on the register write and
+lets a line have one job at most, so a refusal is never expected. The result
+registers then keep their values.
+
+The solver's pivot test runs on a factorization of the unloaded Ryy, before
+the diagonal loading is added for the solve. A silent or DC-only line
+therefore ends with COND whatever the loading.
+
+Training sequencer
+~~~~~~~~~~~~~~~~~~
+
+Writing ``TSEQ_CMD.START`` starts the sequence. It is refused with PSLVERR
+while the sequence runs, while a solver job of the line is in flight, while
+BANK_PENDING, OFFSET_PENDING or ``COR_STATUS.BUSY`` is set, and while
+``CTRL.ENABLE`` is clear. The sequence then runs these steps, whose codes
+``TSEQ_STATUS.STEP`` shows:
+
+#. LOCK (1). Wait until the line's pilot loop is locked. Control does not
+   take the tracker's lock yet in this revision, so the step ends in its first
+   cycle.
+#. CORRELATE (2). Start a correlation job with ``COR_CFG0`` and ``COR_CFG1``,
+   exactly like ``COR_CMD.START``, and wait for its end (``COR_DONE``). Each
+   loss of lock during the job starts it again, which restarts it from its
+   first pass, and adds one to RESTARTS (saturating at 255). If
+   ``COR_STATUS.SATURATED`` is set when the job ends, the sequence fails at
+   this step.
+#. SOLVE (3). Start a solver job with the job registers, exactly like
+   ``SLV_CMD.START``, and wait for its end. Any RESULT other than OK fails the
+   sequence at this step.
+#. SWITCH (4). Request a bank switch and an offset in one cycle, exactly like
+   ``CMD.BANK_SWITCH`` and ``OFFSET`` written together. The offset is
+
+     o = (``SLV_DELAY.DELAY`` + ``TSEQ_CFG.ADJUST``) mod 2^15
+
+   Both apply at the same period start, which increments the TEQ epoch once
+   and raises ``BANK_SWITCHED`` and ``OFFSET_APPLIED``. The step ends when
+   BANK_PENDING and OFFSET_PENDING are both clear.
+
+At the end the sequence raises ``TSEQ_DONE``, or ``TSEQ_FAILED`` if a step
+failed. The interrupts of the steps themselves (``COR_DONE``, ``SLV_DONE`` or
+``SLV_FAILED``, ``BANK_SWITCHED``, ``OFFSET_APPLIED``) fire as they would for
+firmware's own commands. In ``TSEQ_STATUS``, BUSY is set from the accepted
+start until the end, DONE and FAILED are set at the end and cleared by the
+next start, RESTARTS is cleared by the start, and STEP shows the step in
+progress and, after the end, the last step reached (4 after success, the
+failed step after a failure).
+
+The offset follows from the chosen delay d. The TEQ output at period position
+p approximates sum over j of b_j x(p - d - j), so an offset of d moves the
+symbol window d samples later and kept sample q then sees sum over j of
+b_j x(q - j), a circular convolution over the periodic training symbol.
+ADJUST moves the window further, modulo 2^15. For example, with DELAY0 = 20
+and a best delay index of 5, DELAY is 25, and ADJUST = 0x7FFC (that is, -4)
+gives an offset of 21.
+
+While the sequence runs, firmware's ``COR_CMD``, ``SLV_CMD``,
+``CMD.BANK_SWITCH`` and ``OFFSET`` writes, correlation table writes, writes to
+the inactive TEQ bank, and writes to ``SLV_CFG0`` to ``SLV_EXP1`` and
+``TSEQ_CFG`` are refused with PSLVERR. A soft reset of the line ends the
+sequence at once without an event. BUSY clears, the other ``TSEQ_STATUS``
+fields keep their values, and the correlation and solver jobs end as a soft
+reset ends them.
 
 Register map
 ------------
@@ -861,12 +999,85 @@ Line registers
      - RO
      - 0
      - [15:0] ZERO_COUNT, [23:16] SYMBOLS
+   * - 0x080
+     - ``SLV_CFG0``
+     - RW
+     - 0x0001_0108
+     - [5:0] TAPS (L, 8 to 32), [15:8] WINDOW (Nb, 1 to 128), [21:16]
+       DELAYS (D, 1 to 32)
+   * - 0x084
+     - ``SLV_CFG1``
+     - RW
+     - 0x0018_0000
+     - [9:0] DELAY0, [21:16] ITERATIONS (I, 1 to 63)
+   * - 0x088
+     - ``SLV_EXP0``
+     - RW
+     - 0
+     - [5:0] COR_EXP (Ey), [13:8] RXX_EXP (Ex)
+   * - 0x08C
+     - ``SLV_EXP1``
+     - RW
+     - 0x0014_100C
+     - [5:0] LOAD_EXP (El), [13:8] SHIFT_EXP (Es), [21:16] PIVOT_EXP (T)
+   * - 0x090
+     - ``SLV_CMD``
+     - WO
+     - 0
+     - [0] START
+   * - 0x094
+     - ``SLV_STATUS``
+     - RO
+     - 0
+     - [0] BUSY, [1] DONE, [3:2] RESULT, [4] REFUSED
+   * - 0x098
+     - ``SLV_DELAY``
+     - RO
+     - 0
+     - [9:0] DELAY, [20:16] DELAY_INDEX
+   * - 0x09C
+     - ``SLV_MSE``
+     - RO
+     - 0
+     - [31:0] binary32 MSE of the chosen delay
+   * - 0x0A0
+     - ``SLV_FAILED``
+     - RO
+     - 0
+     - [31:0] bit t set if delay t failed
+   * - 0x0A4
+     - ``SLV_RESIDUAL``
+     - RO
+     - 0
+     - [31:0] binary32 relative residual of the chosen delay
+   * - 0x0A8
+     - ``SLV_SCALE``
+     - RO
+     - 0
+     - [31:0] tap scale s, sign-extended from 9 bits
+   * - 0x0B0
+     - ``TSEQ_CFG``
+     - RW
+     - 0
+     - [14:0] ADJUST, added to the chosen delay to give the offset
+   * - 0x0B4
+     - ``TSEQ_CMD``
+     - WO
+     - 0
+     - [0] START
+   * - 0x0B8
+     - ``TSEQ_STATUS``
+     - RO
+     - 0
+     - [0] BUSY, [1] DONE, [2] FAILED, [6:4] STEP, [15:8] RESTARTS
 
 ``FRAME`` accepts LOG2N from 9 to the build's largest and CE from 0 to 1,280,
 and refuses other values. ``COR_CFG0`` refuses a field out of its range.
 ``FEQ_TRAIN`` and ``FEQ_SCALE`` are refused while TRAIN_BUSY, ``FEQ_EPOWER``
 while EPOWER_BUSY, and ``COR_CFG0`` and ``COR_CFG1`` while
-``COR_STATUS.BUSY``. ``FEQ_TRAIN_STATUS`` counts the averaged data symbols that
+``COR_STATUS.BUSY``. ``SLV_CFG0`` refuses a field out of its range and
+``SLV_CFG1`` an ITERATIONS of 0. The solver and sequencer registers are
+described under `TEQ training`_. ``FEQ_TRAIN_STATUS`` counts the averaged data symbols that
 the FEQ has started (SYMBOLS) and the tones zeroed by the reference symbol
 (ZERO_COUNT), and both are cleared by ``CMD.TRAIN_START``. In ``COR_STATUS``, BUSY is set from an
 accepted start until the job ends, DONE is set when a job ends and cleared by
@@ -1046,6 +1257,18 @@ cycle, the bit stays set.
    * - 9
      - COR_DONE
      - a correlation job ended with its last sum in the table
+   * - 12
+     - SLV_DONE
+     - a solver job ended with RESULT = OK and its taps committed
+   * - 13
+     - SLV_FAILED
+     - a solver job ended with RESULT = COND or ALL_FAILED, or was refused
+   * - 14
+     - TSEQ_DONE
+     - a training sequence switched the bank and offset and ended
+   * - 15
+     - TSEQ_FAILED
+     - a training sequence stopped at a failed step
 
 .. list-table:: Global ``IRQ_STATUS``
    :header-rows: 1
@@ -1090,14 +1313,40 @@ follows.
      - refused with PSLVERR
    * - ``COR_CFG0`` or ``COR_CFG1`` write while ``COR_STATUS.BUSY``
      - refused with PSLVERR
-   * - ``COR_CMD`` write while the line's solver job is in flight
+   * - ``COR_CMD`` write while the line's solver job is in flight or its
+       training sequence runs
      - refused with PSLVERR
+   * - ``SLV_CMD.START`` while ``SLV_STATUS.BUSY``, ``TSEQ_STATUS.BUSY``,
+       BANK_PENDING or ``COR_STATUS.BUSY``
+     - refused with PSLVERR, the job in flight is kept
+   * - ``TSEQ_CMD.START`` while ``TSEQ_STATUS.BUSY``, ``SLV_STATUS.BUSY``,
+       BANK_PENDING, OFFSET_PENDING or ``COR_STATUS.BUSY``, or with
+       ``CTRL.ENABLE`` clear
+     - refused with PSLVERR
+   * - ``SLV_CFG0`` to ``SLV_EXP1`` or ``TSEQ_CFG`` write while
+       ``SLV_STATUS.BUSY`` or ``TSEQ_STATUS.BUSY``
+     - refused with PSLVERR
+   * - ``CMD.BANK_SWITCH`` while the line's solver job is in flight or its
+       training sequence runs
+     - refused with PSLVERR
+   * - ``OFFSET`` write while the line's training sequence runs
+     - refused with PSLVERR
+   * - TEQ bank write to the inactive bank while the line's solver job is in
+       flight or its training sequence runs
+     - refused with PSLVERR
+   * - Soft reset while the line's solver job is queued or running
+     - the job ends later with RESULT = ABORTED and no interrupt, and no tap
+       of it reaches a bank. A job that ends in the cycle in which the soft
+       reset is accepted has already committed and ends normally
+   * - Solver jobs of several lines started in one cycle by their sequencers
+     - offered in line order, lowest first, and run in that order
    * - ``COR_CMD.START`` while ``COR_STATUS.BUSY``
      - the job restarts from its first pass and clears the line's words again
    * - Slip, stuff, offset or frame change taking effect during a pass
      - the pass restarts, and the job ends later
-   * - Correlation table write (either word) while ``COR_STATUS.BUSY`` or
-       while the line's solver job is in flight
+   * - Correlation table write (either word) while ``COR_STATUS.BUSY``,
+       while the line's solver job is in flight or while its training
+       sequence runs
      - refused with PSLVERR, staging register unchanged
    * - Correlation table read during a job
      - returns the last value written, zero or a whole pass sum
@@ -1234,7 +1483,7 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - command pulses, refused ones never appear
    * - ``tim_ctl_status``
      - timing
-     - control, buffer, FEQ
+     - control, buffer, TEQ, FEQ
      - ``gmb_frm_status_t`` per line
      - pending flags, frame size in use, generation, epoch, sequence
    * - ``tim_ctl_event``, ``buf_ctl_event``
@@ -1301,21 +1550,48 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - the word, exactly two cycles after the request, which goes ahead of a
        table access and of the framer's own reference reads
    * - ``slv_cor_rd_valid``, ``slv_cor_rd_line``, ``slv_cor_rd_addr``
-     - solver
+     - solver ``gmb_slv``
      - correlator
      - 1, 2, 9
-     - correlation word read, tied low until the solver is in the core
+     - correlation word read
    * - ``cor_slv_rd_data``
      - correlator
      - solver
      - 48
      - the word, exactly two cycles after the request
-   * - ``slv_ctl_busy``
+   * - ``ctl_slv_job_valid``, ``ctl_slv_job``, ``slv_ctl_job_ready``
+     - control
+     - solver
+     - 1, ``gmb_slv_job_t``, 1
+     - job offer, held until ready, lowest line first
+   * - ``slv_ctl_job_refused``
      - solver
      - control
-     - per line
-     - the line's solver job is in flight, tied low until the solver is in
-       the core
+     - 1
+     - the job taken in this cycle was refused
+   * - ``ctl_slv_abort``
+     - control
+     - solver
+     - 4
+     - bit l is line l's ``soft_reset`` pulse
+   * - ``slv_ctl_done``, ``slv_ctl_result``
+     - solver
+     - control
+     - 1, ``gmb_slv_result_t``
+     - end of a job and its result
+   * - ``slv_teq_tap_valid``, ``slv_teq_tap_line``, ``slv_teq_tap_index``,
+       ``slv_teq_tap_value``
+     - solver
+     - TEQ
+     - 1, 2, 5, 18
+     - one tap into the TEQ's staging copy
+   * - ``slv_teq_commit``, ``slv_teq_commit_line``, ``slv_teq_commit_gen``
+     - solver
+     - TEQ
+     - 1, 2, 4
+     - copy the staging taps into the line's inactive bank, taken only if
+       the generation is the line's and the line has no ``soft_reset`` pulse
+       in the same cycle
    * - ``afe_ctl_overrun``
      - input FIFO
      - control

@@ -160,9 +160,18 @@ in the cycle of its own acknowledge. Reads return the tap sign-extended to
 refuses writes to a bank in use, so a write changes only a bank that no sample
 in flight uses.
 
-The solver will later commit its staged taps into a line's inactive bank in
-one cycle. That will be a second write port on the same flops, with the same
-rule that it never touches a bank in use.
+The solver writes its taps one per cycle into a staging copy of 32 taps
+(``slv_teq_tap_valid``, ``slv_teq_tap_index``, ``slv_teq_tap_value``) and then
+commits the copy into a line's inactive bank in one cycle
+(``slv_teq_commit``). The copy is shared by all lines, because the solver runs
+one job at a time and commits it before the next job writes. The commit goes
+to the bank that ``tim_ctl_status.active_bank`` does not name, and it is taken
+only if ``slv_teq_commit_gen`` equals the line's generation in
+``tim_ctl_status`` and the line has no ``soft_reset`` pulse in the same cycle.
+The pulse check is needed because the generation steps one cycle after the
+pulse. Control refuses bank switches and table writes to the inactive bank
+while the line's job is in flight, so the commit never meets a table write or
+a bank in use. If both came in one cycle anyway, the commit would win.
 
 Size
 ----
