@@ -258,6 +258,7 @@ static void take_sample(int line, int sample) {
   tagged.last_kept = state->pos - state->discard == n - 1;
   tagged.moved = state->period_moved;
   gmb_cor_sample(line, &tagged);
+  gmb_train_sample(line, tagged.period_start);
 
   memmove(&state->delay[1], &state->delay[0], sizeof(int) * (GMB_M_TEQ_TAPS - 1));
   state->delay[0] = sample;

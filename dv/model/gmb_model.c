@@ -22,6 +22,7 @@ static const char *const skip_reason[GMB_SKIP_REASONS] = {
     "drop count with an open symbol whose admission is not visible",
     "FEQ command or register change racing the line's own symbols",
     "correlator state that the block reaches after the model",
+    "solver job whose end or result the model cannot know yet",
 };
 
 /* Messages */
@@ -105,6 +106,7 @@ void gmb_m_reset(void) {
   gmb_framer_reset();
   gmb_feq_reset();
   gmb_cor_reset();
+  gmb_train_reset();
 
   gmb_m.scratch = 0;
   gmb_m.girq_enable = 0;

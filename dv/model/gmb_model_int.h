@@ -74,6 +74,10 @@ typedef struct {
 #define GMB_IRQ_TRAIN_DONE GMB_LINE_IRQ_TRAIN_DONE_SHIFT
 #define GMB_IRQ_EPOWER_DONE GMB_LINE_IRQ_EPOWER_DONE_SHIFT
 #define GMB_IRQ_COR_DONE GMB_LINE_IRQ_COR_DONE_SHIFT
+#define GMB_IRQ_SLV_DONE GMB_LINE_IRQ_SLV_DONE_SHIFT
+#define GMB_IRQ_SLV_FAILED GMB_LINE_IRQ_SLV_FAILED_SHIFT
+#define GMB_IRQ_TSEQ_DONE GMB_LINE_IRQ_TSEQ_DONE_SHIFT
+#define GMB_IRQ_TSEQ_FAILED GMB_LINE_IRQ_TSEQ_FAILED_SHIFT
 #define GMB_IRQ_LINE_BITS 32
 
 #define GMB_GIRQ_AFE_OVERRUN GMB_GLOBAL_IRQ_AFE_OVERRUN_SHIFT
@@ -225,6 +229,7 @@ enum {
   GMB_SKIP_DROP_OPEN,
   GMB_SKIP_FEQ_RACE,
   GMB_SKIP_COR_TIMING,
+  GMB_SKIP_SLV_UNKNOWN,
   GMB_SKIP_REASONS
 };
 
@@ -300,6 +305,33 @@ void gmb_feq_add_record(int line, int gen, int seq, uint32_t slope, int known);
 int gmb_feq_final(void);
 void gmb_feq_quiescent(void);
 int gmb_feq_coef_busy(int line);
+
+/* What the model expects of one APB response */
+typedef struct {
+  int error;      /* 0, 1, or -1 when either outcome is legal */
+  uint32_t data;  /* read data */
+  uint32_t known; /* bits of data the model can predict */
+  int drop_range; /* DROP_COUNT: data or data + 1 */
+
+  /* two-word entries: the low words a read may return, each with the high word it keeps */
+  int choices;
+  int keeps_snapshot;
+  uint32_t choice[2];
+  uint32_t choice_high[2];
+} gmb_expect_t;
+
+uint32_t gmb_strobe_mask(int strb);
+void gmb_expect_value(gmb_expect_t *expect, uint32_t data);
+
+void gmb_train_reset(void);
+void gmb_train_soft_reset(int line);
+void gmb_train_sample(int line, int period_start);
+int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int strb,
+                       uint32_t seen, int pslverr_seen, gmb_expect_t *expect);
+int gmb_slv_in_flight(int line);
+int gmb_tseq_busy(int line);
+int gmb_train_holds(int line);
+uint32_t gmb_train_irq_unknown(int line);
 
 /* FFT in double precision, unitary scale, all N bins */
 void gmb_fft_double(int log2n, const double *in_re, const double *in_im, double *out_re,

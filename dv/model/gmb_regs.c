@@ -5,21 +5,9 @@
 #include "gmb_cor_model.h"
 #include "gmb_model_int.h"
 
-/* What the model expects of one APB response */
-typedef struct {
-  int error;      /* 0, 1, or -1 when either outcome is legal */
-  uint32_t data;  /* read data */
-  uint32_t known; /* bits of data the model can predict */
-  int drop_range; /* DROP_COUNT: data or data + 1 */
+typedef gmb_expect_t expect_t;
 
-  /* two-word entries: the low words a read may return, each with the high word it keeps */
-  int choices;
-  int keeps_snapshot;
-  uint32_t choice[2];
-  uint32_t choice_high[2];
-} expect_t;
-
-static uint32_t strobe_mask(int strb) {
+uint32_t gmb_strobe_mask(int strb) {
   uint32_t mask = 0;
   int byte;
   for (byte = 0; byte < 4; byte++)
@@ -28,11 +16,11 @@ static uint32_t strobe_mask(int strb) {
 }
 
 static uint32_t merge(uint32_t old, uint32_t wdata, int strb) {
-  uint32_t mask = strobe_mask(strb);
+  uint32_t mask = gmb_strobe_mask(strb);
   return (old & ~mask) | (wdata & mask);
 }
 
-static void expect_value(expect_t *expect, uint32_t data) {
+void gmb_expect_value(expect_t *expect, uint32_t data) {
   expect->data = data;
   expect->known = 0xFFFFFFFFu;
 }
@@ -93,6 +81,7 @@ static void line_irq_read(int line, uint32_t *value, uint32_t *known) {
   gmb_line_t *state = &gmb_m.line[line];
 
   irq_read(state->irq, GMB_IRQ_LINE_BITS, value, known);
+  *known &= ~gmb_train_irq_unknown(line);
 
   /* the open symbol may have been dropped at its first kept sample */
   if (gmb_framer_open_symbol(line) && state->irq[GMB_IRQ_SYM_DROP].state != GMB_BIT_SET)
@@ -164,11 +153,13 @@ static void feq_start(int line, int train, int epower) {
 
 /* Line registers */
 static void line_register(int line, uint32_t offset, int write, uint32_t wdata, int strb,
-                          int pslverr_seen, expect_t *expect) {
+                          uint32_t seen, int pslverr_seen, expect_t *expect) {
   gmb_line_t *state = &gmb_m.line[line];
   int full = strb == 0xF;
   uint32_t value;
   uint32_t known;
+
+  if (gmb_train_register(line, offset, write, wdata, strb, seen, pslverr_seen, expect)) return;
 
   switch (offset) {
     case GMB_CTRL:
@@ -184,13 +175,13 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         }
         if (state->ctrl & GMB_CTRL_ADAPT_MASK) state->adapt_recent = 1;
       } else {
-        expect_value(expect, state->ctrl);
+        gmb_expect_value(expect, state->ctrl);
       }
       return;
 
     case GMB_CMD:
       if (!write) {
-        expect_value(expect, 0);
+        gmb_expect_value(expect, 0);
         return;
       }
       if (!full) {
@@ -201,6 +192,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         gmb_framer_soft_reset(line);
         gmb_feq_soft_reset(line);
         gmb_cor_soft_reset(line);
+        gmb_train_soft_reset(line);
         return;
       }
       {
@@ -215,7 +207,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
 
         if ((slip || stuff) && (state->slip_pending || state->stuff_pending)) refuse = 1;
         if (slip && stuff) refuse = 1;
-        if (bank && state->bank_pending) refuse = 1;
+        if (bank && (state->bank_pending || gmb_train_holds(line))) refuse = 1;
         if (ref && state->ref_pending && !state->ref_pending_unsure) refuse = 1;
         /* the correlator holds the line's timing while a job runs */
         if (slip || stuff) {
@@ -243,7 +235,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
 
     case GMB_FRAME:
       if (!write) {
-        expect_value(expect, state->frame);
+        gmb_expect_value(expect, state->frame);
         return;
       }
       value = merge(state->frame, wdata, strb) & GMB_FRAME_ALL_MASK;
@@ -259,10 +251,10 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
 
     case GMB_OFFSET:
       if (!write) {
-        expect_value(expect, 0);
+        gmb_expect_value(expect, 0);
         return;
       }
-      if (!full || state->offset_pending) {
+      if (!full || state->offset_pending || gmb_tseq_busy(line)) {
         expect->error = 1;
         return;
       }
@@ -275,26 +267,26 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
       if (write)
         state->teq_shift = merge(state->teq_shift, wdata, strb) & GMB_TEQ_SHIFT_MASK;
       else
-        expect_value(expect, state->teq_shift);
+        gmb_expect_value(expect, state->teq_shift);
       return;
 
     case GMB_SLOPE:
       if (write)
         state->slope = merge(state->slope, wdata, strb);
       else
-        expect_value(expect, state->slope);
+        gmb_expect_value(expect, state->slope);
       return;
 
     case GMB_VCXO:
       if (write)
         state->vcxo = merge(state->vcxo, wdata, strb) & GMB_VCXO_WORD_MASK;
       else
-        expect_value(expect, state->vcxo);
+        gmb_expect_value(expect, state->vcxo);
       return;
 
     case GMB_LOAD_SWAP:
       if (!write) {
-        expect_value(expect, state->load_swap);
+        gmb_expect_value(expect, state->load_swap);
         return;
       }
       if (!full || state->load_armed) {
@@ -311,7 +303,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         expect->error = 1;
         return;
       }
-      expect_value(expect, line_status(line));
+      gmb_expect_value(expect, line_status(line));
       if (!gmb_m.quiescent) {
         /* generation changes only with the soft-reset write itself */
         expect->known = GMB_STATUS_GEN_MASK;
@@ -325,7 +317,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         expect->error = 1;
         return;
       }
-      expect_value(expect, GMB_FIELD_PUT(state->seq, GMB_SEQ_SEQ) |
+      gmb_expect_value(expect, GMB_FIELD_PUT(state->seq, GMB_SEQ_SEQ) |
                                GMB_FIELD_PUT(state->ref_count, GMB_SEQ_REF_COUNT));
       if (state->ref_count_unsure) expect->known &= ~GMB_SEQ_REF_COUNT_MASK;
       timed_read(expect);
@@ -333,7 +325,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
 
     case GMB_LINE_IRQ_STATUS:
       if (write) {
-        irq_write(state->irq, GMB_IRQ_LINE_BITS, wdata & strobe_mask(strb) & GMB_LINE_IRQ_ALL_MASK);
+        irq_write(state->irq, GMB_IRQ_LINE_BITS, wdata & gmb_strobe_mask(strb) & GMB_LINE_IRQ_ALL_MASK);
         return;
       }
       line_irq_read(line, &value, &known);
@@ -346,7 +338,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
       if (write)
         state->irq_enable = merge(state->irq_enable, wdata, strb) & GMB_LINE_IRQ_ALL_MASK;
       else
-        expect_value(expect, state->irq_enable);
+        gmb_expect_value(expect, state->irq_enable);
       return;
 
     case GMB_DROP_COUNT:
@@ -357,15 +349,15 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         return;
       }
       if (offset == GMB_DROP_COUNT) {
-        expect_value(expect, state->drop_count);
+        gmb_expect_value(expect, state->drop_count);
         if (gmb_framer_open_symbol(line)) {
           expect->drop_range = 1;
           gmb_model_skip(GMB_SKIP_DROP_OPEN);
         }
       } else if (offset == GMB_SENT_COUNT) {
-        expect_value(expect, state->sent_count);
+        gmb_expect_value(expect, state->sent_count);
       } else {
-        expect_value(expect, state->stuff_refused_count);
+        gmb_expect_value(expect, state->stuff_refused_count);
       }
       timed_read(expect);
       return;
@@ -376,7 +368,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
       uint32_t fields = offset == GMB_COR_CFG0 ? GMB_COR_CFG0_ALL_MASK : GMB_COR_CFG1_ALL_MASK;
       int busy;
       if (!write) {
-        expect_value(expect, *reg);
+        gmb_expect_value(expect, *reg);
         return;
       }
       value = merge(*reg, wdata, strb) & fields;
@@ -392,10 +384,10 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
 
     case GMB_COR_CMD:
       if (!write) {
-        expect_value(expect, 0);
+        gmb_expect_value(expect, 0);
         return;
       }
-      if (!full) {
+      if (!full || gmb_train_holds(line)) {
         expect->error = 1;
         return;
       }
@@ -420,13 +412,13 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
           gmb_model_skip(GMB_SKIP_FEQ_RACE);
         }
       } else {
-        expect_value(expect, state->feq_adapt);
+        gmb_expect_value(expect, state->feq_adapt);
       }
       return;
 
     case GMB_FEQ_EPOWER:
       if (!write) {
-        expect_value(expect, state->feq_epower);
+        gmb_expect_value(expect, state->feq_epower);
         return;
       }
       if (!accepted(expect, refusal(state->epower_busy, state->epower_unsure), pslverr_seen))
@@ -441,7 +433,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
                             ? (GMB_FEQ_TRAIN_LOG2_SYMBOLS_MASK | GMB_FEQ_TRAIN_EPOCH_MASK)
                             : (GMB_FEQ_SCALE_MANTISSA_MASK | GMB_FEQ_SCALE_EXPONENT_MASK);
       if (!write) {
-        expect_value(expect, *reg);
+        gmb_expect_value(expect, *reg);
         return;
       }
       if (!accepted(expect, refusal(state->train_busy, state->train_unsure), pslverr_seen)) return;
@@ -454,7 +446,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         expect->error = 1;
         return;
       }
-      expect_value(expect,
+      gmb_expect_value(expect,
                    GMB_FIELD_PUT(state->train_zero_count < 0 ? 0 : state->train_zero_count,
                                  GMB_FEQ_TRAIN_STATUS_ZERO_COUNT) |
                        GMB_FIELD_PUT(state->train_symbols, GMB_FEQ_TRAIN_STATUS_SYMBOLS));
@@ -551,10 +543,11 @@ static void line_table(int line, uint32_t offset, int write, uint32_t wdata, int
     int bank = offset >= GMB_TEQ_BANK1;
     int tap = (int)((offset - GMB_TEQ_BANK(bank)) / 4);
     if (!write) {
-      expect_value(expect, (uint32_t)state->teq_tap[bank][tap]);
+      gmb_expect_value(expect, (uint32_t)state->teq_tap[bank][tap]);
       return;
     }
-    if ((enabled && bank == state->active_bank) || state->bank_pending) {
+    if ((enabled && bank == state->active_bank) || state->bank_pending ||
+        (bank != state->active_bank && gmb_train_holds(line))) {
       expect->error = 1;
       return;
     }
@@ -569,7 +562,7 @@ static void line_table(int line, uint32_t offset, int write, uint32_t wdata, int
   if (offset >= GMB_FEQ_GAIN && offset < GMB_FEQ_GAIN + 4 * GMB_FEQ_GAIN_WORDS) {
     int bits = (int)((offset - GMB_FEQ_GAIN) / 4);
     if (!write) {
-      expect_value(expect, (uint32_t)state->gain[bits]);
+      gmb_expect_value(expect, (uint32_t)state->gain[bits]);
       return;
     }
     state->gain[bits] = gmb_sext(wdata, GMB_FEQ_GAIN_WIDTH);
@@ -583,7 +576,7 @@ static void line_table(int line, uint32_t offset, int write, uint32_t wdata, int
     int index = (int)((offset - GMB_LOAD_BANK(bank)) / 4);
     if (!write) {
       if (state->load_known[bank][index])
-        expect_value(expect, state->load[bank][index]);
+        gmb_expect_value(expect, state->load[bank][index]);
       else
         gmb_model_skip(GMB_SKIP_UNKNOWN_TABLE);
       return;
@@ -602,7 +595,7 @@ static void line_table(int line, uint32_t offset, int write, uint32_t wdata, int
     int index = (int)((offset - GMB_REF) / 4);
     if (!write) {
       if (state->ref_known[index])
-        expect_value(expect, state->ref[index]);
+        gmb_expect_value(expect, state->ref[index]);
       else
         gmb_model_skip(GMB_SKIP_UNKNOWN_TABLE);
       return;
@@ -692,9 +685,11 @@ static void line_table(int line, uint32_t offset, int write, uint32_t wdata, int
         expect_choice(expect, (uint32_t)values[index], (uint32_t)(values[index] >> 32));
       return;
     }
-    {
-      if (!accepted(expect, cor_refusal(gmb_cor_busy(line)), pslverr_seen)) return;
+    if (gmb_train_holds(line)) {
+      expect->error = 1;
+      return;
     }
+    if (!accepted(expect, cor_refusal(gmb_cor_busy(line)), pslverr_seen)) return;
     if (!second) {
       gmb_m.staging = wdata;
       return;
@@ -736,11 +731,11 @@ static void global_register(uint32_t offset, int write, uint32_t wdata, int strb
       if (write)
         gmb_m.scratch = merge(gmb_m.scratch, wdata, strb);
       else
-        expect_value(expect, gmb_m.scratch);
+        gmb_expect_value(expect, gmb_m.scratch);
       return;
     case GMB_GLOBAL_IRQ_STATUS:
       if (write) {
-        irq_write(gmb_m.girq, GMB_GIRQ_BITS, wdata & strobe_mask(strb));
+        irq_write(gmb_m.girq, GMB_GIRQ_BITS, wdata & gmb_strobe_mask(strb));
         return;
       }
       irq_read(gmb_m.girq, GMB_GIRQ_BITS, &value, &known);
@@ -753,7 +748,7 @@ static void global_register(uint32_t offset, int write, uint32_t wdata, int strb
       if (write)
         gmb_m.girq_enable = merge(gmb_m.girq_enable, wdata, strb) & GMB_GLOBAL_IRQ_ALL_MASK;
       else
-        expect_value(expect, gmb_m.girq_enable);
+        gmb_expect_value(expect, gmb_m.girq_enable);
       return;
     default:
       expect->error = 1;
@@ -763,15 +758,15 @@ static void global_register(uint32_t offset, int write, uint32_t wdata, int strb
   /* read-only registers */
   switch (offset) {
     case GMB_ID:
-      expect_value(expect, GMB_ID_VALUE);
+      gmb_expect_value(expect, GMB_ID_VALUE);
       return;
     case GMB_BUILD:
-      expect_value(expect, GMB_FIELD_PUT(gmb_m.num_lines, GMB_BUILD_LINES) |
+      gmb_expect_value(expect, GMB_FIELD_PUT(gmb_m.num_lines, GMB_BUILD_LINES) |
                                GMB_FIELD_PUT(gmb_m.log2n_max, GMB_BUILD_LOG2N_MAX) |
                                GMB_FIELD_PUT(gmb_m.samples_per_beat, GMB_BUILD_SAMPLES_PER_BEAT));
       return;
     case GMB_IRQ_LINES:
-      expect_value(expect, 0);
+      gmb_expect_value(expect, 0);
       for (line = 0; line < gmb_m.num_lines; line++) {
         uint32_t enable = gmb_m.line[line].irq_enable;
         line_irq_read(line, &value, &known);
@@ -784,19 +779,19 @@ static void global_register(uint32_t offset, int write, uint32_t wdata, int strb
       timed_read(expect);
       return;
     case GMB_DESC_SKIPPED_COUNT:
-      expect_value(expect, gmb_m.desc_skipped_count);
+      gmb_expect_value(expect, gmb_m.desc_skipped_count);
       break;
     case GMB_SYM_UNMATCHED_COUNT:
-      expect_value(expect, gmb_m.sym_unmatched_count);
+      gmb_expect_value(expect, gmb_m.sym_unmatched_count);
       break;
     case GMB_SYM_SHORT_COUNT:
-      expect_value(expect, gmb_m.sym_short_count);
+      gmb_expect_value(expect, gmb_m.sym_short_count);
       break;
     case GMB_SYM_LONG_COUNT:
-      expect_value(expect, gmb_m.sym_long_count);
+      gmb_expect_value(expect, gmb_m.sym_long_count);
       break;
     case GMB_REC_MISSING_COUNT:
-      expect_value(expect, gmb_m.rec_missing_count);
+      gmb_expect_value(expect, gmb_m.rec_missing_count);
       break;
     default:
       gmb_model_skip(GMB_SKIP_AFE_OVERRUN);
@@ -826,7 +821,7 @@ int gmb_m_apb(int write, int addr, int wdata, int strb, int prdata_seen, int psl
     if (!gmb_line_valid(line))
       expect.error = 1;
     else if (offset < 0x100)
-      line_register(line, offset, write, (uint32_t)wdata, strb, pslverr_seen, &expect);
+      line_register(line, offset, write, (uint32_t)wdata, strb, seen, pslverr_seen, &expect);
     else
       line_table(line, offset, write, (uint32_t)wdata, strb, pslverr_seen, &expect);
   }

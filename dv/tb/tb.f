@@ -6,4 +6,5 @@ gmb_tb_agents_pkg.sv
 gmb_tb_env_pkg.sv
 gmb_tb_tests_pkg.sv
 gmb_tb_train_tests_pkg.sv
+gmb_tb_slv_tests_pkg.sv
 tb_top.sv

@@ -9,6 +9,7 @@ module tb_top;
   import gmb_tb_env_pkg::*;
   import gmb_tb_tests_pkg::*;
   import gmb_tb_train_tests_pkg::*;
+  import gmb_tb_slv_tests_pkg::*;
 
 `ifdef GMB_BUILD_LC
   localparam bit LineCard = 1'b1;
@@ -105,6 +106,7 @@ module tb_top;
     env  = new(bus, LineCard, test_name, seed);
     test = make_test(test_name, env);
     if (test == null) test = make_train_test(test_name, env);
+    if (test == null) test = make_slv_test(test_name, env);
     if (test == null) env.report($sformatf("no test named %s", test_name), 0);
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3_000_000;
     build_name = LineCard ? "line card" : "CPE";

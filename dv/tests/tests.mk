@@ -36,7 +36,10 @@ TESTS_TRAIN := \
 	feq_adapt:1 \
 	epower:1 \
 	train_epoch:1 \
-	cor:1
+	cor:1 \
+	teq_train:1 \
+	slv_interlock:1 \
+	train_singular:1
 
 TESTS_CPE := $(TESTS_COMMON) $(TESTS_TRAIN)
-TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN)
+TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN) train_lines:1

@@ -1,0 +1,420 @@
+/* Solver jobs, their result registers and the TEQ training sequencer */
+
+#include <string.h>
+
+#include "gmb_slv_model.h"
+
+/* the register header gives the same limit as an unsigned constant */
+#undef GMB_SLV_ITERATIONS_MAX
+
+#include "gmb_cor_model.h"
+#include "gmb_model_int.h"
+
+/* The model's selftest links without the solver model, so a job there ends
+   with an unknown result. The testbench links both. */
+extern int gmb_slv_solve(const gmb_slv_job *job, const long long *words, int precision,
+                         gmb_slv_outcome *outcome) __attribute__((weak));
+extern uint32_t gmb_slv_fp_bits(double value) __attribute__((weak));
+
+enum { JOB_NONE, JOB_FLIGHT };
+
+typedef struct {
+  /* job registers */
+  uint32_t cfg0;
+  uint32_t cfg1;
+  uint32_t exp0;
+  uint32_t exp1;
+  uint32_t tseq_cfg;
+
+  /* job in flight: the block ends it at a time the model learns only from a read */
+  int job;
+  int abort_unsure;
+  int outcome_known;
+  int irq_stamp_done;
+  int irq_stamp_failed;
+  gmb_slv_outcome outcome;
+
+  /* SLV_STATUS and the result registers */
+  int done;
+  int result;
+  int result_known;
+  uint32_t reg_delay;
+  uint32_t reg_mse;
+  uint32_t reg_failed;
+  uint32_t reg_residual;
+  uint32_t reg_scale;
+
+  /* sequencer */
+  int tseq_busy;
+  int tseq_done;
+  int tseq_failed;
+  int tseq_step;
+  int tseq_restarts;
+} train_line_t;
+
+static train_line_t train[GMB_M_LINES_MAX];
+
+void gmb_train_reset(void) {
+  int line;
+  memset(train, 0, sizeof train);
+  for (line = 0; line < GMB_M_LINES_MAX; line++) {
+    train[line].cfg0 = GMB_SLV_CFG0_RESET;
+    train[line].cfg1 = GMB_SLV_CFG1_RESET;
+    train[line].exp1 = GMB_SLV_EXP1_RESET;
+    train[line].result_known = 1;
+  }
+}
+
+int gmb_slv_in_flight(int line) { return train[line].job == JOB_FLIGHT; }
+
+int gmb_tseq_busy(int line) { return train[line].tseq_busy; }
+
+/* A line's solver job or training sequence holds its correlations and inactive bank */
+int gmb_train_holds(int line) { return gmb_slv_in_flight(line) || gmb_tseq_busy(line); }
+
+uint32_t gmb_train_irq_unknown(int line) {
+  uint32_t mask = 0;
+  if (train[line].job == JOB_FLIGHT)
+    mask |= GMB_LINE_IRQ_SLV_DONE_MASK | GMB_LINE_IRQ_SLV_FAILED_MASK;
+  if (train[line].tseq_busy && gmb_m.line[line].bank_settle > 0) mask |= GMB_LINE_IRQ_TSEQ_DONE_MASK;
+  return mask;
+}
+
+/* Job start: the outcome follows from the correlation words at once */
+static void job_start(int line) {
+  train_line_t *state = &train[line];
+  gmb_slv_job job;
+  long long words[GMB_SLV_COR_WORDS];
+  int entry;
+
+  state->job = JOB_FLIGHT;
+  state->abort_unsure = 0;
+  state->done = 0;
+  state->outcome_known = 0;
+  state->irq_stamp_done = gmb_m.line[line].irq[GMB_IRQ_SLV_DONE].clears;
+  state->irq_stamp_failed = gmb_m.line[line].irq[GMB_IRQ_SLV_FAILED].clears;
+
+  job.taps = (int)GMB_FIELD_GET(state->cfg0, GMB_SLV_CFG0_TAPS);
+  job.window = (int)GMB_FIELD_GET(state->cfg0, GMB_SLV_CFG0_WINDOW);
+  job.delays = (int)GMB_FIELD_GET(state->cfg0, GMB_SLV_CFG0_DELAYS);
+  job.delay0 = (int)GMB_FIELD_GET(state->cfg1, GMB_SLV_CFG1_DELAY0);
+  job.iterations = (int)GMB_FIELD_GET(state->cfg1, GMB_SLV_CFG1_ITERATIONS);
+  job.cor_exp = (int)GMB_FIELD_GET(state->exp0, GMB_SLV_EXP0_COR_EXP);
+  job.rxx_exp = (int)GMB_FIELD_GET(state->exp0, GMB_SLV_EXP0_RXX_EXP);
+  job.load_exp = (int)GMB_FIELD_GET(state->exp1, GMB_SLV_EXP1_LOAD_EXP);
+  job.shift_exp = (int)GMB_FIELD_GET(state->exp1, GMB_SLV_EXP1_SHIFT_EXP);
+  job.pivot_exp = (int)GMB_FIELD_GET(state->exp1, GMB_SLV_EXP1_PIVOT_EXP);
+
+  for (entry = 0; entry < GMB_SLV_COR_WORDS; entry++) {
+    int64_t values[2];
+    if (gmb_cor_word(line, entry, values) == 0) return;
+    words[entry] = values[0];
+  }
+  if (!gmb_slv_solve) return;
+  state->outcome_known = gmb_slv_solve(&job, words, GMB_SLV_BINARY32, &state->outcome) >= 0;
+}
+
+static uint32_t status_word(int busy, int done, int result) {
+  return GMB_FIELD_PUT(busy, GMB_SLV_STATUS_BUSY) | GMB_FIELD_PUT(done, GMB_SLV_STATUS_DONE) |
+         GMB_FIELD_PUT(result, GMB_SLV_STATUS_RESULT);
+}
+
+/* Job end as the block reports it. Taps go to the bank that is inactive now,
+   since a switch is refused while the job is in flight. */
+static void job_end(int line, int aborted) {
+  train_line_t *state = &train[line];
+  gmb_line_t *regs = &gmb_m.line[line];
+  const gmb_slv_outcome *outcome = &state->outcome;
+
+  state->job = JOB_NONE;
+  state->done = 1;
+  state->reg_delay = state->reg_mse = state->reg_failed = 0;
+  state->reg_residual = state->reg_scale = 0;
+  if (aborted) {
+    state->result = GMB_SLV_RESULT_ABORTED;
+    state->result_known = 1;
+    return;
+  }
+  if (!state->outcome_known) {
+    state->result_known = 0;
+    gmb_model_skip(GMB_SKIP_SLV_UNKNOWN);
+    regs->irq[GMB_IRQ_SLV_DONE].state = GMB_BIT_UNKNOWN;
+    regs->irq[GMB_IRQ_SLV_FAILED].state = GMB_BIT_UNKNOWN;
+    return;
+  }
+  state->result = outcome->status;
+  state->result_known = 1;
+  if (outcome->status == GMB_SLV_OK || outcome->status == GMB_SLV_ALL_FAILED)
+    state->reg_failed = outcome->failed;
+  if (outcome->status == GMB_SLV_OK) {
+    int tap;
+    int taps = (int)GMB_FIELD_GET(state->cfg0, GMB_SLV_CFG0_TAPS);
+    state->reg_delay = GMB_FIELD_PUT((uint32_t)outcome->delay, GMB_SLV_DELAY_DELAY) |
+                       GMB_FIELD_PUT((uint32_t)outcome->delay_index, GMB_SLV_DELAY_INDEX);
+    state->reg_mse = gmb_slv_fp_bits(outcome->mse);
+    state->reg_residual = gmb_slv_fp_bits(outcome->residual);
+    state->reg_scale = (uint32_t)outcome->tap_scale;
+    for (tap = 0; tap < GMB_M_TEQ_TAPS; tap++)
+      regs->teq_tap[regs->active_bank ^ 1][tap] = tap < taps ? outcome->taps[tap] : 0;
+    gmb_irq_event(&regs->irq[GMB_IRQ_SLV_DONE], state->irq_stamp_done);
+  } else {
+    gmb_irq_event(&regs->irq[GMB_IRQ_SLV_FAILED], state->irq_stamp_failed);
+  }
+
+  /* the sequencer moves on in the same cycle */
+  if (state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_SOLVE) {
+    if (outcome->status != GMB_SLV_OK) {
+      state->tseq_busy = 0;
+      state->tseq_failed = 1;
+      state->tseq_done = 1;
+      gmb_irq_event(&regs->irq[GMB_IRQ_TSEQ_FAILED], regs->irq[GMB_IRQ_TSEQ_FAILED].clears);
+      return;
+    }
+    state->tseq_step = GMB_TSEQ_STEP_SWITCH;
+    regs->bank_pending = 1;
+    regs->offset_pending = 1;
+    regs->offset_value =
+        (int)((GMB_FIELD_GET(state->reg_delay, GMB_SLV_DELAY_DELAY) + state->tseq_cfg) &
+              GMB_TSEQ_CFG_ADJUST_MASK);
+  }
+}
+
+/* Abort: the job and the sequence end without an event */
+void gmb_train_soft_reset(int line) {
+  train_line_t *state = &train[line];
+  if (state->job == JOB_FLIGHT) state->abort_unsure = 1;
+  state->tseq_busy = 0;
+}
+
+/* Called after every sample of the line: the sequencer's correlation and switch steps */
+void gmb_train_sample(int line, int period_start) {
+  train_line_t *state = &train[line];
+  gmb_line_t *regs = &gmb_m.line[line];
+  uint32_t known;
+
+  if (!state->tseq_busy) return;
+
+  if (state->tseq_step == GMB_TSEQ_STEP_CORRELATE && gmb_cor_busy(line) != 1) {
+    if (gmb_cor_status(line, &known) & GMB_COR_STATUS_SATURATED_MASK) {
+      state->tseq_busy = 0;
+      state->tseq_failed = 1;
+      state->tseq_done = 1;
+      gmb_irq_event(&regs->irq[GMB_IRQ_TSEQ_FAILED], regs->irq[GMB_IRQ_TSEQ_FAILED].clears);
+      return;
+    }
+    state->tseq_step = GMB_TSEQ_STEP_SOLVE;
+    job_start(line);
+    return;
+  }
+
+  if (state->tseq_step == GMB_TSEQ_STEP_SOLVE && state->job == JOB_FLIGHT && period_start &&
+      (!state->outcome_known || state->outcome.status == GMB_SLV_OK)) {
+    gmb_model_error("line %d: a period started while the sequencer's solver job was in flight "
+                    "and its end unseen, so the switch period is unknown",
+                    line);
+    return;
+  }
+
+  if (state->tseq_step == GMB_TSEQ_STEP_SWITCH && !regs->bank_pending && !regs->offset_pending) {
+    state->tseq_busy = 0;
+    state->tseq_done = 1;
+    gmb_irq_event(&regs->irq[GMB_IRQ_TSEQ_DONE], regs->irq[GMB_IRQ_TSEQ_DONE].clears);
+  }
+}
+
+/* Registers from 0x080 to 0x0B8. Returns 0 for an offset outside them. */
+int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int strb,
+                       uint32_t seen, int pslverr_seen, gmb_expect_t *expect) {
+  train_line_t *state = &train[line];
+  gmb_line_t *regs = &gmb_m.line[line];
+  int full = strb == 0xF;
+  uint32_t *reg = NULL;
+  uint32_t fields = 0;
+  uint32_t value;
+  int cor = gmb_cor_busy(line);
+
+  switch (offset) {
+    case GMB_SLV_CFG0:
+      reg = &state->cfg0;
+      fields = GMB_SLV_CFG0_TAPS_MASK | GMB_SLV_CFG0_WINDOW_MASK | GMB_SLV_CFG0_DELAYS_MASK;
+      break;
+    case GMB_SLV_CFG1:
+      reg = &state->cfg1;
+      fields = GMB_SLV_CFG1_DELAY0_MASK | GMB_SLV_CFG1_ITERATIONS_MASK;
+      break;
+    case GMB_SLV_EXP0:
+      reg = &state->exp0;
+      fields = GMB_SLV_EXP0_COR_EXP_MASK | GMB_SLV_EXP0_RXX_EXP_MASK;
+      break;
+    case GMB_SLV_EXP1:
+      reg = &state->exp1;
+      fields = GMB_SLV_EXP1_LOAD_EXP_MASK | GMB_SLV_EXP1_SHIFT_EXP_MASK | GMB_SLV_EXP1_PIVOT_EXP_MASK;
+      break;
+    case GMB_TSEQ_CFG:
+      reg = &state->tseq_cfg;
+      fields = GMB_TSEQ_CFG_ADJUST_MASK;
+      break;
+    default:
+      break;
+  }
+
+  /* job and sequencer registers */
+  if (reg) {
+    if (!write) {
+      gmb_expect_value(expect, *reg);
+      return 1;
+    }
+    value = ((*reg & ~gmb_strobe_mask(strb)) | (wdata & gmb_strobe_mask(strb))) & fields;
+    if (offset == GMB_SLV_CFG0 && !gmb_cor_cfg0_valid(value)) {
+      expect->error = 1;
+      return 1;
+    }
+    if (offset == GMB_SLV_CFG1 && GMB_FIELD_GET(value, GMB_SLV_CFG1_ITERATIONS) == 0) {
+      expect->error = 1;
+      return 1;
+    }
+    if (state->job == JOB_FLIGHT || state->tseq_busy) {
+      expect->error = 1;
+      return 1;
+    }
+    *reg = value;
+    return 1;
+  }
+
+  switch (offset) {
+    case GMB_SLV_CMD:
+    case GMB_TSEQ_CMD: {
+      int tseq = offset == GMB_TSEQ_CMD;
+      int refuse;
+      int unsure = 0;
+      if (!write) {
+        gmb_expect_value(expect, 0);
+        return 1;
+      }
+
+      /* the specification does not list these as command registers, so a
+         partial strobe may be refused or honoured byte by byte */
+      if (!full) {
+        expect->error = -1;
+        gmb_model_skip(GMB_SKIP_REFUSAL_RACE);
+        if (pslverr_seen || !(strb & 1)) return 1;
+      }
+      if (!(wdata & 1)) {
+        if (full) expect->error = 0;
+        return 1;
+      }
+      refuse = state->job == JOB_FLIGHT || state->tseq_busy || regs->bank_pending || cor > 0;
+      if (tseq) refuse = refuse || regs->offset_pending || !(regs->ctrl & GMB_CTRL_ENABLE_MASK);
+      if (!refuse && (cor < 0 || regs->bank_settle > 0)) unsure = 1;
+      if (refuse) {
+        expect->error = 1;
+        return 1;
+      }
+      if (unsure) {
+        gmb_model_skip(GMB_SKIP_REFUSAL_RACE);
+        expect->error = -1;
+        if (pslverr_seen) return 1;
+      } else if (full) {
+        expect->error = 0;
+      }
+      if (!tseq) {
+        job_start(line);
+        return 1;
+      }
+      state->tseq_busy = 1;
+      state->tseq_done = 0;
+      state->tseq_failed = 0;
+      state->tseq_restarts = 0;
+      state->tseq_step = GMB_TSEQ_STEP_CORRELATE;
+      gmb_cor_start(line, regs->cor_cfg0, regs->cor_cfg1);
+      return 1;
+    }
+
+    case GMB_SLV_STATUS: {
+      uint32_t before = status_word(1, 0, state->result);
+      if (write) {
+        expect->error = 1;
+        return 1;
+      }
+      if (state->job != JOB_FLIGHT) {
+        gmb_expect_value(expect, status_word(0, state->done, state->result));
+        if (!state->result_known) expect->known &= ~GMB_SLV_STATUS_RESULT_MASK;
+        return 1;
+      }
+
+      /* still running, or ended since the last look */
+      if (seen & GMB_SLV_STATUS_BUSY_MASK) {
+        gmb_expect_value(expect, before);
+        if (!state->result_known) expect->known &= ~GMB_SLV_STATUS_RESULT_MASK;
+        return 1;
+      }
+      if (state->abort_unsure &&
+          GMB_FIELD_GET(seen, GMB_SLV_STATUS_RESULT) == GMB_SLV_RESULT_ABORTED) {
+        job_end(line, 1);
+      } else if (state->abort_unsure && !state->outcome_known) {
+        job_end(line, 0);
+        state->result_known = 0;
+      } else {
+        job_end(line, 0);
+      }
+      gmb_expect_value(expect, status_word(0, 1, state->result));
+      if (!state->result_known) expect->known &= ~GMB_SLV_STATUS_RESULT_MASK;
+      return 1;
+    }
+
+    case GMB_SLV_DELAY:
+    case GMB_SLV_MSE:
+    case GMB_SLV_FAILED:
+    case GMB_SLV_RESIDUAL:
+    case GMB_SLV_SCALE:
+      if (write) {
+        expect->error = 1;
+        return 1;
+      }
+      value = offset == GMB_SLV_DELAY      ? state->reg_delay
+              : offset == GMB_SLV_MSE      ? state->reg_mse
+              : offset == GMB_SLV_FAILED   ? state->reg_failed
+              : offset == GMB_SLV_RESIDUAL ? state->reg_residual
+                                           : state->reg_scale;
+      gmb_expect_value(expect, value);
+      if (state->job == JOB_FLIGHT || !state->result_known) {
+        expect->known = 0;
+        gmb_model_skip(GMB_SKIP_SLV_UNKNOWN);
+      }
+      return 1;
+
+    case GMB_TSEQ_STATUS: {
+      int step = state->tseq_step;
+      if (write) {
+        expect->error = 1;
+        return 1;
+      }
+
+      /* the block may have ended the job first: its sequencer then shows SWITCH */
+      if (state->tseq_busy && step == GMB_TSEQ_STEP_SOLVE && state->job == JOB_FLIGHT &&
+          (GMB_FIELD_GET(seen, GMB_TSEQ_STATUS_STEP) == GMB_TSEQ_STEP_SWITCH ||
+           !(seen & GMB_TSEQ_STATUS_BUSY_MASK))) {
+        job_end(line, 0);
+        step = state->tseq_step;
+      }
+      gmb_expect_value(expect, GMB_FIELD_PUT(state->tseq_busy, GMB_TSEQ_STATUS_BUSY) |
+                                   GMB_FIELD_PUT(state->tseq_done, GMB_TSEQ_STATUS_DONE) |
+                                   GMB_FIELD_PUT(state->tseq_failed, GMB_TSEQ_STATUS_FAILED) |
+                                   GMB_FIELD_PUT(step, GMB_TSEQ_STATUS_STEP) |
+                                   GMB_FIELD_PUT(state->tseq_restarts, GMB_TSEQ_STATUS_RESTARTS));
+
+      /* the block's correlation and its switch end after the model's */
+      if (state->tseq_busy && step == GMB_TSEQ_STEP_SOLVE && gmb_cor_busy(line) < 0)
+        expect->known &= ~GMB_TSEQ_STATUS_STEP_MASK;
+      if ((state->tseq_busy && step == GMB_TSEQ_STEP_SWITCH) || regs->bank_settle > 0)
+        expect->known &= ~(GMB_TSEQ_STATUS_BUSY_MASK | GMB_TSEQ_STATUS_DONE_MASK);
+      if (!gmb_m.quiescent && state->tseq_busy && step == GMB_TSEQ_STEP_CORRELATE)
+        expect->known &= ~GMB_TSEQ_STATUS_STEP_MASK;
+      if (expect->known != 0xFFFFFFFFu) gmb_model_skip(GMB_SKIP_SLV_UNKNOWN);
+      return 1;
+    }
+
+    default:
+      return 0;
+  }
+}
