@@ -259,8 +259,12 @@ module gmb_ctl_chk
     a_pulse_one_cycle :
     assert property (cmd_pulse[line] |=> !cmd_pulse[line]);
 
+    // The training sequencer's switch carries its offset in the same pulse,
+    // which no APB write can do, because BANK_SWITCH and OFFSET are apart.
     a_pulse_after_write :
-    assert property (cmd_pulse[line] |-> $past(apb_done && pwrite && !pslverr));
+    assert property (cmd_pulse[line] |-> $past(
+        apb_done && pwrite && !pslverr
+    ) || (cmd.bank_switch && cmd.offset_load));
   end
 
   // Outputs out of reset
