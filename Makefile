@@ -79,7 +79,7 @@ elab-%:
 	$(call elab_cmd,$(TOP_$*),$(RTL_LIST_$*))
 
 # Reference model library
-$(BUILD)/model/libgmb_model.so: $(MODEL_SOURCES) $(MODEL_HEADERS)
+$(BUILD)/model/libgmb_model.so: $(MODEL_SOURCES) $(MODEL_HEADERS) $(ROOT)/sw/gmb_regs.h
 	@mkdir -p $(@D)
 	gcc $(MODEL_CFLAGS) $(MODEL_INCLUDES) -shared -o $@ $(MODEL_SOURCES) -lm
 
@@ -163,7 +163,7 @@ sim-elab-%:
 # Reference model checks: its own selftest against independent
 # implementations, and its FFT engine against NumPy
 MODEL_CHECK_DIR := $(BUILD)/model-check
-MODEL_CORE_SOURCES := $(filter-out $(ROOT)/dv/model/gmb_slv_model.c $(ROOT)/dv/model/gmb_trk_model.c,$(MODEL_SOURCES))
+MODEL_CORE_SOURCES := $(MODEL_SOURCES)
 MODEL_RESULTS := $(MODEL_CHECK_DIR)/selftest.result $(MODEL_CHECK_DIR)/numpy.result
 
 .PHONY: model-check

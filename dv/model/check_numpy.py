@@ -11,19 +11,8 @@ import numpy as np
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 MODEL = ROOT / "dv" / "model"
-MODEL_SOURCES = [
-    "gmb_arith.c",
-    "gmb_channel.c",
-    "gmb_cor_model.c",
-    "gmb_feq.c",
-    "gmb_fft.c",
-    "gmb_framer.c",
-    "gmb_hdr.c",
-    "gmb_model.c",
-    "gmb_regs.c",
-    "gmb_vcxo.c",
-]
-CFLAGS = ["-O2", "-std=c11", "-fPIC", "-ffp-contract=off", "-Wall", "-Wextra"]
+MODEL_SOURCES = sorted(path.name for path in MODEL.glob("*.c"))
+CFLAGS = ["-O2", "-std=gnu11", "-fPIC", "-ffp-contract=off", "-Wall", "-Wextra"]
 INT32_MAX = 2**31 - 1
 INT32_MIN = -(2**31)
 
