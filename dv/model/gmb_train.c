@@ -10,12 +10,6 @@
 #include "gmb_cor_model.h"
 #include "gmb_model_int.h"
 
-/* The model's selftest links without the solver model, so a job there ends
-   with an unknown result. The testbench links both. */
-extern int gmb_slv_solve(const gmb_slv_job *job, const long long *words, int precision,
-                         gmb_slv_outcome *outcome) __attribute__((weak));
-extern uint32_t gmb_slv_fp_bits(double value) __attribute__((weak));
-
 enum { JOB_NONE, JOB_FLIGHT };
 
 typedef struct {
@@ -86,6 +80,8 @@ static void job_start(int line) {
   gmb_slv_job job;
   long long words[GMB_SLV_COR_WORDS];
   int entry;
+  int quiescent;
+  int settled = 1;
 
   state->job = JOB_FLIGHT;
   state->abort_unsure = 0;
@@ -105,12 +101,18 @@ static void job_start(int line) {
   job.shift_exp = (int)GMB_FIELD_GET(state->exp1, GMB_SLV_EXP1_SHIFT_EXP);
   job.pivot_exp = (int)GMB_FIELD_GET(state->exp1, GMB_SLV_EXP1_PIVOT_EXP);
 
-  for (entry = 0; entry < GMB_SLV_COR_WORDS; entry++) {
+  /* A job starts only after the correlator's last write-back has landed, so it
+     reads the settled words. The APB view would call a word unknown while an
+     older value might still be read, which is never the case for the solver. */
+  quiescent = gmb_m.quiescent;
+  gmb_m.quiescent = 1;
+  for (entry = 0; entry < GMB_SLV_COR_WORDS && settled; entry++) {
     int64_t values[2];
-    if (gmb_cor_word(line, entry, values) == 0) return;
-    words[entry] = values[0];
+    settled = gmb_cor_word(line, entry, values) != 0;
+    if (settled) words[entry] = values[0];
   }
-  if (!gmb_slv_solve) return;
+  gmb_m.quiescent = quiescent;
+  if (!settled) return;
   state->outcome_known = gmb_slv_solve(&job, words, GMB_SLV_BINARY32, &state->outcome) >= 0;
 }
 
@@ -136,6 +138,10 @@ static void job_end(int line, int aborted) {
     return;
   }
   if (!state->outcome_known) {
+    if (state->tseq_busy)
+      gmb_model_error("line %d: the sequencer's solver job ended, but its correlation words "
+                      "are not all known, so its result and the sequence cannot be checked",
+                      line);
     state->result_known = 0;
     gmb_model_skip(GMB_SKIP_SLV_UNKNOWN);
     regs->irq[GMB_IRQ_SLV_DONE].state = GMB_BIT_UNKNOWN;
