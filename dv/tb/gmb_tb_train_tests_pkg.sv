@@ -540,7 +540,7 @@ package gmb_tb_train_tests_pkg;
   class gmb_test_regs_train extends gmb_train_test;
     function new(gmb_tb_env env);
       super.new(env);
-      min_checks = 60;
+      min_checks = 100;
     endfunction
 
     task body();
@@ -575,6 +575,61 @@ package gmb_tb_train_tests_pkg;
         env.line_rd(line, env.regs.line_irq_enable, value);
         expect_field("IRQ_ENABLE with every bit written", value, env.regs.line_irq_all);
         expect_accepted(line, env.regs.line_irq_enable, 0, "IRQ_ENABLE");
+      end
+
+      // Solver and sequencer registers
+      for (int line = 0; line < lines; line++) begin
+        int job_rw[5] = '{
+            gmb_hdr("SLV_CFG0"),
+            gmb_hdr("SLV_CFG1"),
+            gmb_hdr("SLV_EXP0"),
+            gmb_hdr("SLV_EXP1"),
+            gmb_hdr("TSEQ_CFG")
+        };
+        int job_read_only[7] = '{
+            gmb_hdr("SLV_STATUS"),
+            gmb_hdr("SLV_DELAY"),
+            gmb_hdr("SLV_MSE"),
+            gmb_hdr("SLV_FAILED"),
+            gmb_hdr("SLV_RESIDUAL"),
+            gmb_hdr("SLV_SCALE"),
+            gmb_hdr("TSEQ_STATUS")
+        };
+        int cfg0 = gmb_hdr("SLV_CFG0");
+        int cfg1 = gmb_hdr("SLV_CFG1");
+
+        foreach (job_rw[index]) env.line_rd(line, job_rw[index], value);
+        foreach (job_read_only[index]) env.line_rd(line, job_read_only[index], value);
+        env.line_rd(line, gmb_hdr("SLV_CMD"), value);
+        env.line_rd(line, gmb_hdr("TSEQ_CMD"), value);
+
+        expect_refused(line, cfg0, -1, "SLV_CFG0 with TAPS of 63");
+        expect_refused(line, cfg0, 7 | (16 << 8) | (4 << 16), "SLV_CFG0 with TAPS of 7");
+        expect_refused(line, cfg0, 8 | (0 << 8) | (4 << 16), "SLV_CFG0 with WINDOW of 0");
+        expect_refused(line, cfg0, 8 | (129 << 8) | (4 << 16), "SLV_CFG0 with WINDOW of 129");
+        expect_refused(line, cfg0, 8 | (16 << 8) | (33 << 16), "SLV_CFG0 with DELAYS of 33");
+        expect_accepted(line, cfg0, 32'hffe0_80e0, "SLV_CFG0 at its limits, reserved bits set");
+        env.line_rd(line, cfg0, value);
+        expect_field("SLV_CFG0 fields", value, 32'h0020_8020);
+        expect_accepted(line, cfg1, -1, "SLV_CFG1 all ones");
+        env.line_rd(line, cfg1, value);
+        expect_refused(line, cfg1, 5, "SLV_CFG1 with ITERATIONS of 0");
+        env.apb.transfer(1, env.regs.line_addr(line, cfg1), 0, 4'b0100, value, slverr);
+        if (!slverr) gmb_tb_log::error("SLV_CFG1 byte write of ITERATIONS 0 accepted");
+        env.apb.transfer(1, env.regs.line_addr(line, cfg1), 32'h0000_0012, 4'b0001, value, slverr);
+        env.line_rd(line, cfg1, value);
+
+        foreach (job_rw[index]) begin
+          if (job_rw[index] == cfg0 || job_rw[index] == cfg1) continue;
+          expect_accepted(line, job_rw[index], -1, "all ones");
+          env.line_rd(line, job_rw[index], value);
+          env.apb.transfer(1, env.regs.line_addr(line, job_rw[index]), env.rng.word(), 4'b0010,
+                           value, slverr);
+          env.line_rd(line, job_rw[index], value);
+        end
+        foreach (job_read_only[index])
+        expect_refused(line, job_read_only[index], 0, "read-only register");
+        expect_accepted(line, cfg0, 32'h0001_0108, "SLV_CFG0 back to reset");
       end
 
       // Tables: accumulators are read-only, correlations end at entry 349
