@@ -55,8 +55,9 @@ Gambrel-EQ test plan.
        lines training together with different symbols did not fit.
      - missed requirement
      - One 8,192-sample region per line.
-     - ``ref_lines`` (four regions at N = 8,192, 8,192, 4,096 and 512).
-       Training is not yet covered.
+     - ``ref_lines`` (four regions at N = 8,192, 8,192, 4,096 and 512) and
+       ``train_lines`` (four lines trained at once with different symbols at
+       N = 1,024 and 512).
    * - DR-6
      - A missing TLAST on one returned symbol put the FEQ's descriptors out of
        step with every later symbol until a global reset.
@@ -89,7 +90,9 @@ Gambrel-EQ test plan.
      - data corruption
      - Those actions are refused while a job is in flight, and taps commit
        in one cycle only if the generation is unchanged.
-     - not yet covered
+     - ``slv_interlock`` (each refusal with the job running, and queued in
+       the line card, and a soft reset 48, 16 and 6 cycles before the job's
+       end)
    * - DR-10
      - At N = 16,384 and 100 ppm the window drifts more than one slip per
        symbol can follow, and pilots above tone 4,638 alias.
@@ -103,14 +106,17 @@ Gambrel-EQ test plan.
      - missed requirement
      - A separate small power-of-two shift, raised by a fixed factor at most
        three times when conditioning trips.
-     - not yet covered
+     - the 200-loop accuracy run of the model and the solver's unit
+       testbench (retry path). No top-level test raises the shift.
    * - DR-12
      - The solver's memory lost R_delta before its Rayleigh quotient and the
        winner's Z to later delays, so the wrong delay could win.
      - missed requirement
      - The MSE is computed as b^T Rxx b - \|Z b\|^2, and Z is formed again
        for the winner.
-     - not yet covered
+     - the solver's unit testbench (best delay inside the candidates) and
+       ``teq_train``, where the chosen delay is not the last candidate and
+       the taps match the model bit for bit
    * - DR-13
      - A tone trained at 4 bits and swapped to 6 at the same transmit power
        keeps a coefficient at the 4-bit scale, so 7 + 7j arrives near
@@ -128,7 +134,9 @@ Gambrel-EQ test plan.
      - missed requirement
      - The conditioning test runs on the unloaded Ryy, and only the
        factorization that is used carries the loading.
-     - not built yet, ``train_singular`` is planned.
+     - ``train_singular`` (silent and DC-only lines through the sequencer)
+       and the solver's unit testbench. The top-level test still fails on
+       the DONE bit of the failed sequence, which is a separate question.
    * - DR-15
      - A stuff refused at D = 0 left its request pending, so the next slip
        or stuff was refused as well and the tracker waited for good.
@@ -145,8 +153,8 @@ Gambrel-EQ test plan.
      - data corruption
      - BANK_PENDING lasts until the switch has left the TEQ, and writes to
        either TEQ bank of the line are refused while it is set.
-     - ``bank_pending`` for APB writes. The solver-start half waits for
-       ``train_bank_pending``.
+     - ``bank_pending`` for APB writes, and ``slv_interlock`` for the
+       refused ``SLV_CMD`` and ``TSEQ_CMD`` while BANK_PENDING is set.
    * - DR-17
      - Training began correlating before the sampling clock was locked, and
        slips or stuffs during correlation moved the window under the
@@ -154,4 +162,5 @@ Gambrel-EQ test plan.
      - data corruption
      - The training sequence waits for pilot lock, holds slips and stuffs
        while it correlates, and restarts correlation on a loss of lock.
-     - not built yet, ``train_lock`` is planned.
+     - not covered, because the tracker's lock does not reach control yet.
+       ``train_lock`` is planned.

@@ -288,9 +288,13 @@ on 8 cores.
        ``FEQ_TRAIN`` and ``FEQ_SCALE`` while training, and ``FEQ_EPOWER``
        while a window is open. A soft reset ends training without
        TRAIN_DONE, and a correlator start without samples stays busy, holds
-       slips and ends with a soft reset.
+       slips and ends with a soft reset. The solver and sequencer registers
+       get the same treatment: reset values, reserved bits, byte strobes,
+       ``SLV_CFG0`` fields one past each limit, an ITERATIONS of 0 in a full
+       and in a byte write, and the read-only result and status registers.
      - ``apb_pslverr``
-     - "Meeting requests" of training, error power and the correlator
+     - "Meeting requests" of training, error power, the correlator and the
+       solver
    * - ``feq_train``
      - Training end to end at N = 512 and 1,024 from the periodic source
        through the six-tap loop (0.6, -0.5, 0.35, 0.2, -0.1, 0.05) at 60 dB:
@@ -379,6 +383,93 @@ on 8 cores.
        ``teq_write_refused_after_flip_before_teq``,
        ``teq_write_racing_bank_pending``
      - DR-16 (APB writes)
+   * - ``teq_train``
+     - One line (line 2 in the line card) at N = 512 and CE = 0 with a
+       pass-through bank is trained by its sequencer with L = 8, Nb = 16,
+       D = 4, K = 1 and ADJUST = -1. The start is refused on a disabled line,
+       and a second start, ``COR_CMD``, ``OFFSET`` and ``TSEQ_CFG`` are
+       refused while it runs. Once STEP shows SOLVE the samples are held, so
+       the switch period is known to the model. The job must end OK with
+       every result register and both banks bit for bit, STEP must then be
+       SWITCH, and after the samples resume the sequence ends with DONE,
+       ``TSEQ_DONE`` and ``SLV_DONE``. Data symbols through the new bank and
+       offset are checked bit for bit.
+     - none
+     - TEQ training end to end, DR-12 (the chosen delay is not the last
+       candidate)
+   * - ``slv_interlock``
+     - Solver jobs started by firmware on correlation words written through
+       the table window. With a job running, and in the line card with it
+       queued behind two other lines' jobs, a correlator restart, a bank
+       switch, both correlation words, an inactive bank write, a second job
+       and job register writes are refused. A pending bank switch refuses
+       ``SLV_CMD`` and ``TSEQ_CMD``. A soft reset 48, 16 and 6 cycles before
+       the job's end must give ABORTED and leave both banks unchanged.
+     - ``slv_job_queued``
+     - DR-9, DR-16 (solver start)
+   * - ``train_singular``
+     - A silent line, then a DC-only line, trained through the sequencer. The
+       job must end COND within the test's bound, the sequence must fail at
+       SOLVE with ``TSEQ_FAILED`` and ``SLV_FAILED``, and both banks must be
+       unchanged.
+     - none
+     - DR-14
+   * - ``train_lines``
+     - Line card only. Four lines at N = 1,024, 1,024, 512 and 512 with
+       different training symbols start their sequences together. Each line
+       is held once its job is queued and resumed after its job ends. At
+       least two jobs must be in flight together, every job must end OK with
+       its results and banks bit for bit, every sequence must end with DONE,
+       and two data symbols per line follow through the new banks.
+     - none
+     - DR-5 (four regions in training), the job queue
+
+Training times
+--------------
+
+The training tests print how long the sequence took, counted in ``clk``
+cycles from the accepted ``TSEQ_CMD.START`` to the read that shows BUSY
+clear, and how long the job took from the first read that showed SOLVE. These
+are small jobs (L = 8, Nb = 16, D = 4, 24 iterations, K = 1), and the samples
+are held while the job runs, so the sequence time also includes the wait for
+the first period after the samples resume. Seed 1 gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Line and N
+     - Solver job
+     - Whole sequence
+   * - ``teq_train`` (CPE)
+     - 0, 512
+     - under 159,213
+     - 187,803
+   * - ``teq_train`` (line card)
+     - 2, 512
+     - under 155,280
+     - 212,241
+   * - ``train_lines``
+     - 3, 512
+     - queued
+     - 210,736
+   * - ``train_lines``
+     - 2, 512
+     - queued
+     - 363,410
+   * - ``train_lines``
+     - 1, 1,024
+     - queued
+     - 525,694
+   * - ``train_lines``
+     - 0, 1,024
+     - queued
+     - 676,131
+
+In ``train_lines`` the four jobs share the one solver and run in the order in
+which their correlations ended, so the lines at N = 512 come first and each
+later line waits for the jobs ahead of it. The lines finish 150,000 to 162,000
+cycles apart, which is one job each.
 
 Access after a reset
 --------------------
@@ -419,24 +510,12 @@ tests are written down here ahead of them.
 
    * - Test
      - What it will show
-   * - ``train_singular``
-     - DR-14. A DC-only line and a silent line are trained end to end through
-       correlation and the solver job. Each must end with the conditioning
-       flag raised and the job finished within the specification's cycle
-       bound, never a hang, and the TEQ banks must be unchanged. The Ryy
-       diagonal loading must not mask the flag.
    * - ``train_lock``
      - DR-17. Training at a 100 ppm offset. The sequencer must not start
        correlation before pilot lock, no slip or stuff may apply while the
        correlator accumulates, and a loss of lock during correlation must
        restart it from zero. The correlations read back afterwards must match
        the model for samples taken after the last restart only.
-   * - ``train_bank_pending``
-     - DR-16. A training request or solver start on a line with
-       BANK_PENDING set must never leave its taps in the bank that the switch
-       activates. The specification has yet to say whether such a start is
-       refused or waits for the switch, and the test will follow it. This is
-       the solver half of the case that ``bank_pending`` covers for APB.
 
 The pilot tracker keeps its own slip or stuff request pending until a tag
 shows it applied or refused, and asks nothing new meanwhile. That rule is
@@ -447,12 +526,16 @@ that must be refused and asked for again. The top level covers the
 Not yet covered
 ---------------
 
-The specification does not yet define the eigen-solver or the pilot tracker
-at the ports, so no top-level test covers them. This leaves out the
-shortening SNR and solver budget targets, the lock target, and DR-9, DR-10,
-DR-11, DR-12, DR-14 and DR-17. The parts of DR-1, DR-2, DR-4, DR-5, DR-7 and
-DR-16 that need those units are open as well, and so is the refusal of
-``COR_CMD`` while a solver job is in flight. An error power sum reaching
-2^48 - 1 needs about 2^17 symbols and is left to the unit's own checks. The
-outcome of a status event and a W1C write meeting in one cycle cannot be
-placed at the ports with certainty, so it is left to a bound assertion.
+The pilot tracker is not yet wired to the top level, so the lock target,
+DR-10 and DR-17 have no top-level test, and the sequencer's LOCK step ends in
+its first cycle. The shortening SNR target, DR-11 and the solver budget are
+measured by the model's accuracy run and the solver's unit testbench, not at
+the top level. The parts of DR-1, DR-2, DR-4 and DR-7 that need the tracker
+or a retrained line are open as well. A partial-strobe write to ``SLV_CMD``
+or ``TSEQ_CMD`` is not driven, because the specification does not say whether
+these are command registers.
+
+An error power sum reaching 2^48 - 1 needs about 2^17 symbols and is left to
+the unit's own checks. The outcome of a status event and a W1C write meeting
+in one cycle cannot be placed at the ports with certainty, so it is left to a
+bound assertion.
