@@ -717,8 +717,8 @@ At the end the sequence raises ``TSEQ_DONE``, or ``TSEQ_FAILED`` if a step
 failed. The interrupts of the steps themselves (``COR_DONE``, ``SLV_DONE`` or
 ``SLV_FAILED``, ``BANK_SWITCHED``, ``OFFSET_APPLIED``) fire as they would for
 firmware's own commands. In ``TSEQ_STATUS``, BUSY is set from the accepted
-start until the end, DONE and FAILED are set at the end and cleared by the
-next start, RESTARTS is cleared by the start, and STEP shows the step in
+start until the end, DONE is set at every end and FAILED as well at the end
+of a failed sequence, both cleared by the next start, RESTARTS is cleared by the start, and STEP shows the step in
 progress and, after the end, the last step reached (4 after success, the
 failed step after a failure).
 
@@ -810,8 +810,8 @@ is raised, and a write has no effect, for: an unmapped or unaligned address, a
 write with ``pstrb`` other than 4'b1111 to a table or command register, a write
 to a read-only register, a value out of range, and a refused write as listed
 below. Register writes honour ``pstrb`` byte by byte, except that ``CMD``,
-``OFFSET``, ``LOAD_SWAP`` and ``COR_CMD`` are command registers and refuse a
-write with partial strobes. Reserved bits are ignored on writes and read as 0. Reads of
+``OFFSET``, ``LOAD_SWAP``, ``COR_CMD``, ``SLV_CMD`` and ``TSEQ_CMD`` are
+command registers and refuse a write with partial strobes. Reserved bits are ignored on writes and read as 0. Reads of
 write-only registers return 0.
 
 Table words

@@ -136,7 +136,7 @@ module gmb_ctl_tseq
       done_q   <= 1'b0;
       failed_q <= 1'b0;
     end else if (!cancel) begin
-      if (finish_ok) done_q <= 1'b1;
+      if (finish_ok || finish_fail) done_q <= 1'b1;
       if (finish_fail) failed_q <= 1'b1;
     end
   end
