@@ -3,10 +3,12 @@ Control unit
 
 The control unit (``gmb_ctl``) is where firmware meets the block. It holds the
 APB4 slave, the per-line and global registers, the table windows, the
-interrupt logic and the source of the timing records. Every refusal listed in
-the interface specification is decided here, before anything reaches a unit,
-so the framer, TEQ, FEQ and correlator only ever see commands and table
-accesses that they must carry out.
+interrupt logic and the source of the timing records. It also passes the pilot
+tracker's requests, slope and VCXO word on while a line tracks. Every refusal
+listed in the interface specification is decided here, before anything
+reaches a unit, so the framer, TEQ, FEQ and correlator only ever see commands
+and table accesses that they must carry out. The tracker's register window is
+the one exception, because the tracker checks its own words and values.
 
 The unit is split into small modules:
 
@@ -18,7 +20,8 @@ The unit is split into small modules:
    * - ``gmb_ctl_apb``
      - APB protocol, address decode, response multiplexer
    * - ``gmb_ctl_line``
-     - one line's registers, commands, pending flags, interrupts, counters
+     - one line's registers, commands, tracker requests, pending flags,
+       interrupts, counters
    * - ``gmb_ctl_train``
      - one line's FEQ adaptation, error power and training registers and its
        correlation job registers, with their refusals and busy flags
@@ -34,7 +37,7 @@ The unit is split into small modules:
    * - ``gmb_ctl_tbl``
      - table router with the coefficient snapshot and staging registers
    * - ``gmb_ctl_rec``
-     - timing record source
+     - timing record source, fed with each line's slope
    * - ``gmb_ctl_pending``, ``gmb_ctl_irq``, ``gmb_ctl_counter``
      - pending flag, W1C status with enable, saturating counter
 
@@ -86,11 +89,11 @@ applied to the old value first, and any range check looks at the merged value.
      - Inputs used
    * - ``CMD``
      - ``pstrb`` not 4'b1111, or (without SOFT_RESET) SLIP and STUFF
-       together, SLIP or STUFF while either is pending or while the
-       correlator is busy, BANK_SWITCH while BANK_PENDING, REF_SEND while
+       together, SLIP or STUFF while either is pending, while the
+       correlator is busy or while TRACK is set, BANK_SWITCH while
+       BANK_PENDING or while the solver hold is set, REF_SEND while
        REF_PENDING, TRAIN_START together with EPOWER_START, TRAIN_START or
-       EPOWER_START while TRAIN_BUSY or EPOWER_BUSY, BANK_SWITCH while the
-       solver hold is set
+       EPOWER_START while TRAIN_BUSY or EPOWER_BUSY
      - ``tim_ctl_status``, ``tim_ctl_event``, ``teq_ctl_bank_done``,
        ``buf_ctl_ref_pending``, ``feq_ctl_status``, ``cor_ctl_busy`` and our
        own flags
@@ -134,6 +137,9 @@ applied to the old value first, and any range check looks at the merged value.
      - ``pstrb`` not 4'b1111, or START with the solver hold, BANK_PENDING,
        OFFSET_PENDING, the correlator busy or ENABLE clear
      - our own flags
+   * - ``VCXO``
+     - TRACK set
+     - our own ``CTRL``
    * - read-only registers
      - always
      - none
@@ -186,6 +192,35 @@ second runs from ``bank_switched`` to ``teq_ctl_bank_done`` and is kept through
 a soft reset, because the switching sample is then already in the TEQ
 pipeline. BANK_PENDING is the OR of both and of the timing stage's flag.
 
+Tracker requests
+~~~~~~~~~~~~~~~~
+
+While TRACK is set, the tracker owns the line's slips and stuffs, and
+firmware's SLIP and STUFF are refused. A ``trk_ctl_slip`` or ``trk_ctl_stuff``
+pulse is judged in the cycle it arrives, against the same flags as a
+firmware request: it goes ahead only if no slip or stuff is pending (our flag
+or the timing stage's), the correlator is not busy and no soft reset is
+accepted in that cycle. An accepted request leaves on ``ctl_line_cmd`` in the
+next cycle, exactly as a ``CMD`` write would, and sets our pending flag. Any
+other request is dropped, and we keep no record of it.
+
+The tracker keeps each request pending until the period start where it should
+apply shows a slip, a stuff or a refused stuff, and gives up on it at the
+period start after that one (see the pilot tracker document, section "Slip
+and stuff requests"). A request dropped because a firmware slip or stuff was
+already pending is cleared by that command's event if it shows where ours
+should have applied, and one period later otherwise. A request dropped for
+the correlator's hold is forgotten in the same way, and the tracker may then
+ask again. During a long
+correlation job it keeps asking about every third symbol while its timing is
+off by more than half a sample, and we drop each of those requests, so the
+window stays still for the job's passes.
+
+A tracker request may meet a firmware ``CMD`` or ``OFFSET`` write that is
+accepted in the same cycle. Both then leave in one pulse, as if they had been
+written together, which the timing stage already handles (a slip with a bank
+switch, for example).
+
 Commands and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -223,6 +258,9 @@ write is refused with ``pslverr`` in its first access cycle when:
    * - ``cor``
      - the correlator is busy, or the solver hold is set (word 0 and word 1
        alike)
+   * - ``trk``
+     - none here. The tracker answers a refused access with ``err``, which
+       completes the transfer with ``pslverr`` in the cycle after its ack
    * - any
      - ``pstrb`` not 4'b1111
 
@@ -296,6 +334,8 @@ two cycles after its pulse.
      - ``feq_ctl_line_event``
    * - COR_DONE
      - ``cor_ctl_done``
+   * - LOCK, LOCK_LOST
+     - ``trk_ctl_lock``, ``trk_ctl_lock_lost``
    * - SLV_DONE, SLV_FAILED
      - ``slv_ctl_done`` for the line, or a refused offer (FAILED)
    * - TSEQ_DONE, TSEQ_FAILED
@@ -385,24 +425,59 @@ issuing waits one cycle so that our own pending flags, which rise on the
 command, are visible before we look for them to clear. Any command of the
 sequencer that meets an accepted soft reset in the same cycle is dropped.
 
-The lock input is tied high until the pilot tracker's lock reaches control, so
-the lock state lasts one cycle.
+Pilot lock
+~~~~~~~~~~
+
+The tracker tells us about lock only through its ``trk_ctl_lock`` and
+``trk_ctl_lock_lost`` pulses, so ``gmb_ctl`` keeps a lock flag per line for the
+sequencer. The flag is set by ``trk_ctl_lock`` and cleared by
+``trk_ctl_lock_lost``. It is also cleared by everything that restarts the
+tracker's loop without a pulse:
+
+* an accepted write to ``PILOT0`` or ``PILOT1`` of the line, seen as a
+  ``trk_ctl_tbl_ack`` without ``err`` for a write to entry 0 or 1 of the
+  line's ``trk`` window,
+* the line's ``soft_reset`` pulse,
+* ``tim_ctl_event.frame_applied``,
+* any change of ENABLE and TRACK both set, compared with the cycle before.
+
+A clear wins over a set in the same cycle. The sequencer's lock input is
+``!CTRL.TRACK || flag``, so with TRACK clear the lock state lasts one cycle,
+and with TRACK set it waits for the tracker. The sequencer registers its lock
+input, and a cycle in which the input falls while it correlates sends a new
+correlation start at once and adds one to RESTARTS. Setting TRACK during a
+correlation therefore restarts it, because the flag is still clear.
+
+One gap remains, about events that reach the tracker later than they
+reach us. The tracker sees a soft reset or a frame change only when the tags
+of the new period arrive, so a ``trk_ctl_lock`` pulse of a symbol from before
+it can still follow our clear and set the flag again, after which the tracker
+restarts its loop without telling us. A soft reset cancels the sequence and a
+frame change is refused while the correlator runs, so only a sequence that
+waits in the lock state can be fooled this way. A lock level from the
+tracker would close it.
 
 Timing records and VCXO words
 -----------------------------
 
 For every ``buf_ctl_commit_valid`` of a data symbol we write one record on
 ``rec_feq_valid`` in the next cycle, holding the line, the tag's generation
-and sequence number and the line's ``SLOPE`` register as it was in the commit
-cycle. Reference symbols get no record. The slope enters the record source as
-a per-line vector, so another slope source can be selected there without
-touching the record logic.
+and sequence number and the line's slope as it was in the commit cycle.
+Reference symbols get no record. The slope of a line is its ``SLOPE``
+register while TRACK is clear and ``trk_ctl_slope`` while TRACK is set. The
+choice is made per line in front of ``gmb_ctl_rec``, which only ever sees one
+slope vector.
 
 Each line's ``vcxo_word`` is a flop that follows the ``VCXO`` register while
-``CTRL.TRACK`` is clear, and ``vcxo_update`` is high for one cycle whenever the
-word changes. While TRACK is set the word holds its value. When TRACK is
-cleared it takes the register value again, with a strobe if the value
-differs.
+``CTRL.TRACK`` is clear. While TRACK is set it loads ``trk_ctl_vcxo_word`` on
+every ``trk_ctl_vcxo_update`` and holds it in between, so it keeps its old
+value until the tracker's first word. ``vcxo_update`` is high for one cycle
+whenever the flop changes, whichever the source. The tracker strobes once per
+measured symbol even when its word stays the same, and such a strobe does not
+reach the port. When TRACK is cleared the flop takes the register value
+again, with a strobe if the value differs. Writes to ``VCXO`` are refused
+while TRACK is set, so the register still holds the word from before
+tracking.
 
 Checker
 -------
@@ -414,7 +489,15 @@ within 20 cycles of its setup phase), the table handshakes (one valid at a
 time, held with a stable request until the ack, one ack per request, within
 16 cycles), that a refused transfer raises no table valid and no command
 pulse, that every forwarded table write is legal against the state of its
-line, and that every command pulse is legal when it leaves.
+line, and that every command pulse is legal when it leaves. The tracker's
+window is checked for its handshake only, because the tracker refuses an
+access after it has been forwarded. A slip or stuff pulse must follow an
+accepted APB write or a tracker request of the same kind in the cycle before,
+and while TRACK is set only the tracker request will do. A pulse with both
+``bank_switch`` and ``offset_load`` is the training sequencer's, because no
+single write can give both. The other command bits always need an accepted
+write, and a refused write may share its cycle with a tracker request or the
+sequencer's switch, which then leaves alone.
 
 ``gmb_ctl_slv_chk``, also bound to ``gmb_ctl``, checks the solver job port:
 no offer is refused, a line never has two jobs in the solver, an offer

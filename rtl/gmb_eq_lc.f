@@ -6,5 +6,6 @@ pkg/gmb_pkg.sv
 -F feq/feq.f
 -F cor/cor.f
 -F slv/slv.f
+-F trk/trk.f
 -F ctl/ctl.f
 -F top/top.f

@@ -10,3 +10,4 @@ gmb_frm_buffer_chk.sv
 gmb_cor_chk.sv
 gmb_slv_chk.sv
 gmb_ctl_slv_chk.sv
+gmb_trk_chk.sv

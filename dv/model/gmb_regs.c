@@ -168,6 +168,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         state->ctrl = merge(old, wdata, strb) & GMB_CTRL_ALL_MASK;
         if ((state->ctrl ^ old) & GMB_CTRL_ENABLE_MASK)
           gmb_framer_enable(line, (state->ctrl & GMB_CTRL_ENABLE_MASK) != 0);
+        gmb_track_ctrl(line, old, state->ctrl);
         if ((state->ctrl ^ old) & GMB_CTRL_ADAPT_MASK && !gmb_m.quiescent) {
           /* a symbol starting around the write may or may not adapt */
           memset(state->coef_known, 0, sizeof state->coef_known);
@@ -191,6 +192,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
       if (wdata & GMB_CMD_SOFT_RESET_MASK) {
         gmb_framer_soft_reset(line);
         gmb_feq_soft_reset(line);
+        gmb_track_soft_reset(line);
         gmb_cor_soft_reset(line);
         gmb_train_soft_reset(line);
         return;
@@ -206,6 +208,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         int unsure = 0;
 
         if ((slip || stuff) && (state->slip_pending || state->stuff_pending)) refuse = 1;
+        if ((slip || stuff) && (state->ctrl & GMB_CTRL_TRACK_MASK)) refuse = 1;
         if (slip && stuff) refuse = 1;
         if (bank && (state->bank_pending || gmb_train_holds(line))) refuse = 1;
         if (ref && state->ref_pending && !state->ref_pending_unsure) refuse = 1;
@@ -278,6 +281,10 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
       return;
 
     case GMB_VCXO:
+      if (write && (state->ctrl & GMB_CTRL_TRACK_MASK)) {
+        expect->error = 1;
+        return;
+      }
       if (write)
         state->vcxo = merge(state->vcxo, wdata, strb) & GMB_VCXO_WORD_MASK;
       else
@@ -535,6 +542,20 @@ static void line_table(int line, uint32_t offset, int write, uint32_t wdata, int
 
   if (write && strb != 0xF) {
     expect->error = 1;
+    return;
+  }
+
+  /* Pilot tracker registers */
+  if (offset >= GMB_TRK && offset < GMB_TRK + GMB_TRK_WINDOW_BYTES) {
+    int error;
+    uint32_t data;
+    uint32_t known;
+    gmb_track_access(line, (int)((offset - GMB_TRK) / 4), write, wdata, &error, &data, &known);
+    expect->error = error;
+    if (!write && !error) {
+      expect->data = data;
+      expect->known = known;
+    }
     return;
   }
 

@@ -41,5 +41,15 @@ TESTS_TRAIN := \
 	slv_interlock:1 \
 	train_singular:1
 
-TESTS_CPE := $(TESTS_COMMON) $(TESTS_TRAIN)
-TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN) train_lines:1
+# Pilot loop closed through the VCXO: +100 ppm on seed 1, -100 ppm on seed 2
+TESTS_TRACK := \
+	track:1 \
+	track:2
+
+# A line-card symbol at N = 4,096 and CE = 640 lasts 52,096 cycles. Lock may
+# take up to 104 symbols and 40 more are judged after it, so the tracking tests
+# need about 7.9 million cycles at worst.
+TB_PLUSARGS_track := +MAX_CYCLES=9000000
+
+TESTS_CPE := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK)
+TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK) train_lines:1 track_lines:1

@@ -38,6 +38,10 @@ module gmb_ctl_line
     input logic                                cor_ctl_done,
     input logic                                cor_ctl_saturated,
     input logic                                line_locked,
+    input logic                                trk_ctl_slip,
+    input logic                                trk_ctl_stuff,
+    input logic                                trk_ctl_lock,
+    input logic                                trk_ctl_lock_lost,
 
     output logic            line_slv_job_valid,
     output gmb_slv_job_t    line_slv_job,
@@ -108,6 +112,9 @@ module gmb_ctl_line
   logic                               train_busy;
   logic                               epower_busy;
   logic                               cor_busy;
+  logic                               tracking;
+  logic                               trk_slip_issue;
+  logic                               trk_stuff_issue;
 
   // Solver job and training sequence
   logic                               slv_refused;
@@ -151,6 +158,7 @@ module gmb_ctl_line
   assign write_accept = write_request && !refused;
   assign strobe_full = &apb_reg_access.strb;
   assign wdata = apb_reg_access.wdata;
+  assign tracking = ctrl_q[CtrlTrackBit];
 
   // Frame value after the byte strobes
   assign frame_word = (ApbDataWidth'(frame_ce_q) << FrameCeLow) |
@@ -173,7 +181,7 @@ module gmb_ctl_line
 
   assign cmd_conflict = !cmd_soft_reset &&
       ((cmd_slip && cmd_stuff) ||
-       ((cmd_slip || cmd_stuff) && (slip_pending || stuff_pending || cor_busy)) ||
+       ((cmd_slip || cmd_stuff) && (slip_pending || stuff_pending || cor_busy || tracking)) ||
        (cmd_bank_switch && (bank_pending || slv_hold)) ||
        (cmd_ref_send && ref_pending));
 
@@ -186,6 +194,7 @@ module gmb_ctl_line
         RegOffset: refused = !strobe_full || offset_pending || cor_busy || tseq_busy;
         RegLoadSwap: refused = !strobe_full || load_armed;
         RegFrame: refused = !frame_in_range || cor_busy;
+        RegVcxo: refused = tracking;
         RegStatus, RegSeq, RegDropCount, RegSentCount, RegStuffRefusedCount: refused = 1'b1;
         default: refused = train_refused || slv_refused;
       endcase
@@ -209,6 +218,15 @@ module gmb_ctl_line
   // start. Firmware's own switch and offset are refused while it runs.
   assign bank_switch_issue = bank_switch_accept || tseq_line_cmd.bank_switch;
   assign offset_issue = offset_accept || tseq_line_cmd.bank_switch;
+
+  // Tracker requests
+  // While TRACK is set only the tracker moves the window. A request that meets
+  // a pending slip or stuff, the correlator's hold or a soft reset is dropped,
+  // so no period start of the tags shows it.
+  assign trk_slip_issue = trk_ctl_slip && tracking && !slip_pending && !stuff_pending &&
+      !cor_busy && !soft_reset_accept;
+  assign trk_stuff_issue = trk_ctl_stuff && tracking && !slip_pending && !stuff_pending &&
+      !cor_busy && !soft_reset_accept;
 
   // Configuration registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -340,8 +358,8 @@ module gmb_ctl_line
       cmd_q.load_swap_arm <= 1'b0;
     end else begin
       cmd_q.soft_reset    <= soft_reset_accept;
-      cmd_q.slip          <= slip_accept;
-      cmd_q.stuff         <= stuff_accept;
+      cmd_q.slip          <= slip_accept || trk_slip_issue;
+      cmd_q.stuff         <= stuff_accept || trk_stuff_issue;
       cmd_q.bank_switch   <= bank_switch_issue;
       cmd_q.offset_load   <= offset_issue;
       cmd_q.ref_send      <= ref_send_accept;
@@ -371,7 +389,7 @@ module gmb_ctl_line
   gmb_ctl_pending u_slip_pending (
       .clk         (clk),
       .rst_n       (rst_n),
-      .command     (slip_accept),
+      .command     (slip_accept || trk_slip_issue),
       .cancel      (soft_reset_accept),
       .unit_pending(tim_ctl_status.slip_pending),
       .pending     (slip_pending)
@@ -380,7 +398,7 @@ module gmb_ctl_line
   gmb_ctl_pending u_stuff_pending (
       .clk         (clk),
       .rst_n       (rst_n),
-      .command     (stuff_accept),
+      .command     (stuff_accept || trk_stuff_issue),
       .cancel      (soft_reset_accept),
       .unit_pending(tim_ctl_status.stuff_pending),
       .pending     (stuff_pending)
@@ -455,6 +473,8 @@ module gmb_ctl_line
     irq_event[LineIrqTrainDone]     = feq_ctl_line_event.train_done;
     irq_event[LineIrqEpowerDone]    = feq_ctl_line_event.epower_done;
     irq_event[LineIrqCorDone]       = cor_ctl_done;
+    irq_event[LineIrqLock]          = trk_ctl_lock;
+    irq_event[LineIrqLockLost]      = trk_ctl_lock_lost;
     irq_event[LineIrqSlvDone]       = slv_done_event;
     irq_event[LineIrqSlvFailed]     = slv_failed_event;
     irq_event[LineIrqTseqDone]      = tseq_done_event;

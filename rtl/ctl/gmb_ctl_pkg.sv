@@ -185,12 +185,14 @@ package gmb_ctl_pkg;
   localparam int unsigned LineIrqTrainDone = 7;
   localparam int unsigned LineIrqEpowerDone = 8;
   localparam int unsigned LineIrqCorDone = 9;
+  localparam int unsigned LineIrqLock = 10;
+  localparam int unsigned LineIrqLockLost = 11;
   localparam int unsigned LineIrqSlvDone = 12;
   localparam int unsigned LineIrqSlvFailed = 13;
   localparam int unsigned LineIrqTseqDone = 14;
   localparam int unsigned LineIrqTseqFailed = 15;
   localparam int unsigned LineIrqWidth = 16;
-  localparam logic [LineIrqWidth-1:0] LineIrqUsed = 16'hF3FF;
+  localparam logic [LineIrqWidth-1:0] LineIrqUsed = 16'hFFFF;
 
   localparam int unsigned GlobalIrqAfeOverrun = 0;
   localparam int unsigned GlobalIrqDescSkipped = 1;
@@ -219,10 +221,11 @@ package gmb_ctl_pkg;
     TBL_FLOAD,
     TBL_FGAIN,
     TBL_FACC,
-    TBL_COR
+    TBL_COR,
+    TBL_TRK
   } ctl_table_e;
 
-  localparam int unsigned TableCount = 7;
+  localparam int unsigned TableCount = 8;
 
   typedef enum logic [1:0] {
     REGION_NONE,
