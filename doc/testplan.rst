@@ -565,7 +565,8 @@ take too long in the simulator, so the top level runs a smaller frame with the
 same loop gains per symbol. The tracker's unit testbench runs N = 16,384 at
 +-100 ppm on the RTL, and ``make lock`` runs 64 closed loops on the model.
 
-Results with the integration as of this writing (``make test``):
+Results of ``make test`` on seed 1 and 2 with both the tracker and the solver
+in the core:
 
 .. list-table::
    :header-rows: 1
@@ -576,36 +577,33 @@ Results with the integration as of this writing (``make test``):
      - Requests
      - Result
    * - ``track`` CPE, +100 ppm
-     - 65
+     - 64
      - 0.0050
      - 1
-     - fails on a control checker assertion
+     - passes
    * - ``track`` CPE, -100 ppm
-     - 65
-     - 0.0050
+     - 64
+     - 0.0051
      - 1
-     - fails on a control checker assertion
+     - passes
    * - ``track`` line card, +100 ppm
-     - 65
-     - 0.0050
+     - 64
+     - 0.0051
      - 1
-     - fails on a control checker assertion
+     - passes
    * - ``track`` line card, -100 ppm
-     - 65
-     - 0.0050
+     - 64
+     - 0.0051
      - 1
-     - fails on a control checker assertion
+     - passes
    * - ``track_lines``, lines 0 to 3
-     - 65 on every line
-     - 0.0040, 0.0032, 0.0090, 0.0038
+     - 64 on every line
+     - 0.0040, 0.0031, 0.0091, 0.0038
      - 0
      - passes
 
 Every VCXO word, slip, FFT-out sample and demapper beat matched the model in
-these runs. The model declares lock one symbol earlier (``SYMBOLS`` = 64),
-which is the tracker's known fault. The assertion is ``a_pulse_after_write``
-of the control checker, which expects a line command only after an APB write
-and fires at the first tracker request.
+these runs, and the model declared lock at the same symbol as the block.
 
 Planned tests
 -------------
