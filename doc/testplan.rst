@@ -305,9 +305,13 @@ on 8 cores.
        ``FEQ_TRAIN`` and ``FEQ_SCALE`` while training, and ``FEQ_EPOWER``
        while a window is open. A soft reset ends training without
        TRAIN_DONE, and a correlator start without samples stays busy, holds
-       slips and ends with a soft reset.
+       slips and ends with a soft reset. The solver and sequencer registers
+       get the same treatment: reset values, reserved bits, byte strobes,
+       ``SLV_CFG0`` fields one past each limit, an ITERATIONS of 0 in a full
+       and in a byte write, and the read-only result and status registers.
      - ``apb_pslverr``
-     - "Meeting requests" of training, error power and the correlator
+     - "Meeting requests" of training, error power, the correlator and the
+       solver
    * - ``feq_train``
      - Training end to end at N = 512 and 1,024 from the periodic source
        through the six-tap loop (0.6, -0.5, 0.35, 0.2, -0.1, 0.05) at 60 dB:
@@ -396,6 +400,93 @@ on 8 cores.
        ``teq_write_refused_after_flip_before_teq``,
        ``teq_write_racing_bank_pending``
      - DR-16 (APB writes)
+   * - ``teq_train``
+     - One line (line 2 in the line card) at N = 512 and CE = 0 with a
+       pass-through bank is trained by its sequencer with L = 8, Nb = 16,
+       D = 4, K = 1 and ADJUST = -1. The start is refused on a disabled line,
+       and a second start, ``COR_CMD``, ``OFFSET`` and ``TSEQ_CFG`` are
+       refused while it runs. Once STEP shows SOLVE the samples are held, so
+       the switch period is known to the model. The job must end OK with
+       every result register and both banks bit for bit, STEP must then be
+       SWITCH, and after the samples resume the sequence ends with DONE,
+       ``TSEQ_DONE`` and ``SLV_DONE``. Data symbols through the new bank and
+       offset are checked bit for bit.
+     - none
+     - TEQ training end to end, DR-12 (the chosen delay is not the last
+       candidate)
+   * - ``slv_interlock``
+     - Solver jobs started by firmware on correlation words written through
+       the table window. With a job running, and in the line card with it
+       queued behind two other lines' jobs, a correlator restart, a bank
+       switch, both correlation words, an inactive bank write, a second job
+       and job register writes are refused. A pending bank switch refuses
+       ``SLV_CMD`` and ``TSEQ_CMD``. A soft reset 48, 16 and 6 cycles before
+       the job's end must give ABORTED and leave both banks unchanged.
+     - ``slv_job_queued``
+     - DR-9, DR-16 (solver start)
+   * - ``train_singular``
+     - A silent line, then a DC-only line, trained through the sequencer. The
+       job must end COND within the test's bound, the sequence must fail at
+       SOLVE with ``TSEQ_FAILED`` and ``SLV_FAILED``, and both banks must be
+       unchanged.
+     - none
+     - DR-14
+   * - ``train_lines``
+     - Line card only. Four lines at N = 1,024, 1,024, 512 and 512 with
+       different training symbols start their sequences together. Each line
+       is held once its job is queued and resumed after its job ends. At
+       least two jobs must be in flight together, every job must end OK with
+       its results and banks bit for bit, every sequence must end with DONE,
+       and two data symbols per line follow through the new banks.
+     - none
+     - DR-5 (four regions in training), the job queue
+
+Training times
+--------------
+
+The training tests print how long the sequence took, counted in ``clk``
+cycles from the accepted ``TSEQ_CMD.START`` to the read that shows BUSY
+clear, and how long the job took from the first read that showed SOLVE. These
+are small jobs (L = 8, Nb = 16, D = 4, 24 iterations, K = 1), and the samples
+are held while the job runs, so the sequence time also includes the wait for
+the first period after the samples resume. Seed 1 gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Line and N
+     - Solver job
+     - Whole sequence
+   * - ``teq_train`` (CPE)
+     - 0, 512
+     - under 159,213
+     - 187,803
+   * - ``teq_train`` (line card)
+     - 2, 512
+     - under 155,280
+     - 212,241
+   * - ``train_lines``
+     - 3, 512
+     - queued
+     - 210,736
+   * - ``train_lines``
+     - 2, 512
+     - queued
+     - 363,410
+   * - ``train_lines``
+     - 1, 1,024
+     - queued
+     - 525,694
+   * - ``train_lines``
+     - 0, 1,024
+     - queued
+     - 676,131
+
+In ``train_lines`` the four jobs share the one solver and run in the order in
+which their correlations ended, so the lines at N = 512 come first and each
+later line waits for the jobs ahead of it. The lines finish 150,000 to 162,000
+cycles apart, which is one job each.
 
 Access after a reset
 --------------------
@@ -491,7 +582,8 @@ take too long in the simulator, so the top level runs a smaller frame with the
 same loop gains per symbol. The tracker's unit testbench runs N = 16,384 at
 +-100 ppm on the RTL, and ``make lock`` runs 64 closed loops on the model.
 
-Results with the integration as of this writing (``make test``):
+Results of ``make test`` on seed 1 and 2 with both the tracker and the solver
+in the core:
 
 .. list-table::
    :header-rows: 1
@@ -502,36 +594,33 @@ Results with the integration as of this writing (``make test``):
      - Requests
      - Result
    * - ``track`` CPE, +100 ppm
-     - 65
+     - 64
      - 0.0050
      - 1
-     - fails on a control checker assertion
+     - passes
    * - ``track`` CPE, -100 ppm
-     - 65
-     - 0.0050
+     - 64
+     - 0.0051
      - 1
-     - fails on a control checker assertion
+     - passes
    * - ``track`` line card, +100 ppm
-     - 65
-     - 0.0050
+     - 64
+     - 0.0051
      - 1
-     - fails on a control checker assertion
+     - passes
    * - ``track`` line card, -100 ppm
-     - 65
-     - 0.0050
+     - 64
+     - 0.0051
      - 1
-     - fails on a control checker assertion
+     - passes
    * - ``track_lines``, lines 0 to 3
-     - 65 on every line
-     - 0.0040, 0.0032, 0.0090, 0.0038
+     - 64 on every line
+     - 0.0040, 0.0031, 0.0091, 0.0038
      - 0
      - passes
 
 Every VCXO word, slip, FFT-out sample and demapper beat matched the model in
-these runs. The model declares lock one symbol earlier (``SYMBOLS`` = 64),
-which is the tracker's known fault. The assertion is ``a_pulse_after_write``
-of the control checker, which expects a line command only after an APB write
-and fires at the first tracker request.
+these runs, and the model declared lock at the same symbol as the block.
 
 Planned tests
 -------------
@@ -544,24 +633,12 @@ tests are written down here ahead of them.
 
    * - Test
      - What it will show
-   * - ``train_singular``
-     - DR-14. A DC-only line and a silent line are trained end to end through
-       correlation and the solver job. Each must end with the conditioning
-       flag raised and the job finished within the specification's cycle
-       bound, never a hang, and the TEQ banks must be unchanged. The Ryy
-       diagonal loading must not mask the flag.
    * - ``train_lock``
      - DR-17. Training at a 100 ppm offset. The sequencer must not start
        correlation before pilot lock, no slip or stuff may apply while the
        correlator accumulates, and a loss of lock during correlation must
        restart it from zero. The correlations read back afterwards must match
        the model for samples taken after the last restart only.
-   * - ``train_bank_pending``
-     - DR-16. A training request or solver start on a line with
-       BANK_PENDING set must never leave its taps in the bank that the switch
-       activates. The specification has yet to say whether such a start is
-       refused or waits for the switch, and the test will follow it. This is
-       the solver half of the case that ``bank_pending`` covers for APB.
 
 The pilot tracker keeps its own slip or stuff request pending until a tag
 shows it applied or refused, and asks nothing new meanwhile. That rule is
@@ -573,11 +650,16 @@ requests are checked in ``track`` and refused stuffs by command in
 Not yet covered
 ---------------
 
-The specification does not yet define the eigen-solver at the ports, so no
-top-level test covers it. This leaves out the shortening SNR and solver
-budget targets, and DR-9, DR-11, DR-12, DR-14 and DR-17. The parts of DR-2,
-DR-5, DR-7 and DR-16 that need the solver are open as well, and so is the refusal of
-``COR_CMD`` while a solver job is in flight. An error power sum reaching
-2^48 - 1 needs about 2^17 symbols and is left to the unit's own checks. The
-outcome of a status event and a W1C write meeting in one cycle cannot be
-placed at the ports with certainty, so it is left to a bound assertion.
+DR-17 has no top-level test yet (``train_lock`` above). The training tests
+run with ``CTRL.TRACK`` clear, where the sequencer's LOCK step ends in its
+first cycle, and the tracking tests run no sequence. The shortening SNR target,
+DR-11 and the solver budget are measured by the model's accuracy run and the
+solver's unit testbench, not at the top level. The parts of DR-2, DR-4 and DR-7
+that need a retrained line under tracking are open as well. A partial-strobe
+write to ``SLV_CMD`` or ``TSEQ_CMD`` is not driven, because the specification
+does not say whether these are command registers.
+
+An error power sum reaching 2^48 - 1 needs about 2^17 symbols and is left to
+the unit's own checks. The outcome of a status event and a W1C write meeting
+in one cycle cannot be placed at the ports with certainty, so it is left to a
+bound assertion.

@@ -5,6 +5,7 @@ pkg/gmb_pkg.sv
 -F teq/teq.f
 -F feq/feq.f
 -F cor/cor.f
+-F slv/slv.f
 -F trk/trk.f
 -F ctl/ctl.f
 -F top/top.f

@@ -8,4 +8,6 @@ gmb_ctl_chk.sv
 gmb_feq_chk.sv
 gmb_frm_buffer_chk.sv
 gmb_cor_chk.sv
+gmb_slv_chk.sv
+gmb_ctl_slv_chk.sv
 gmb_trk_chk.sv

@@ -71,6 +71,7 @@ module gmb_ctl_chk
   logic            [ NUM_LINES-1:0] bank_outstanding_q;
   logic            [ NUM_LINES-1:0] cmd_pulse;
   logic            [ NUM_LINES-1:0] cmd_from_write;
+  logic            [ NUM_LINES-1:0] sequencer_switch;
   logic                             write_done_q;
   logic            [ NUM_LINES-1:0] trk_slip_q;
   logic            [ NUM_LINES-1:0] trk_stuff_q;
@@ -261,10 +262,12 @@ module gmb_ctl_chk
     assign cmd_pulse[line] = cmd.slip || cmd.stuff || cmd.bank_switch || cmd.offset_load ||
         cmd.ref_send || cmd.load_swap_arm || cmd.soft_reset;
 
-    // Slips and stuffs may also come from the tracker, even beside a refused
-    // write, so only the rest of the pulse needs an accepted write
-    assign cmd_from_write[line] = cmd.bank_switch || cmd.offset_load || cmd.ref_send ||
-        cmd.load_swap_arm || cmd.soft_reset ||
+    // Slips and stuffs may also come from the tracker, and a bank switch
+    // together with an offset from the training sequencer, even beside a
+    // refused write. Only the rest of the pulse needs an accepted write.
+    assign sequencer_switch[line] = cmd.bank_switch && cmd.offset_load;
+    assign cmd_from_write[line] = ((cmd.bank_switch || cmd.offset_load) && !sequencer_switch[line]) ||
+        cmd.ref_send || cmd.load_swap_arm || cmd.soft_reset ||
         (cmd.slip && !trk_slip_q[line]) || (cmd.stuff && !trk_stuff_q[line]);
 
     // A switch is outstanding from its pulse until the TEQ reports it. A soft
@@ -310,6 +313,8 @@ module gmb_ctl_chk
     a_pulse_one_cycle :
     assert property (cmd_pulse[line] |=> !cmd_pulse[line]);
 
+    // No APB write gives BANK_SWITCH and OFFSET in one pulse, because they are
+    // separate registers, so that pair can only be the sequencer's.
     a_pulse_after_write :
     assert property (cmd_from_write[line] |-> write_done_q);
 
@@ -319,6 +324,9 @@ module gmb_ctl_chk
 
     c_tracker_move :
     cover property (track_q[line] && (cmd.slip || cmd.stuff));
+
+    c_sequencer_switch :
+    cover property (sequencer_switch[line]);
   end
 
   // Outputs out of reset

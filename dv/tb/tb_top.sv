@@ -9,6 +9,7 @@ module tb_top;
   import gmb_tb_env_pkg::*;
   import gmb_tb_tests_pkg::*;
   import gmb_tb_train_tests_pkg::*;
+  import gmb_tb_slv_tests_pkg::*;
   import gmb_tb_track_tests_pkg::*;
   import gmb_tb_noise_tests_pkg::*;
 
@@ -107,6 +108,7 @@ module tb_top;
     env  = new(bus, LineCard, test_name, seed);
     test = make_test(test_name, env);
     if (test == null) test = make_train_test(test_name, env);
+    if (test == null) test = make_slv_test(test_name, env);
     if (test == null) test = make_track_test(test_name, env);
     if (test == null) test = make_noise_test(test_name, env);
     if (test == null) env.report($sformatf("no test named %s", test_name), 0);

@@ -36,7 +36,10 @@ TESTS_TRAIN := \
 	feq_adapt:1 \
 	epower:1 \
 	train_epoch:1 \
-	cor:1
+	cor:1 \
+	teq_train:1 \
+	slv_interlock:1 \
+	train_singular:1
 
 # Pilot loop closed through the VCXO: +100 ppm on seed 1, -100 ppm on seed 2
 TESTS_TRACK := \
@@ -49,7 +52,7 @@ TESTS_TRACK := \
 TB_PLUSARGS_track := +MAX_CYCLES=9000000
 
 TESTS_CPE := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK)
-TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK) track_lines:1
+TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK) train_lines:1 track_lines:1
 
 # Implementation noise on coefficients the FEQ trained, held and then adapting, every size in one run
 TESTS_CPE += noise_trained:1

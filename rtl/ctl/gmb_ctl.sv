@@ -6,10 +6,12 @@
 // commands leave as one-cycle pulses. Timing records are written here for
 // every committed data symbol. While a line tracks, its slips, stuffs, record
 // slopes and VCXO word come from the pilot tracker instead of the registers.
+// Solver jobs of the lines share one job port.
 
 module gmb_ctl
   import gmb_pkg::*;
   import gmb_ctl_pkg::*;
+  import gmb_slv_pkg::*;
 #(
     parameter int unsigned NUM_LINES        = 1,
     parameter int unsigned LOG2N_MAX        = 14,
@@ -69,7 +71,14 @@ module gmb_ctl
     input  logic         [NUM_LINES-1:0] cor_ctl_busy,
     input  logic         [NUM_LINES-1:0] cor_ctl_done,
     input  logic         [NUM_LINES-1:0] cor_ctl_saturated,
-    input  logic         [NUM_LINES-1:0] slv_ctl_busy,
+
+    // Eigen-solver jobs
+    output logic            ctl_slv_job_valid,
+    input  logic            slv_ctl_job_ready,
+    output gmb_slv_job_t    ctl_slv_job,
+    input  logic            slv_ctl_job_refused,
+    input  logic            slv_ctl_done,
+    input  gmb_slv_result_t slv_ctl_result,
 
     // Table windows
     output gmb_tbl_req_t ctl_tbl_req,
@@ -129,6 +138,12 @@ module gmb_ctl
   logic            [NUM_LINES-1:0][ VcxoWidth-1:0] line_vcxo_word;
   logic            [NUM_LINES-1:0][SlopeWidth-1:0] line_rec_slope;
   logic                                            pprot_unused;
+  logic            [NUM_LINES-1:0]                 line_slv_job_valid;
+  gmb_slv_job_t    [NUM_LINES-1:0]                 line_slv_job;
+  logic            [NUM_LINES-1:0]                 slv_line_job_taken;
+  logic            [NUM_LINES-1:0]                 slv_line_job_refused;
+  logic            [NUM_LINES-1:0]                 slv_line_done;
+  logic            [NUM_LINES-1:0]                 line_locked;
 
   // Protection attributes carry no meaning for this block
   assign pprot_unused = ^pprot;
@@ -158,9 +173,49 @@ module gmb_ctl
       .tbl_apb_rsp         (tbl_apb_rsp)
   );
 
+  // Pilot lock seen by the training sequencers
+  // The tracker reports lock and its loss as events only, and it restarts a
+  // loop without an event on a pilot write, a frame change, a soft reset or a
+  // change of ENABLE or TRACK. We clear the flag on each of those too, so it
+  // never outlives the loop that set it.
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_lock
+    logic loop_enable;
+    logic loop_enable_q;
+    logic pilot_written;
+    logic lock_clear;
+    logic locked_q;
+
+    assign loop_enable = ctl_line_cfg[line].enable && ctl_line_cfg[line].track;
+    assign pilot_written = ctl_trk_tbl_valid && trk_ctl_tbl_ack && !trk_ctl_tbl_rsp.err &&
+        ctl_tbl_req.write && (ctl_tbl_req.line == LineWidth'(line)) &&
+        ((ctl_tbl_req.entry == TableAddrWidth'(gmb_trk_pkg::RegPilot0)) ||
+         (ctl_tbl_req.entry == TableAddrWidth'(gmb_trk_pkg::RegPilot1)));
+    assign lock_clear = trk_ctl_lock_lost[line] || pilot_written ||
+        ctl_line_cmd[line].soft_reset || tim_ctl_event[line].frame_applied ||
+        (loop_enable != loop_enable_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        loop_enable_q <= 1'b0;
+        locked_q      <= 1'b0;
+      end else begin
+        loop_enable_q <= loop_enable;
+        if (lock_clear) begin
+          locked_q <= 1'b0;
+        end else if (trk_ctl_lock[line]) begin
+          locked_q <= 1'b1;
+        end
+      end
+    end
+
+    // With TRACK clear the lock step passes at once
+    assign line_locked[line] = !ctl_line_cfg[line].track || locked_q;
+  end
+
   // Line blocks
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
     gmb_ctl_line #(
+        .LINE     (line),
         .LOG2N_MAX(LOG2N_MAX)
     ) u_line (
         .clk                 (clk),
@@ -182,7 +237,13 @@ module gmb_ctl
         .cor_ctl_busy        (cor_ctl_busy[line]),
         .cor_ctl_done        (cor_ctl_done[line]),
         .cor_ctl_saturated   (cor_ctl_saturated[line]),
-        .slv_ctl_busy        (slv_ctl_busy[line]),
+        .line_locked         (line_locked[line]),
+        .line_slv_job_valid  (line_slv_job_valid[line]),
+        .line_slv_job        (line_slv_job[line]),
+        .slv_line_job_taken  (slv_line_job_taken[line]),
+        .slv_line_job_refused(slv_line_job_refused[line]),
+        .slv_line_done       (slv_line_done[line]),
+        .slv_ctl_result      (slv_ctl_result),
         .trk_ctl_slip        (trk_ctl_slip[line]),
         .trk_ctl_stuff       (trk_ctl_stuff[line]),
         .trk_ctl_lock        (trk_ctl_lock[line]),
@@ -198,6 +259,22 @@ module gmb_ctl
         .line_vcxo_word      (line_vcxo_word[line])
     );
   end
+
+  gmb_ctl_slv_port #(
+      .NUM_LINES(NUM_LINES)
+  ) u_slv_port (
+      .line_slv_job_valid  (line_slv_job_valid),
+      .line_slv_job        (line_slv_job),
+      .slv_line_job_taken  (slv_line_job_taken),
+      .slv_line_job_refused(slv_line_job_refused),
+      .slv_line_done       (slv_line_done),
+      .ctl_slv_job_valid   (ctl_slv_job_valid),
+      .slv_ctl_job_ready   (slv_ctl_job_ready),
+      .ctl_slv_job         (ctl_slv_job),
+      .slv_ctl_job_refused (slv_ctl_job_refused),
+      .slv_ctl_done        (slv_ctl_done),
+      .slv_ctl_result_line (slv_ctl_result.line)
+  );
 
   gmb_ctl_global #(
       .NUM_LINES       (NUM_LINES),
