@@ -46,10 +46,10 @@ Results
      - ``gmb_ctl``, 1 and 2 lines, log2 N up to 9
      - PDR
      - proved
-     - 6 s and 10 s
+     - 13 s and 20 s
 
-``make formal`` runs the four sets in parallel in about 12 s on 8 idle cores
-(35 s with the machine busy). A
+``make formal`` runs the four sets in parallel in about 22 s on 8 cores with
+the machine busy. A
 set passes only if every task of it ends in PASS. A failed, undecided or
 timed-out proof fails the target (``FORMAL_TIMEOUT``, 900 s by default).
 
@@ -105,16 +105,22 @@ Properties
      - Every transfer ends by the 20th cycle after its setup phase.
      - ``a_bounded_wait``
    * - ``ctl_apb``
-     - A refused write leaves every line's configuration and VCXO word
-       unchanged and issues no command. It reaches no table unit unless that
-       unit refused it itself.
-     - ``a_refused_keeps_config``, ``a_refused_no_command``,
-       ``a_refused_not_forwarded``
+     - A refused write leaves the configuration of every line unchanged
+       (framer, FEQ and correlator) and issues no command (line command, FEQ
+       training or power start, correlator start). The VCXO word stays too,
+       unless the line tracks and the tracker sent a word. A slip or stuff
+       that the tracker asked for in the same cycle is allowed. The write
+       reaches no table unit unless that unit refused it itself.
+     - ``a_refused_keeps_config``, ``a_refused_keeps_vcxo``,
+       ``a_refused_no_command``, ``a_refused_not_forwarded``
 
 The bound of 20 cycles is tight within one cycle. With the table units taking
 their full 16 cycles to acknowledge, the proof still holds at 19 cycles and
 fails at 18. The checker's version of ``a_refused_not_forwarded`` is stricter
-than the proof's, because no unit refuses a write in the tests.
+than the proof's, because no unit other than the tracker refuses a write in
+the tests. The checker's versions of the other refusal properties look at the
+framer's configuration and line commands only, and its VCXO check skips lines
+that track. The proof covers the FEQ and correlator outputs as well.
 
 Environment
 -----------
@@ -131,7 +137,11 @@ assumptions are the contracts of the neighbouring units:
   reference while one is pending, which its own refusal rule guarantees.
 * ``ctl_apb``: the APB master keeps the protocol and holds its address, data
   and strobes through the access phase, and starts no transfer in reset.
-  Each table unit acknowledges its own request once, within 16 cycles.
+  Each of the eight table units acknowledges its own request once, within 16
+  cycles, and any of them may set ``err``. The tracker never asks for a slip
+  and a stuff of one line in the same cycle. Its slope, VCXO words, strobes
+  and lock events are free, as are the FEQ's and correlator's status, events
+  and busy flags and the solver's busy flag.
 
 The k-induction proofs need a few extra invariants, which are proved along
 with the properties. They tie each line's count to the entries of that line
@@ -142,8 +152,10 @@ no match below it.
 Each harness was also run against planted faults in copies of the RTL. A
 reversed match priority, a skip count that stops one short, a reference
 admitted past the open symbol, a reference request that stays set once queued,
-a refused register write that was still applied, and a FIFO that does not move
-its read pointer on a simultaneous push were all caught.
+a refused register write that was still applied, a correlator start taken from
+a refused write, a VCXO word that follows the tracker while the line does not
+track, and a FIFO that does not move its read pointer on a simultaneous push
+were all caught.
 
 Not proved
 ----------

@@ -2,11 +2,11 @@
 
 module gmb_ctl_apb_formal
   import gmb_pkg::*;
+  import gmb_ctl_pkg::*;
 #(
-    parameter  int unsigned NUM_LINES        = 1,
-    parameter  int unsigned LOG2N_MAX        = 9,
-    parameter  int unsigned SAMPLES_PER_BEAT = 2,
-    localparam int unsigned TableCount       = 5
+    parameter int unsigned NUM_LINES        = 1,
+    parameter int unsigned LOG2N_MAX        = 9,
+    parameter int unsigned SAMPLES_PER_BEAT = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,6 +35,22 @@ module gmb_ctl_apb_formal
     input logic           [NUM_LINES-1:0] feq_ctl_load_armed,
     input logic                           afe_ctl_overrun,
 
+    input gmb_feq_line_status_t [NUM_LINES-1:0] feq_ctl_status,
+    input gmb_feq_line_event_t  [NUM_LINES-1:0] feq_ctl_line_event,
+
+    input logic [NUM_LINES-1:0] cor_ctl_busy,
+    input logic [NUM_LINES-1:0] cor_ctl_done,
+    input logic [NUM_LINES-1:0] cor_ctl_saturated,
+    input logic [NUM_LINES-1:0] slv_ctl_busy,
+
+    input logic [NUM_LINES-1:0]                 trk_ctl_slip,
+    input logic [NUM_LINES-1:0]                 trk_ctl_stuff,
+    input logic [NUM_LINES-1:0][SlopeWidth-1:0] trk_ctl_slope,
+    input logic [NUM_LINES-1:0][ VcxoWidth-1:0] trk_ctl_vcxo_word,
+    input logic [NUM_LINES-1:0]                 trk_ctl_vcxo_update,
+    input logic [NUM_LINES-1:0]                 trk_ctl_lock,
+    input logic [NUM_LINES-1:0]                 trk_ctl_lock_lost,
+
     input logic         [TableCount-1:0] unit_ack,
     input gmb_tbl_rsp_t [TableCount-1:0] unit_rsp
 );
@@ -43,18 +59,22 @@ module gmb_ctl_apb_formal
   localparam int unsigned WaitWidth = 5;
   localparam int unsigned AckWaitWidth = 5;
 
-  logic            [ApbDataWidth-1:0]                prdata;
-  logic                                              pready;
-  logic                                              pslverr;
-  gmb_line_cfg_t   [   NUM_LINES-1:0]                ctl_line_cfg;
-  gmb_line_cmd_t   [   NUM_LINES-1:0]                ctl_line_cmd;
-  logic                                              rec_feq_valid;
-  gmb_timing_rec_t                                   rec_feq_rec;
-  gmb_tbl_req_t                                      ctl_tbl_req;
-  logic            [  TableCount-1:0]                unit_valid;
-  logic            [   NUM_LINES-1:0][VcxoWidth-1:0] vcxo_word;
-  logic            [   NUM_LINES-1:0]                vcxo_update;
-  logic                                              irq;
+  logic              [ApbDataWidth-1:0]                prdata;
+  logic                                                pready;
+  logic                                                pslverr;
+  gmb_line_cfg_t     [   NUM_LINES-1:0]                ctl_line_cfg;
+  gmb_line_cmd_t     [   NUM_LINES-1:0]                ctl_line_cmd;
+  gmb_feq_line_cfg_t [   NUM_LINES-1:0]                ctl_feq_cfg;
+  gmb_feq_line_cmd_t [   NUM_LINES-1:0]                ctl_feq_cmd;
+  gmb_cor_cfg_t      [   NUM_LINES-1:0]                ctl_cor_cfg;
+  logic              [   NUM_LINES-1:0]                ctl_cor_start;
+  logic                                                rec_feq_valid;
+  gmb_timing_rec_t                                     rec_feq_rec;
+  gmb_tbl_req_t                                        ctl_tbl_req;
+  logic              [  TableCount-1:0]                unit_valid;
+  logic              [   NUM_LINES-1:0][VcxoWidth-1:0] vcxo_word;
+  logic              [   NUM_LINES-1:0]                vcxo_update;
+  logic                                                irq;
 
   gmb_ctl #(
       .NUM_LINES       (NUM_LINES),
@@ -90,7 +110,17 @@ module gmb_ctl_apb_formal
       .feq_ctl_load_swapped(feq_ctl_load_swapped),
       .feq_ctl_load_bank   (feq_ctl_load_bank),
       .feq_ctl_load_armed  (feq_ctl_load_armed),
+      .ctl_feq_cfg         (ctl_feq_cfg),
+      .ctl_feq_cmd         (ctl_feq_cmd),
+      .feq_ctl_status      (feq_ctl_status),
+      .feq_ctl_line_event  (feq_ctl_line_event),
       .afe_ctl_overrun     (afe_ctl_overrun),
+      .ctl_cor_cfg         (ctl_cor_cfg),
+      .ctl_cor_start       (ctl_cor_start),
+      .cor_ctl_busy        (cor_ctl_busy),
+      .cor_ctl_done        (cor_ctl_done),
+      .cor_ctl_saturated   (cor_ctl_saturated),
+      .slv_ctl_busy        (slv_ctl_busy),
       .ctl_tbl_req         (ctl_tbl_req),
       .ctl_teq_tbl_valid   (unit_valid[0]),
       .teq_ctl_tbl_ack     (unit_ack[0]),
@@ -107,6 +137,22 @@ module gmb_ctl_apb_formal
       .ctl_fgain_tbl_valid (unit_valid[4]),
       .fgain_ctl_tbl_ack   (unit_ack[4]),
       .fgain_ctl_tbl_rsp   (unit_rsp[4]),
+      .ctl_facc_tbl_valid  (unit_valid[5]),
+      .facc_ctl_tbl_ack    (unit_ack[5]),
+      .facc_ctl_tbl_rsp    (unit_rsp[5]),
+      .ctl_cor_tbl_valid   (unit_valid[6]),
+      .cor_ctl_tbl_ack     (unit_ack[6]),
+      .cor_ctl_tbl_rsp     (unit_rsp[6]),
+      .ctl_trk_tbl_valid   (unit_valid[7]),
+      .trk_ctl_tbl_ack     (unit_ack[7]),
+      .trk_ctl_tbl_rsp     (unit_rsp[7]),
+      .trk_ctl_slip        (trk_ctl_slip),
+      .trk_ctl_stuff       (trk_ctl_stuff),
+      .trk_ctl_slope       (trk_ctl_slope),
+      .trk_ctl_vcxo_word   (trk_ctl_vcxo_word),
+      .trk_ctl_vcxo_update (trk_ctl_vcxo_update),
+      .trk_ctl_lock        (trk_ctl_lock),
+      .trk_ctl_lock_lost   (trk_ctl_lock_lost),
       .vcxo_word           (vcxo_word),
       .vcxo_update         (vcxo_update),
       .irq                 (irq)
@@ -196,25 +242,42 @@ module gmb_ctl_apb_formal
     end
   end
 
+  // Tracker
+  always_comb begin
+    assume ((trk_ctl_slip & trk_ctl_stuff) == '0);
+  end
+
   // Transfer bookkeeping
-  logic          [WaitWidth-1:0]                wait_q;
-  logic                                         forwarded_q;
-  logic                                         unit_error_q;
-  logic                                         refused_write;
-  logic                                         refused_write_q;
-  gmb_line_cfg_t [NUM_LINES-1:0]                cfg_q;
-  logic          [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_q;
+  logic              [WaitWidth-1:0]                wait_q;
+  logic                                             forwarded_q;
+  logic                                             unit_error_q;
+  logic                                             refused_write;
+  logic                                             refused_write_q;
+  gmb_line_cfg_t     [NUM_LINES-1:0]                cfg_q;
+  gmb_feq_line_cfg_t [NUM_LINES-1:0]                feq_cfg_q;
+  gmb_cor_cfg_t      [NUM_LINES-1:0]                cor_cfg_q;
+  logic              [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_q;
+  logic              [NUM_LINES-1:0]                trk_vcxo_q;
+  logic              [NUM_LINES-1:0]                trk_slip_q;
+  logic              [NUM_LINES-1:0]                trk_stuff_q;
+  logic              [NUM_LINES-1:0]                vcxo_kept;
 
   assign refused_write = access && pready && pslverr && pwrite;
 
   // Command pulses, without the fields that travel with them
+  // A slip or stuff that the tracker asked for a cycle earlier may sit beside
+  // a refused write, so it does not count as the write's command.
   logic [NUM_LINES-1:0] command_pulse;
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_pulse
-    assign command_pulse[line] = ctl_line_cmd[line].soft_reset || ctl_line_cmd[line].slip ||
-        ctl_line_cmd[line].stuff || ctl_line_cmd[line].bank_switch ||
+    assign command_pulse[line] = ctl_line_cmd[line].soft_reset ||
+        (ctl_line_cmd[line].slip && !trk_slip_q[line]) ||
+        (ctl_line_cmd[line].stuff && !trk_stuff_q[line]) || ctl_line_cmd[line].bank_switch ||
         ctl_line_cmd[line].offset_load || ctl_line_cmd[line].ref_send ||
-        ctl_line_cmd[line].load_swap_arm;
+        ctl_line_cmd[line].load_swap_arm || ctl_feq_cmd[line].train_start ||
+        ctl_feq_cmd[line].epower_start || ctl_cor_start[line];
+
+    assign vcxo_kept[line] = trk_vcxo_q[line] || vcxo_word[line] == vcxo_q[line];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,8 +313,15 @@ module gmb_ctl_apb_formal
   end
 
   always_ff @(posedge clk) begin
-    cfg_q  <= ctl_line_cfg;
-    vcxo_q <= vcxo_word;
+    cfg_q       <= ctl_line_cfg;
+    feq_cfg_q   <= ctl_feq_cfg;
+    cor_cfg_q   <= ctl_cor_cfg;
+    vcxo_q      <= vcxo_word;
+    trk_slip_q  <= trk_ctl_slip;
+    trk_stuff_q <= trk_ctl_stuff;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      trk_vcxo_q[line] <= trk_ctl_vcxo_update[line] && ctl_line_cfg[line].track;
+    end
   end
 
   // Response only in the access phase
@@ -267,10 +337,12 @@ module gmb_ctl_apb_formal
       wait_q < WaitWidth'(ApbWaitMax - 1));
 
   // A refused write changes nothing: no configuration, VCXO word, command or
-  // table write, unless the table unit itself refused it
+  // table write, unless the table unit itself refused it. The tracker may
+  // still move the VCXO word of a line that tracks.
   a_refused_keeps_config :
   assert property (@(posedge clk) !rst_n || !refused_write_q ||
-      (ctl_line_cfg == cfg_q && vcxo_word == vcxo_q));
+      (ctl_line_cfg == cfg_q && ctl_feq_cfg == feq_cfg_q && ctl_cor_cfg == cor_cfg_q &&
+       vcxo_kept == '1));
 
   a_refused_no_command :
   assert property (@(posedge clk) !rst_n || !refused_write_q || command_pulse == '0);
