@@ -319,9 +319,15 @@ points are listed in ``dv/coverage/cover_points`` and are counted from the
 and every uncovered line and branch to ``build/coverage/uncovered.txt``.
 
 Exclusions are listed in ``dv/coverage/exclusions``, one a line with the file,
-the lines and the reason. They cover the fakeram simulation model, the
-macro choice that runs only during elaboration, unreachable default arms, and
-the size clamp in the FEQ framing that no accepted frame can reach.
+the span and the reason. A span is written as the text of its first line and a
+line count, for example ``+4 "size = Log2nWidth'(Log2nMin);"``, so it follows
+the code when lines above it move. The text is compared with blanks collapsed
+and must match exactly one line of the file, or the report stops. A whole file
+is written as ``*``. The report prints the line numbers that each exclusion
+resolved to. Exclusions cover the fakeram simulation models, the macro choice
+that runs only during elaboration, default arms of state machines and tables
+that no encoding reaches, and the size clamp in the FEQ framing that no
+accepted frame can reach.
 
 Results
 ~~~~~~~
@@ -335,27 +341,37 @@ Results
    * - common
      - 41 of 41 (100.0%)
      - 23 of 23 (100.0%)
+   * - cor
+     - 417 of 438 (95.2%)
+     - 191 of 206 (92.7%)
    * - ctl
-     - 400 of 406 (98.5%)
-     - 199 of 203 (98.0%)
+     - 528 of 534 (98.9%)
+     - 259 of 263 (98.5%)
    * - feq
-     - 1,458 of 1,464 (99.6%)
-     - 1,210 of 1,220 (99.2%)
+     - 2,082 of 2,094 (99.4%)
+     - 1,673 of 1,691 (98.9%)
    * - frm
-     - 370 of 371 (99.7%)
-     - 184 of 185 (99.5%)
+     - 380 of 381 (99.7%)
+     - 191 of 192 (99.5%)
    * - teq
      - 195 of 199 (98.0%)
      - 85 of 87 (97.7%)
+   * - top
+     - 13 of 13 (100.0%)
+     - 4 of 4 (100.0%)
+   * - trk
+     - 952 of 1,021 (93.2%)
+     - 455 of 512 (88.9%)
    * - total
-     - 2,464 of 2,481 (99.3%)
-     - 1,701 of 1,718 (99.0%)
+     - 4,608 of 4,721 (97.6%)
+     - 2,881 of 2,978 (96.7%)
 
-All 46 runs passed and all 57 cover points were hit. The run took 4 min 42 s
-on 8 cores, of which the two Verilator builds take about 3 min. The
-feq figures include the rotor table, whose 1,025 case items make up most of
-the unit's branches. The correlator, solver and tracker are not in the build file
-lists yet, so they are not measured.
+All 65 runs passed (32 on the CPE build and 33 on the line card build) and
+all 57 cover points were hit. The run took 16 min 48 s on 8 cores shared with
+other jobs, of which the two Verilator builds take about 10 min. The feq
+figures include the rotor table, whose 1,025 case items make up most of the
+unit's branches. The solver is not in the build file lists yet, so it is not
+measured.
 
 Two limits of Verilator 5.052 matter when reading these numbers. Continuous
 assignments carry no line counter, so only procedural code is measured. An
@@ -392,3 +408,14 @@ The uncovered code that matters is the following:
   record arm and the zero slope that goes with it). Control writes every
   record at commit, long before the symbol returns from the FFT engine, so
   the tests never see a record that is late or lost.
+* Tracker loop paths (``gmb_trk_loop.sv``): a pilot that takes no part, a
+  recapture, the step out of capture after averaging, the end of a lock run
+  that falls short, a restart record that arrives while the sequencer is
+  idle and the slope for the smallest symbol sizes. The phase and timing clamps are function arms,
+  so they show as uncovered whether or not they run.
+* Tracker registers (``gmb_trk_regs.sv``): the tests write the loop gains but
+  never the gear lengths, capture, mix, lock counts, lock and loss thresholds
+  or VCXO start word, so the loop runs on their reset values.
+* Correlator (``gmb_cor_issue.sv``, ``gmb_cor_mem.sv``): a second record of
+  another line that starts while the first one finishes, and the address
+  arms of ``pass_word``, which are function arms.

@@ -41,6 +41,31 @@ def point_lines(point):
     return list(range(first, last + 1))
 
 
+EXCLUSION_LINE = re.compile(r'^(\S+)\s+(?:(\*)|\+(\d+)\s+"([^"]+)")\s+(\S.*)$')
+
+
+def normalized(text):
+    return " ".join(text.split())
+
+
+def anchor_span(file, anchor, count, where):
+    """First and last line of COUNT lines that start at the one line reading ANCHOR."""
+    try:
+        lines = pathlib.Path(file).read_text(encoding="utf-8").splitlines()
+    except OSError as error:
+        sys.exit(f"{where}: cannot read {file}: {error.strerror}")
+    matches = [number for number, text in enumerate(lines, start=1)
+               if normalized(text) == normalized(anchor)]
+    if len(matches) != 1:
+        found = ", ".join(str(number) for number in matches) or "none"
+        sys.exit(f"{where}: anchor \"{anchor}\" must match exactly one line (found: {found})")
+    first = matches[0]
+    last = first + count - 1
+    if count < 1 or last > len(lines):
+        sys.exit(f"{where}: {count} lines from line {first} run past the end of the file")
+    return first, last
+
+
 def read_exclusions(path, root):
     exclusions = []
     with open(path, encoding="utf-8") as listing:
@@ -48,17 +73,20 @@ def read_exclusions(path, root):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            parts = text.split(None, 2)
-            if len(parts) < 3 or not re.fullmatch(r"\*|\d+(-\d+)?", parts[1]):
-                sys.exit(f"{path}:{number}: expected 'FILE FIRST[-LAST] REASON' or 'FILE * REASON'")
-            first, _, last = parts[1].replace("*", "1-999999").partition("-")
-            exclusions.append({
-                "file": str((root / parts[0]).resolve()),
-                "first": int(first),
-                "last": int(last or first),
-                "where": f"{parts[0]} {parts[1]}",
-                "used": False,
-            })
+            match = EXCLUSION_LINE.match(text)
+            if not match:
+                sys.exit(f"{path}:{number}: expected 'FILE +COUNT \"FIRST LINE\" REASON' "
+                         "or 'FILE * REASON'")
+            name, whole, count, anchor = match.group(1, 2, 3, 4)
+            file = str((root / name).resolve())
+            if whole:
+                first, last = 1, sys.maxsize
+                where = f"{name} *"
+            else:
+                first, last = anchor_span(file, anchor, int(count), f"{path}:{number}")
+                where = f"{name} {first}-{last}"
+            exclusions.append({"file": file, "first": first, "last": last, "where": where,
+                               "used": False})
     return exclusions
 
 
@@ -135,9 +163,11 @@ def main():
                     key for key, count in branch_hits.items() if count == 0):
                 listing.write(f"branch {pathlib.Path(file).relative_to(root)}:{line}:{column} {comment}\n")
 
+    print()
+    for exclusion in exclusions:
+        state = "excluded" if exclusion["used"] else "matches no coverage point"
+        print(f"exclusion {exclusion['where']}: {state}")
     stale = [exclusion["where"] for exclusion in exclusions if not exclusion["used"]]
-    for where in stale:
-        print(f"exclusion matches no coverage point: {where}")
 
     # Named cover points of the test plan, summed over every run
     missing = []
