@@ -396,6 +396,63 @@ on 8 cores.
        ``teq_write_refused_after_flip_before_teq``,
        ``teq_write_racing_bank_pending``
      - DR-16 (APB writes)
+   * - ``retrain_512``
+     - Every line runs at N = 8,192. The last line is disabled, and once its
+       symbols have left the FEQ it gets N = 512 with CE = 64, a new TEQ bank
+       with an offset of 37, new gains, a new loading bank armed for its next
+       symbol and coefficients for its new channel. It then runs 12 symbols.
+       The other lines must send every symbol with no gap in their sequence
+       numbers, no drop, each one reaching the demapper, and at least one
+       symbol that overlaps the retraining. In the CPE the single line is
+       retrained alone.
+     - ``retrain_512_beside_8192``
+     - one line retraining at 512 points beside three at 8,192
+   * - ``soft_reset_each``
+     - Each line in turn is soft-reset with symbols held in the FFT engine
+       (2,000 to 4,000 cycles of latency) and a stall of the FFT input of two
+       periods, so every line has committed symbols in the buffer. A beat of
+       that line and an APB access (a ``STATUS`` read or a coefficient read,
+       by turns) follow in the first cycle after the write. The register
+       read must complete two cycles after the write and show GEN = 1. The
+       reset line must drop at least one symbol and run three more, and the
+       other lines must keep their drop count and sequence.
+     - ``soft_reset_symbol_in_fft_engine``, ``soft_reset_flushed_committed``,
+       ``register_read_after_soft_reset``, ``table_read_after_soft_reset``
+     - soft reset of each line alone, DR-7
+   * - ``global_reset_busy``
+     - Twice, with every line running, the demapper is stalled until the FEQ
+       holds a symbol and the FFT engine fills. The second time the FFT input
+       is also stalled. ``rst_n`` falls at a random point of a cycle, every
+       line presents a beat during reset, and an APB read of ``STATUS`` is
+       set up after the second edge. The beat must be taken at the third edge
+       and the read must complete at the fourth with zero. Every line then
+       reads its reset values and runs again on the coefficients kept over
+       reset.
+     - ``global_reset_all_lines_busy``
+     - global reset in mid-traffic, access in the first accepting cycle
+   * - ``table_meet``
+     - Under traffic on every line: reference window reads and writes of
+       other lines during a reference send (own window refused while
+       REF_PENDING), every coefficient rewritten with its own value and
+       unused tones with new ones, a new inactive loading bank with a swap
+       (active bank and armed bank refused), a new inactive TEQ bank with a
+       switch (active bank and pending bank refused), gains rewritten, and
+       correlation words read during a job (writes refused). Then a
+       coefficient write is refused while the line adapts and must leave the
+       staging register as it was.
+     - ``ref_window_during_ref_send``, ``coef_write_during_traffic``,
+       ``loading_write_during_traffic``, ``teq_bank_write_during_traffic``,
+       ``cor_window_during_pass``, ``coef_write_refused_adapting``
+     - "Meeting requests", DR-8
+   * - ``random_config``
+     - Each line runs 40 random steps at once, each one of: FRAME (N = 512 or
+       1,024, CE from 0 to 1,280), offset, slip, stuff, new taps with a bank
+       switch, a new loading bank with a swap, soft reset, enable or
+       disable, reference send and slope. The model judges whether each
+       write is refused and checks every symbol. Seeds 1 to 3, with a
+       watchdog of 4,000,000 cycles.
+     - ``random_*_accepted``, ``random_*_refused``
+     - configuration sequences under traffic
 
 Access after a reset
 --------------------

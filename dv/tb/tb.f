@@ -8,4 +8,5 @@ gmb_tb_tests_pkg.sv
 gmb_tb_train_tests_pkg.sv
 gmb_tb_track_tests_pkg.sv
 gmb_tb_noise_tests_pkg.sv
+gmb_tb_lines_tests_pkg.sv
 tb_top.sv

@@ -55,3 +55,17 @@ TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK) track_lines:1
 TESTS_CPE += noise_trained:1
 TESTS_LC += noise_trained:1
 TB_PLUSARGS_noise_trained := +MAX_CYCLES=8000000
+
+# Line life cycle: retraining beside running lines, resets in traffic, table meetings, random configuration
+TESTS_LINES := \
+	retrain_512:1 \
+	soft_reset_each:1 \
+	global_reset_busy:1 \
+	global_reset_busy:2 \
+	table_meet:1 \
+	random_config:1 \
+	random_config:2 \
+	random_config:3
+TESTS_CPE += $(TESTS_LINES)
+TESTS_LC += $(TESTS_LINES)
+TB_PLUSARGS_random_config := +MAX_CYCLES=4000000
