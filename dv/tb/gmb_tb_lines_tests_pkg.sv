@@ -748,9 +748,12 @@ package gmb_tb_lines_tests_pkg;
     endtask
 
     task body();
+      // The channel model builds its extension from one symbol, so its own CE stays below N
       for (int line = 0; line < lines(); line++) begin
-        env.channel(line, LargestLog2n, random_ce(), line, 40.0);
-        env.setup_line(line, LargestLog2n, env.ce[line], taps_pass(), 16, 0);
+        int channel_ce = random_ce();
+        if (channel_ce >= (1 << LargestLog2n)) channel_ce = 640;
+        env.channel(line, LargestLog2n, channel_ce, line, 40.0);
+        env.setup_line(line, LargestLog2n, channel_ce, taps_pass(), 16, 0);
         env.write_loading(line, 1, LargestLog2n);
         write_reference(line, LargestLog2n);
         env.write_frame(line, env.rng.range(9, LargestLog2n), env.ce[line]);
