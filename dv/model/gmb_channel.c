@@ -287,6 +287,7 @@ static void next_symbol(channel_t *state) {
   int n = 1 << state->log2n;
   int slot;
   int tone;
+  int index;
   double *spectrum_re = GMB_ALLOC(double, n);
   double *spectrum_im = GMB_ALLOC(double, n);
   double *time_re = GMB_ALLOC(double, n);
@@ -325,7 +326,9 @@ static void next_symbol(channel_t *state) {
   }
 
   gmb_fft_double(state->log2n, spectrum_re, spectrum_im, time_re, time_im, 1);
-  memcpy(state->symbol, time_re + n - state->ce, sizeof(double) * (size_t)state->ce);
+  /* A cyclic extension longer than the symbol wraps around it more than once */
+  for (index = 0; index < state->ce; index++)
+    state->symbol[index] = time_re[((index - state->ce) % n + n) % n];
   memcpy(state->symbol + state->ce, time_re, sizeof(double) * (size_t)n);
   state->symbol_pos = 0;
 
