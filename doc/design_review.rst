@@ -33,15 +33,17 @@ Gambrel-EQ test plan.
      - data corruption
      - Records carry line, generation and sequence number, and only data
        symbols take them, by tag.
-     - ``ref_slope`` (reference symbols between symbols of distinct slopes).
-       FEQ training is not yet covered.
+     - ``ref_slope`` (reference symbols between symbols of distinct slopes)
+       and ``feq_train`` (the reference symbol between data symbols during
+       training).
    * - DR-3
      - A bank switch with offset 37 while two older symbols were still in the
        buffer and FFT engine let those symbols into the FEQ average.
      - data corruption
      - A TEQ epoch, bumped by every bank switch or offset change, travels with
        each symbol, and averaging starts at the epoch the sequencer names.
-     - not yet covered
+     - ``train_epoch`` (bank switch and offset change with two symbols held
+       in the FFT model, then training)
    * - DR-4
      - At CE = 0 a tracker slip arrived after the next period had begun,
        applied a symbol late, was requested again, and the timing overshot.
@@ -73,8 +75,10 @@ Gambrel-EQ test plan.
      - data corruption
      - Records are matched by generation and sequence number, stale ones are
        discarded, and a symbol already on its way is never cut.
-     - ``reset`` (soft reset with symbols in the buffer and FFT engine).
-       Retraining the reset line is not yet covered.
+     - ``reset`` and ``soft_reset_each`` (soft reset of each line with
+       symbols in the buffer, in the FFT model and records pending; the line
+       runs correctly afterwards). Retraining the reset line through the
+       training sequence is not covered.
    * - DR-8
      - An APB write to a tone's coefficient between the FEQ's read and its
        LMS writeback was lost, and a bit swap could not be aligned to a
@@ -83,8 +87,9 @@ Gambrel-EQ test plan.
      - Two loading banks with a swap armed for a sequence number,
        coefficient writes refused while adapting, and snapshots for
        multi-word values.
-     - ``load_swap`` and ``regs``. The 48-bit snapshot read is not yet
-       covered.
+     - ``load_swap``, ``gain_swap``, ``regs``, ``feq_adapt`` (a refused
+       coefficient write while adapting) and ``epower`` (48-bit reads
+       through the snapshot during accumulation).
    * - DR-9
      - With a solver job queued, firmware could restart correlation, switch
        the bank while taps were written, or soft-reset the line mid-write.
