@@ -66,7 +66,7 @@ step, and their versions, are listed in `tools/README.rst`.
 |---|---|---|---|
 | Implementation noise below signal, worst loaded tone, CPE, N = 512 to 16,384, loaded coefficients | at least 60 dB at every size | 66.7 dB (N = 16,384) to 69.6 dB | `make noise` |
 | Same, line card, N = 512 to 8,192 | at least 60 dB at every size | 69.0 dB (N = 4,096) to 75.3 dB | `make noise` |
-| Same, coefficients trained by the FEQ, then adapting, both builds | at least 60 dB at every size | 67.8 dB (CPE, N = 16,384, adapting) to 71.7 dB | `make noise` |
+| Same, coefficients trained by the FEQ, then adapting, both builds | at least 60 dB at every size | 67.8 dB (N = 1,024 and 16,384, adapting) to 71.7 dB | `make noise` |
 | Shortening SNR of the solver model against SciPy's double-precision solution, 200 loops at 8, 16 and 32 taps and windows of 16 to 128 | within 0.5 dB | 199 of 200 within, worst 0.512 dB (loop 126, 8 taps, window 108) | `make accuracy` |
 | Solver cycles per delay candidate, 32 taps, window 128, 24 iterations, on the RTL | at most 2,000,000 | 677,722 | `make unit-slv` |
 | Lock at ±100 ppm, 30 dB pilot SNR, N = 16,384, CE 0 and 1,280, 64 runs of the tracker model | within 100 symbols | 64 symbols in every run | `make lock` |
