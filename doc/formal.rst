@@ -46,11 +46,10 @@ Results
      - ``gmb_ctl``, 1 and 2 lines, log2 N up to 9
      - PDR
      - proved
-     - 13 s and 20 s
+     - 14 s and 24 s
 
-``make formal`` runs the four sets in parallel in about 22 s on 8 cores with
-the machine busy. A
-set passes only if every task of it ends in PASS. A failed, undecided or
+``make formal`` runs the four sets in parallel in about 25 s on 8 cores with
+the machine busy. A set passes only if every task of it ends in PASS. A failed, undecided or
 timed-out proof fails the target (``FORMAL_TIMEOUT``, 900 s by default).
 
 Properties
@@ -106,11 +105,14 @@ Properties
      - ``a_bounded_wait``
    * - ``ctl_apb``
      - A refused write leaves the configuration of every line unchanged
-       (framer, FEQ and correlator) and issues no command (line command, FEQ
-       training or power start, correlator start). The VCXO word stays too,
-       unless the line tracks and the tracker sent a word. A slip or stuff
-       that the tracker asked for in the same cycle is allowed. The write
-       reaches no table unit unless that unit refused it itself.
+       (framer, FEQ, correlator, solver job registers and the sequencer's
+       ADJUST) and issues no command (line command, FEQ training or power
+       start, correlator start, solver job offer or sequencer start). The VCXO
+       word stays too, unless the line tracks and the tracker sent a word. A
+       slip or stuff that the tracker asked for in the same cycle is allowed,
+       and so is a correlator start, solver job or bank switch with offset that
+       the line's sequencer issued. The write reaches no table unit unless that
+       unit refused it itself.
      - ``a_refused_keeps_config``, ``a_refused_keeps_vcxo``,
        ``a_refused_no_command``, ``a_refused_not_forwarded``
 
@@ -120,7 +122,15 @@ fails at 18. The checker's version of ``a_refused_not_forwarded`` is stricter
 than the proof's, because no unit other than the tracker refuses a write in
 the tests. The checker's versions of the other refusal properties look at the
 framer's configuration and line commands only, and its VCXO check skips lines
-that track. The proof covers the FEQ and correlator outputs as well.
+that track. The checker takes a bank switch and an offset in the same cycle as
+the sequencer's, whereas the proof looks at the sequencer's own command. The
+proof covers the FEQ, correlator, solver and sequencer as well.
+
+The solver job registers, ADJUST, the sequencer's busy flag and its commands
+have no ports on ``gmb_ctl``, so the harness reads them by hierarchical
+reference into each line block. The job registers are compared as the job
+that the line would offer, with the generation masked, because the generation
+follows the framer's status and not a register.
 
 Environment
 -----------
@@ -141,7 +151,9 @@ assumptions are the contracts of the neighbouring units:
   cycles, and any of them may set ``err``. The tracker never asks for a slip
   and a stuff of one line in the same cycle. Its slope, VCXO words, strobes
   and lock events are free, as are the FEQ's and correlator's status, events
-  and busy flags and the solver's busy flag.
+  and busy flags. The solver takes a job whenever its ready is high, refuses
+  only the job that it takes in the same cycle, and signals done only for a
+  line whose job it holds, with any result.
 
 The k-induction proofs need a few extra invariants, which are proved along
 with the properties. They tie each line's count to the entries of that line
@@ -152,9 +164,10 @@ no match below it.
 Each harness was also run against planted faults in copies of the RTL. A
 reversed match priority, a skip count that stops one short, a reference
 admitted past the open symbol, a reference request that stays set once queued,
-a refused register write that was still applied, a correlator start taken from
-a refused write, a VCXO word that follows the tracker while the line does not
-track, and a FIFO that does not move its read pointer on a simultaneous push
+a refused register write that was still applied, a correlator start or a bank
+switch taken from a refused write, a solver job register or ADJUST written by
+a refused write, a solver job or a sequencer start taken from a refused write,
+a VCXO word that follows the tracker while the line does not track, and a FIFO that does not move its read pointer on a simultaneous push
 were all caught.
 
 Not proved

@@ -326,8 +326,11 @@ and must match exactly one line of the file, or the report stops. A whole file
 is written as ``*``. The report prints the line numbers that each exclusion
 resolved to. Exclusions cover the fakeram simulation models, the macro choice
 that runs only during elaboration, default arms of state machines and tables
-that no encoding reaches, and the size clamp in the FEQ framing that no
-accepted frame can reach.
+that no encoding reaches, the size clamp in the FEQ framing that no
+accepted frame can reach, and control's handling of a job that the solver
+refused. The solver checks the same field limits and the same one job per line
+that control enforces before it offers a job, so no refusal can reach control
+in the assembled block.
 
 Results
 ~~~~~~~
@@ -342,36 +345,37 @@ Results
      - 41 of 41 (100.0%)
      - 23 of 23 (100.0%)
    * - cor
-     - 417 of 438 (95.2%)
-     - 191 of 206 (92.7%)
+     - 426 of 438 (97.3%)
+     - 195 of 206 (94.7%)
    * - ctl
-     - 528 of 534 (98.9%)
-     - 259 of 263 (98.5%)
+     - 773 of 780 (99.1%)
+     - 381 of 388 (98.2%)
    * - feq
-     - 2,082 of 2,094 (99.4%)
-     - 1,673 of 1,691 (98.9%)
+     - 2,076 of 2,084 (99.6%)
+     - 1,669 of 1,683 (99.2%)
    * - frm
      - 380 of 381 (99.7%)
      - 191 of 192 (99.5%)
+   * - slv
+     - 1,198 of 1,243 (96.4%)
+     - 467 of 498 (93.8%)
    * - teq
-     - 195 of 199 (98.0%)
-     - 85 of 87 (97.7%)
+     - 205 of 209 (98.1%)
+     - 91 of 93 (97.8%)
    * - top
-     - 13 of 13 (100.0%)
+     - 17 of 17 (100.0%)
      - 4 of 4 (100.0%)
    * - trk
      - 952 of 1,021 (93.2%)
      - 455 of 512 (88.9%)
    * - total
-     - 4,608 of 4,721 (97.6%)
-     - 2,881 of 2,978 (96.7%)
+     - 6,068 of 6,214 (97.7%)
+     - 3,476 of 3,599 (96.6%)
 
-All 65 runs passed (32 on the CPE build and 33 on the line card build) and
-all 57 cover points were hit. The run took 16 min 48 s on 8 cores shared with
-other jobs, of which the two Verilator builds take about 10 min. The feq
-figures include the rotor table, whose 1,025 case items make up most of the
-unit's branches. The solver is not in the build file lists yet, so it is not
-measured.
+All 72 runs passed (35 on the CPE build and 37 on the line card build) and
+all 57 cover points were hit. The run took 20 min 55 s on 8 cores shared with
+other jobs. The feq figures include the rotor table, whose 1,025 case items
+make up most of the unit's branches.
 
 Two limits of Verilator 5.052 matter when reading these numbers. Continuous
 assignments carry no line counter, so only procedural code is measured. An
@@ -419,3 +423,16 @@ The uncovered code that matters is the following:
 * Correlator (``gmb_cor_issue.sv``, ``gmb_cor_mem.sv``): a second record of
   another line that starts while the first one finishes, and the address
   arms of ``pass_word``, which are function arms.
+* Solver arithmetic (``gmb_fp_add.sv``, ``gmb_fp_mul.sv``, ``gmb_fp_div.sv``,
+  ``gmb_fp_sqrt.sv``, ``gmb_fp_from_int48.sv``, ``gmb_fp_to_int18.sv``):
+  infinity and NaN operands, overflow and the output clamps. No job in the
+  tests produces a value outside the finite range.
+* Solver sequence (``gmb_slv_seq.sv``): a job that reaches the engine already
+  aborted, a delay that fails (R_delta still badly conditioned after the last
+  retry, or a norm or shift result that is not finite), ALL_FAILED, and COND
+  raised at the tap conversion. The singular-line tests end in COND at the
+  pivot test on Ryy, before any delay runs.
+* Training sequencer (``gmb_ctl_tseq.sv``): the wait for lock, the
+  correlation restart after a loss of lock and the failure on a saturated
+  correlation. In every test the line already counts as locked when the
+  sequence starts, and no lock is lost or correlation saturated during it.

@@ -3,6 +3,7 @@
 module gmb_ctl_apb_formal
   import gmb_pkg::*;
   import gmb_ctl_pkg::*;
+  import gmb_slv_pkg::*;
 #(
     parameter int unsigned NUM_LINES        = 1,
     parameter int unsigned LOG2N_MAX        = 9,
@@ -41,7 +42,11 @@ module gmb_ctl_apb_formal
     input logic [NUM_LINES-1:0] cor_ctl_busy,
     input logic [NUM_LINES-1:0] cor_ctl_done,
     input logic [NUM_LINES-1:0] cor_ctl_saturated,
-    input logic [NUM_LINES-1:0] slv_ctl_busy,
+
+    input logic            slv_ctl_job_ready,
+    input logic            slv_ctl_job_refused,
+    input logic            slv_ctl_done,
+    input gmb_slv_result_t slv_ctl_result,
 
     input logic [NUM_LINES-1:0]                 trk_ctl_slip,
     input logic [NUM_LINES-1:0]                 trk_ctl_stuff,
@@ -68,6 +73,8 @@ module gmb_ctl_apb_formal
   gmb_feq_line_cmd_t [   NUM_LINES-1:0]                ctl_feq_cmd;
   gmb_cor_cfg_t      [   NUM_LINES-1:0]                ctl_cor_cfg;
   logic              [   NUM_LINES-1:0]                ctl_cor_start;
+  logic                                                ctl_slv_job_valid;
+  gmb_slv_job_t                                        ctl_slv_job;
   logic                                                rec_feq_valid;
   gmb_timing_rec_t                                     rec_feq_rec;
   gmb_tbl_req_t                                        ctl_tbl_req;
@@ -120,7 +127,12 @@ module gmb_ctl_apb_formal
       .cor_ctl_busy        (cor_ctl_busy),
       .cor_ctl_done        (cor_ctl_done),
       .cor_ctl_saturated   (cor_ctl_saturated),
-      .slv_ctl_busy        (slv_ctl_busy),
+      .ctl_slv_job_valid   (ctl_slv_job_valid),
+      .slv_ctl_job_ready   (slv_ctl_job_ready),
+      .ctl_slv_job         (ctl_slv_job),
+      .slv_ctl_job_refused (slv_ctl_job_refused),
+      .slv_ctl_done        (slv_ctl_done),
+      .slv_ctl_result      (slv_ctl_result),
       .ctl_tbl_req         (ctl_tbl_req),
       .ctl_teq_tbl_valid   (unit_valid[0]),
       .teq_ctl_tbl_ack     (unit_ack[0]),
@@ -247,35 +259,108 @@ module gmb_ctl_apb_formal
     assume ((trk_ctl_slip & trk_ctl_stuff) == '0);
   end
 
+  // Solver
+  // A refusal names the job taken in its cycle, and a done ends a job that the
+  // solver holds for the line of the result.
+  logic [NUM_LINES-1:0] solver_holds_q;
+  logic                 job_taken;
+  logic                 done_line_held;
+
+  assign job_taken = ctl_slv_job_valid && slv_ctl_job_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solver_holds_q <= '0;
+    end else begin
+      for (int line = 0; line < NUM_LINES; line++) begin
+        if (job_taken && !slv_ctl_job_refused && (32'(ctl_slv_job.line) == line)) begin
+          solver_holds_q[line] <= 1'b1;
+        end else if (slv_ctl_done && (32'(slv_ctl_result.line) == line)) begin
+          solver_holds_q[line] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    done_line_held = 1'b0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (32'(slv_ctl_result.line) == line) begin
+        done_line_held = solver_holds_q[line];
+      end
+    end
+  end
+
+  always_comb begin
+    if (slv_ctl_job_refused) begin
+      assume (job_taken);
+    end
+    if (slv_ctl_done) begin
+      assume (done_line_held);
+    end
+  end
+
+  // Solver job registers and training sequencer of each line
+  // The job's generation follows the framer's status, so it is masked out of
+  // the configuration that a refused write must keep.
+  gmb_slv_job_t  [NUM_LINES-1:0]                  job_cfg;
+  logic          [NUM_LINES-1:0][OffsetWidth-1:0] seq_adjust;
+  logic          [NUM_LINES-1:0]                  seq_busy;
+  ctl_tseq_cmd_t [NUM_LINES-1:0]                  seq_cmd;
+  logic          [NUM_LINES-1:0]                  job_offered;
+
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_line_state
+    always_comb begin
+      job_cfg[line]     = u_ctl.line_slv_job[line];
+      job_cfg[line].gen = '0;
+    end
+
+    assign seq_adjust[line]  = u_ctl.g_line[line].u_line.u_slv.adjust_q;
+    assign seq_busy[line]    = u_ctl.g_line[line].u_line.u_slv.tseq_busy;
+    assign seq_cmd[line]     = u_ctl.g_line[line].u_line.tseq_line_cmd;
+    assign job_offered[line] = u_ctl.line_slv_job_valid[line];
+  end
+
   // Transfer bookkeeping
-  logic              [WaitWidth-1:0]                wait_q;
-  logic                                             forwarded_q;
-  logic                                             unit_error_q;
-  logic                                             refused_write;
-  logic                                             refused_write_q;
-  gmb_line_cfg_t     [NUM_LINES-1:0]                cfg_q;
-  gmb_feq_line_cfg_t [NUM_LINES-1:0]                feq_cfg_q;
-  gmb_cor_cfg_t      [NUM_LINES-1:0]                cor_cfg_q;
-  logic              [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_q;
-  logic              [NUM_LINES-1:0]                trk_vcxo_q;
-  logic              [NUM_LINES-1:0]                trk_slip_q;
-  logic              [NUM_LINES-1:0]                trk_stuff_q;
-  logic              [NUM_LINES-1:0]                vcxo_kept;
+  logic              [WaitWidth-1:0]                  wait_q;
+  logic                                               forwarded_q;
+  logic                                               unit_error_q;
+  logic                                               refused_write;
+  logic                                               refused_write_q;
+  gmb_line_cfg_t     [NUM_LINES-1:0]                  cfg_q;
+  gmb_feq_line_cfg_t [NUM_LINES-1:0]                  feq_cfg_q;
+  gmb_cor_cfg_t      [NUM_LINES-1:0]                  cor_cfg_q;
+  logic              [NUM_LINES-1:0][  VcxoWidth-1:0] vcxo_q;
+  logic              [NUM_LINES-1:0]                  trk_vcxo_q;
+  logic              [NUM_LINES-1:0]                  trk_slip_q;
+  logic              [NUM_LINES-1:0]                  trk_stuff_q;
+  logic              [NUM_LINES-1:0]                  vcxo_kept;
+  gmb_slv_job_t      [NUM_LINES-1:0]                  job_cfg_q;
+  logic              [NUM_LINES-1:0][OffsetWidth-1:0] seq_adjust_q;
+  logic              [NUM_LINES-1:0]                  seq_busy_q;
+  ctl_tseq_cmd_t     [NUM_LINES-1:0]                  seq_cmd_q;
+  logic              [NUM_LINES-1:0]                  job_offered_q;
 
   assign refused_write = access && pready && pslverr && pwrite;
 
   // Command pulses, without the fields that travel with them
   // A slip or stuff that the tracker asked for a cycle earlier may sit beside
-  // a refused write, so it does not count as the write's command.
+  // a refused write, and so may a correlator start, solver job or bank switch
+  // with offset that the line's sequencer issued. None of them counts as the
+  // write's command. A new job offer or a sequencer leaving idle does.
   logic [NUM_LINES-1:0] command_pulse;
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_pulse
     assign command_pulse[line] = ctl_line_cmd[line].soft_reset ||
         (ctl_line_cmd[line].slip && !trk_slip_q[line]) ||
-        (ctl_line_cmd[line].stuff && !trk_stuff_q[line]) || ctl_line_cmd[line].bank_switch ||
-        ctl_line_cmd[line].offset_load || ctl_line_cmd[line].ref_send ||
-        ctl_line_cmd[line].load_swap_arm || ctl_feq_cmd[line].train_start ||
-        ctl_feq_cmd[line].epower_start || ctl_cor_start[line];
+        (ctl_line_cmd[line].stuff && !trk_stuff_q[line]) ||
+        (ctl_line_cmd[line].bank_switch && !seq_cmd_q[line].bank_switch) ||
+        (ctl_line_cmd[line].offset_load && !seq_cmd_q[line].bank_switch) ||
+        ctl_line_cmd[line].ref_send || ctl_line_cmd[line].load_swap_arm ||
+        ctl_feq_cmd[line].train_start || ctl_feq_cmd[line].epower_start ||
+        (ctl_cor_start[line] && !seq_cmd_q[line].cor_start) ||
+        (job_offered[line] && !job_offered_q[line] && !seq_cmd_q[line].job_start) ||
+        (seq_busy[line] && !seq_busy_q[line]);
 
     assign vcxo_kept[line] = trk_vcxo_q[line] || vcxo_word[line] == vcxo_q[line];
   end
@@ -313,12 +398,17 @@ module gmb_ctl_apb_formal
   end
 
   always_ff @(posedge clk) begin
-    cfg_q       <= ctl_line_cfg;
-    feq_cfg_q   <= ctl_feq_cfg;
-    cor_cfg_q   <= ctl_cor_cfg;
-    vcxo_q      <= vcxo_word;
-    trk_slip_q  <= trk_ctl_slip;
-    trk_stuff_q <= trk_ctl_stuff;
+    cfg_q         <= ctl_line_cfg;
+    feq_cfg_q     <= ctl_feq_cfg;
+    cor_cfg_q     <= ctl_cor_cfg;
+    vcxo_q        <= vcxo_word;
+    job_cfg_q     <= job_cfg;
+    seq_adjust_q  <= seq_adjust;
+    seq_busy_q    <= seq_busy;
+    seq_cmd_q     <= seq_cmd;
+    job_offered_q <= job_offered;
+    trk_slip_q    <= trk_ctl_slip;
+    trk_stuff_q   <= trk_ctl_stuff;
     for (int line = 0; line < NUM_LINES; line++) begin
       trk_vcxo_q[line] <= trk_ctl_vcxo_update[line] && ctl_line_cfg[line].track;
     end
@@ -336,13 +426,14 @@ module gmb_ctl_apb_formal
   assert property (@(posedge clk) !rst_n || !in_access_q || pready ||
       wait_q < WaitWidth'(ApbWaitMax - 1));
 
-  // A refused write changes nothing: no configuration, VCXO word, command or
-  // table write, unless the table unit itself refused it. The tracker may
-  // still move the VCXO word of a line that tracks.
+  // A refused write changes nothing: no configuration, solver job register,
+  // sequencer setting, VCXO word, command or table write, unless the table
+  // unit itself refused it. The tracker may still move the VCXO word of a line
+  // that tracks.
   a_refused_keeps_config :
   assert property (@(posedge clk) !rst_n || !refused_write_q ||
       (ctl_line_cfg == cfg_q && ctl_feq_cfg == feq_cfg_q && ctl_cor_cfg == cor_cfg_q &&
-       vcxo_kept == '1));
+       job_cfg == job_cfg_q && seq_adjust == seq_adjust_q && vcxo_kept == '1));
 
   a_refused_no_command :
   assert property (@(posedge clk) !rst_n || !refused_write_q || command_pulse == '0);
