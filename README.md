@@ -75,7 +75,7 @@ step, and their versions, are listed in `tools/README.rst`.
 | Clock, CPE, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | met, 45 ps to spare, 337,181 cells | `make synth` |
 | Clock, line card, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | met, 86 ps to spare, 475,471 cells | `make synth` |
 | Clock, netlist before buffering (no wires, no fanout repair) | 2,573 ps | worst slack -281 ps (CPE), -267 ps (line card) | `make synth` |
-| Line and branch coverage of the RTL over the top-level tests, before the solver was wired | 90% | 97.6% of lines, 96.7% of branches (tracker alone 88.9% of branches) | `make coverage` |
+| Line and branch coverage of the RTL over the top-level tests | 90% | 97.7% of lines, 96.6% of branches (tracker alone 88.9% of branches) | `make coverage` |
 | Mutant table | every row killed, proved equivalent, or waived with a reason (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 
 The lock and phase figures at N = 16,384 come from the tracker's bit-exact
@@ -94,8 +94,8 @@ estimate includes the buffers that layout adds. Layout has not been run.
 | Tracker request expiry and sample drops | built, but no test fills the tracker's queue or makes control drop a tracker request, and the tracker model does not yet follow the expiry rule |
 | Full line training | the sequencer covers the TEQ steps; FEQ averaging, the reference symbol and the switch to data mode are separate firmware steps |
 | Mutant table balance | 12 of the 30 rows are in control logic, short of half |
-| Coverage | measured before the solver was wired, outside CI; the tracker's branches reach 88.9% |
-| Formal | four proof sets outside CI; the framer buffer's write side and the FEQ tone framing after a match are not proved |
+| Coverage | outside CI; the tracker's branches reach 88.9% (loop paths and gear registers that no test drives), and the solver's floating-point special cases, failed delays and the sequencer's lock wait and restart are not reached |
+| Formal | four proof sets outside CI, all proved; the framer buffer's write side and the FEQ tone framing after a match are not proved, and the control proof's solver and sequencer refusal properties have no SVA twin in the simulation checker yet |
 | Layout (`make pnr`), equivalence of the routed netlist, gate-level test from X | not run |
 | Raw netlist slack before buffering | negative on high-fanout nets (see above), met only by the synthesis estimate |
 | A TEQ bank write to the bank of a line just disabled | accepted at once while up to 18 of the line's samples are still in the TEQ pipeline, which can filter them with a half-written bank; those samples mostly belong to a symbol that is abandoned anyway |
