@@ -47,7 +47,9 @@ module gmb_ctl_chk
     input logic rec_feq_valid,
     input logic irq,
 
-    input logic [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_word
+    input logic [NUM_LINES-1:0][VcxoWidth-1:0] vcxo_word,
+
+    input gmb_slv_pkg::gmb_slv_job_t [NUM_LINES-1:0] line_slv_job
 );
 
   localparam int unsigned TableCount = 6;
@@ -304,6 +306,17 @@ module gmb_ctl_chk
     a_load_swap_legal :
     assert property (cmd.load_swap_arm |-> !feq_ctl_load_armed[line]);
 
+    // The job's generation follows the line, the rest is firmware's
+    gmb_slv_pkg::gmb_slv_job_t job_settings;
+
+    always_comb begin
+      job_settings     = line_slv_job[line];
+      job_settings.gen = '0;
+    end
+
+    a_refused_keeps_job :
+    assert property (apb_done && pslverr && pwrite |=> $stable(job_settings));
+
     // The tracker's words keep coming while its line tracks
     a_refused_keeps_vcxo :
     assert property (apb_done && pslverr && pwrite && !ctl_line_cfg[line].track |=> $stable(
@@ -380,5 +393,6 @@ bind gmb_ctl gmb_ctl_chk #(
     .trk_ctl_stuff      (trk_ctl_stuff),
     .rec_feq_valid      (rec_feq_valid),
     .irq                (irq),
-    .vcxo_word          (vcxo_word)
+    .vcxo_word          (vcxo_word),
+    .line_slv_job       (line_slv_job)
 );
