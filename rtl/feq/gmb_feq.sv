@@ -391,7 +391,7 @@ module gmb_feq
   assign m_dmp_tdata = {out_beat.e_im, out_beat.e_re, out_beat.z_im, out_beat.z_re};
   assign m_dmp_tid   = out_beat.line;
   assign m_dmp_tuser = {out_beat.index, out_beat.error, out_beat.bits};
-  assign m_dmp_tlast = out_beat.last;
+  assign m_dmp_tlast = m_dmp_tvalid && out_beat.last;
 
   // Most framer status and the FIFO fills are for the checker only.
   assign unused_inputs = ^{desc_fill, out_fill, out_in_ready, rec_overflow, line_coef_busy};
