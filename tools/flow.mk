@@ -39,3 +39,11 @@ synth_cmd = $(SYNTH) $(ROOT)/tools/gmb_synth.tcl $(1) $(2) $(SDC_FILE) $(3) $(JO
 tool_versions_cmd = for tool in $(TOOL_VERSIONS); do \
 	command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }; \
 	$$tool --version 2>&1 | head -n 1; done
+
+# Gate level: $(call sim_gate_cmd,NETLISTS,TOP,ARGUMENTS)
+# The kit's functional cell models run with their timing paths off, and the
+# netlist starts from unknown values.
+GATE_CELL_DIR := $(PLATFORM_DIR)/verilog/stdcell
+GATE_CELL_MODELS := $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_CELL_DIR)/empty.v
+sim_gate_cmd = $(SIM) sim -nospecify $(GATE_CELL_MODELS) -F $(MEM_SIM_LIST) $(ROOT)/rtl/pkg/gmb_pkg.sv \
+	$(1) --top $(2) $(if $(MODEL_LIB),-sv_lib $(MODEL_LIB)) $(3)
