@@ -253,6 +253,33 @@ accuracy: $(MODEL_LIB)
 mutants:
 	$(ROOT)/scripts/mutants/run.sh
 
+# Gate level: each build's synthesized netlist runs one top-level test, and
+# both netlists leave reset from unknown values with every control output known
+GATE_DIR := $(BUILD)/gate
+GATE_TEST ?= smoke
+GATE_RESULTS := $(foreach build,$(BUILDS),$(GATE_DIR)/$(build)/$(GATE_TEST).result) $(GATE_DIR)/reset_x.result
+GATE_NETLISTS := $(foreach build,$(BUILDS),$(SYNTH_DIR)/$(build)/$(TOP_$(build)).v)
+
+.PHONY: gate gate-results
+gate:
+	@$(MAKE) --no-print-directory synth
+	@$(MAKE) --no-print-directory gate-results
+
+gate-results: $(GATE_RESULTS)
+	@$(MAKE) --no-print-directory test-summary RESULTS="$^"
+
+$(GATE_DIR)/%/$(GATE_TEST).result: $(MODEL_LIB) FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@cd $(@D) && timeout 1800 $(call sim_gate_cmd,$(SYNTH_DIR)/$*/$(TOP_$*).v -F $(TB_LIST),$(TB_TOP),\
+		$(TB_DEFINES_$*) +TEST=$(GATE_TEST) +SEED=1) > $(GATE_TEST).log 2>&1; echo $$? > $(GATE_TEST).exit
+	@$(call judge,$(@D)/$(GATE_TEST).log,$(@D)/$(GATE_TEST).exit,$@)
+
+$(GATE_DIR)/reset_x.result: FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@cd $(@D) && timeout 1800 $(call sim_gate_cmd,$(GATE_NETLISTS) $(addprefix $(ROOT)/dv/unit/reset_x/,\
+		tb_reset_x_build.sv tb_reset_x.sv),tb_reset_x) > reset_x.log 2>&1; echo $$? > reset_x.exit
+	@$(call judge,$(@D)/reset_x.log,$(@D)/reset_x.exit,$@)
+
 pnr:
 	@echo "layout is run by hand from syn/cpe/config.mk and syn/lc/config.mk"; exit 1
 
