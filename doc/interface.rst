@@ -647,7 +647,8 @@ TEQ training
 A line's TEQ is trained in three steps: a correlation job, a solver job on the
 correlations, and a bank switch together with a symbol offset. Firmware can
 run each step itself (``COR_CMD``, ``SLV_CMD``, then ``CMD.BANK_SWITCH`` and
-``OFFSET``), or start the line's training sequencer, which runs them in order.
+``OFFSET``), or start the line's training sequencer, which runs them in order
+and can go on to train the FEQ and switch the line to data mode.
 
 Training expects the line's active TEQ bank to pass the samples through (for
 example tap 0 = 2^``TEQ.SHIFT`` and the other taps zero) and the pilot loop to
@@ -743,37 +744,103 @@ therefore ends with COND whatever the loading.
 Training sequencer
 ~~~~~~~~~~~~~~~~~~
 
-Writing ``TSEQ_CMD.START`` starts the sequence. It is refused with PSLVERR
-while the sequence runs, while a solver job of the line is in flight, while
-BANK_PENDING, OFFSET_PENDING or ``COR_STATUS.BUSY`` is set, and while
-``CTRL.ENABLE`` is clear. The sequence then runs these steps, whose codes
-``TSEQ_STATUS.STEP`` shows:
+The training sequencer takes a line from a pass-through TEQ to data mode. It
+runs the steps below in order, each exactly like the firmware command named in
+it, and ``TSEQ_STATUS.STEP`` shows the code of the step in progress.
 
-#. LOCK (1). Wait until the line counts as locked (see below). With
-   ``CTRL.TRACK`` clear the step ends in its first cycle.
-#. CORRELATE (2). Start a correlation job with ``COR_CFG0`` and ``COR_CFG1``,
-   exactly like ``COR_CMD.START``, and wait for its end (``COR_DONE``). Each
-   loss of lock during the job, that is each cycle in which the line stops
-   counting as locked, starts it again at once, which restarts it from its
-   first pass, and adds one to RESTARTS (saturating at 255). If
-   ``COR_STATUS.SATURATED`` is set when the job ends, the sequence fails at
-   this step.
-#. SOLVE (3). Start a solver job with the job registers, exactly like
-   ``SLV_CMD.START``, and wait for its end. Any RESULT other than OK fails the
-   sequence at this step.
-#. SWITCH (4). Request a bank switch and an offset in one cycle, exactly like
-   ``CMD.BANK_SWITCH`` and ``OFFSET`` written together. The offset is
+.. list-table::
+   :header-rows: 1
 
-     o = (``SLV_DELAY.DELAY`` + ``TSEQ_CFG.ADJUST``) mod 2^15
+   * - Code
+     - Step
+     - Action
+     - The step ends
+   * - 1
+     - LOCK
+     - none
+     - in the first cycle in which the line counts as locked (see below), so
+       at once while ``CTRL.TRACK`` is clear
+   * - 2
+     - CORRELATE
+     - starts a correlation job with ``COR_CFG0`` and ``COR_CFG1``, like
+       ``COR_CMD.START``
+     - when the job ends (``COR_DONE``)
+   * - 3
+     - SOLVE
+     - starts a solver job with the job registers, like ``SLV_CMD.START``
+     - when the job ends
+   * - 4
+     - SWITCH
+     - requests a bank switch and an offset in one cycle, like
+       ``CMD.BANK_SWITCH`` and ``OFFSET`` written together
+     - when BANK_PENDING and OFFSET_PENDING are both clear
+   * - 5
+     - AVERAGE
+     - writes the line's current TEQ epoch (``STATUS.EPOCH``) into
+       ``FEQ_TRAIN.EPOCH`` and starts FEQ training, like ``CMD.TRAIN_START``
+     - when ``STATUS.TRAIN_AVERAGED`` is set
+   * - 6
+     - REFERENCE
+     - requests the line's reference symbol, like ``CMD.REF_SEND``
+     - at the edge that sets ``IRQ_STATUS.TRAIN_DONE``
+   * - 7
+     - DATA
+     - writes ``FRAME`` with the LOG2N and CE of ``TSEQ_DATA``, like a
+       ``FRAME`` write, then arms the loading swap and sets ``CTRL.ADAPT`` as
+       ``TSEQ_DATA`` selects
+     - when the new frame is applied, or with SWAP set when the loading swap
+       has taken effect
 
-   Both apply at the same period start, which increments the TEQ epoch once
-   and raises ``BANK_SWITCHED`` and ``OFFSET_APPLIED``. The step ends when
-   BANK_PENDING and OFFSET_PENDING are both clear.
+The offset of SWITCH is
+
+  o = (``SLV_DELAY.DELAY`` + ``TSEQ_CFG.ADJUST``) mod 2^15
+
+and both the switch and the offset apply at the same period start, which
+increments the TEQ epoch once and raises ``BANK_SWITCHED`` and
+``OFFSET_APPLIED``. The offset follows from the chosen delay d. The TEQ output
+at period position p approximates sum over j of b_j x(p - d - j), so an offset
+of d moves the symbol window d samples later and kept sample q then sees sum
+over j of b_j x(q - j), a circular convolution over the periodic training
+symbol. ADJUST moves the window further. For example, with DELAY0 = 20 and a
+best delay index of 5, DELAY is 25, and ADJUST = 0x7FFC (that is, -4) gives an
+offset of 21.
+
+AVERAGE trains on the epoch that SWITCH started when the two run in one
+sequence, because a sequence allows no other bank switch or offset in
+between. The FEQ then sums the next 2^A data symbols of that epoch (A from
+``FEQ_TRAIN.LOG2_SYMBOLS``). REFERENCE asks the framer for the line's training
+symbol only once the average is complete, so the reference symbol always
+reaches the FEQ after the last averaged symbol. The FEQ then sets the initial
+coefficients and raises ``TRAIN_DONE`` exactly as for firmware's own
+commands.
+
+DATA works in two stages. The sequencer first writes ``FRAME``, which raises
+FRAME_PENDING, and the new frame applies at the next period start of the line
+(``FRAME_APPLIED``). On the edge that sets ``IRQ_STATUS.FRAME_APPLIED``:
+
+* with ``TSEQ_DATA.SWAP`` set, the sequencer arms the loading swap for the
+  sequence number of the period that the new frame starts (the value that
+  ``SEQ`` shows in that cycle), like a ``LOAD_SWAP`` write of that number,
+  which ``LOAD_SWAP`` then reads back. The first data symbol with the new
+  frame therefore uses the other loading bank,
+* with SWAP clear and ``TSEQ_DATA.ADAPT`` set, ``CTRL.ADAPT`` is set. The
+  line then adapts from the first data symbol that the FEQ starts after
+  this edge, which can still be a symbol of the old frame,
+* with SWAP clear, the step ends.
+
+With SWAP set, the step ends on the edge that sets
+``IRQ_STATUS.LOAD_SWAPPED``, and ``CTRL.ADAPT`` is set on that edge if
+``TSEQ_DATA.ADAPT`` is set. The first data symbol with the new loading is
+then equalized with the trained coefficients alone, and adaptation starts
+with the next data symbol of the line. An accepted ``CTRL`` write in the cycle
+in which the sequencer sets ADAPT stores the written value with ADAPT set.
+Pilot tracking is not touched by the sequence. Note that the frame change
+restarts the tracker's loop, which then locks again on its own.
 
 A line counts as locked while ``CTRL.TRACK`` is clear, and while TRACK is set
 only if its lock flag is set. Control keeps this flag for every line because
-the tracker reports lock as events. The flag is set on the clock edge that sets
-``IRQ_STATUS.LOCK`` and cleared on the edge after any of these:
+the tracker reports lock as events. The flag is cleared on the edge after any
+of these:
 
 * the tracker's loss of lock (the edge that sets ``IRQ_STATUS.LOCK_LOST``),
 * an accepted write to ``PILOT0`` or ``PILOT1`` of the line,
@@ -781,36 +848,152 @@ the tracker reports lock as events. The flag is set on the clock edge that sets
 * an applied frame change (the edge that sets ``FRAME_APPLIED``),
 * any change of ``CTRL.ENABLE`` and ``CTRL.TRACK`` both set.
 
-A clear wins over a lock in the same cycle. Each of these restarts the
-tracker's loop, so the flag only stays set while the loop that declared lock
-runs. For example, setting TRACK while the sequence correlates makes the line
-stop counting as locked in the next cycle, so the job restarts and RESTARTS
-goes up by one.
+Each of these restarts the tracker's loop. The flag is set on the edge that
+sets ``IRQ_STATUS.LOCK``, unless a clear comes in the same cycle, and only if
+the lock comes from the loop that runs now. The tracker tags its lock event
+with the sequence number s of the symbol that declared it, and control keeps
+a floor F and a guard flag per line:
 
-At the end the sequence raises ``TSEQ_DONE``, or ``TSEQ_FAILED`` if a step
-failed. The interrupts of the steps themselves (``COR_DONE``, ``SLV_DONE`` or
-``SLV_FAILED``, ``BANK_SWITCHED``, ``OFFSET_APPLIED``) fire as they would for
-firmware's own commands. In ``TSEQ_STATUS``, BUSY is set from the accepted
-start until the end, DONE is set at every end and FAILED as well at the end
-of a failed sequence, both cleared by the next start, RESTARTS is cleared by the start, and STEP shows the step in
-progress and, after the end, the last step reached (4 after success, the
-failed step after a failure).
+* an accepted soft reset sets F to ``SEQ`` + 1 (mod 2^16) and sets the guard,
+* an applied frame change sets F to the sequence number of the period that
+  the new frame starts (``SEQ`` in the cycle of ``FRAME_APPLIED``) and sets
+  the guard,
+* the guard clears once (``SEQ`` - F) mod 2^16 is between 16 and 2^15 - 1,
+  that is 16 periods after F,
+* while the guard is set, a lock event is taken only if
+  (s - F) mod 2^16 < 2^15.
 
-The offset follows from the chosen delay d. The TEQ output at period position
-p approximates sum over j of b_j x(p - d - j), so an offset of d moves the
-symbol window d samples later and kept sample q then sees sum over j of
-b_j x(q - j), a circular convolution over the periodic training symbol.
-ADJUST moves the window further, modulo 2^15. For example, with DELAY0 = 20
-and a best delay index of 5, DELAY is 25, and ADJUST = 0x7FFC (that is, -4)
-gives an offset of 21.
+A lock declared by a symbol of the old generation or the old frame, which the
+tracker can still finish after the clear, therefore raises ``IRQ_STATUS.LOCK``
+but does not set the flag. The tracker finishes such a symbol well within 16
+periods. The guard is clear after global reset, and a pilot write or an
+ENABLE or TRACK change leaves F and the guard alone because the tracker drops
+the loop's work in progress at once.
 
-While the sequence runs, firmware's ``COR_CMD``, ``SLV_CMD``,
-``CMD.BANK_SWITCH`` and ``OFFSET`` writes, correlation table writes, writes to
-the inactive TEQ bank, and writes to ``SLV_CFG0`` to ``SLV_EXP1`` and
-``TSEQ_CFG`` are refused with PSLVERR. A soft reset of the line ends the
-sequence at once without an event. BUSY clears, the other ``TSEQ_STATUS``
-fields keep their values, and the correlation and solver jobs end as a soft
-reset ends them.
+Starting and ranges
+^^^^^^^^^^^^^^^^^^^
+
+Writing ``TSEQ_CMD`` with START set starts the sequence at step FIRST and ends
+it after step LAST, both from the same write. FIRST = 0 means LOCK and
+LAST = 0 means SWITCH, so a write of 1 runs steps 1 to 4. Any single step can
+be run alone with FIRST = LAST. A step that runs alone or first takes its
+inputs from the registers as they are: SWITCH takes ``SLV_DELAY`` of the last
+solver job, AVERAGE the current epoch, and REFERENCE needs an average that
+firmware has completed.
+
+The start is refused with PSLVERR, and nothing changes, if any of these holds
+in the access cycle (FIRST and LAST after the zero rule):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Refused while
+   * - any
+     - ``TSEQ_STATUS.BUSY``, ``SLV_STATUS.BUSY``, BANK_PENDING,
+       OFFSET_PENDING or ``COR_STATUS.BUSY`` is set, ``CTRL.ENABLE`` is
+       clear, or FIRST > LAST
+   * - AVERAGE in the range
+     - TRAIN_BUSY or EPOWER_BUSY is set
+   * - REFERENCE in the range
+     - REF_PENDING is set, or FIRST is REFERENCE and TRAIN_AVERAGED is clear
+   * - LAST is AVERAGE or later
+     - FRAME_PENDING is set
+   * - DATA in the range
+     - ``TSEQ_DATA.SWAP`` and LOAD_ARMED are set, or the LOG2N and CE of
+       ``TSEQ_DATA`` equal those of ``FRAME``
+
+A write to ``TSEQ_CMD`` with START clear has no effect. The last row makes
+sure that DATA always sees a frame change, so it cannot wait for ever.
+
+While the sequence runs, these writes of the line are refused with PSLVERR:
+``COR_CMD``, ``SLV_CMD``, ``CMD.BANK_SWITCH``, ``OFFSET``, correlation table
+writes, writes to the inactive TEQ bank, ``SLV_CFG0`` to ``SLV_EXP1``,
+``TSEQ_CFG`` and ``TSEQ_DATA``. If LAST is AVERAGE or later, ``FRAME``,
+``LOAD_SWAP``, ``FEQ_TRAIN``, ``CMD.TRAIN_START``, ``CMD.EPOWER_START`` and
+``CMD.REF_SEND`` writes are refused as well. So the only frame change, bank
+switch or offset during a sequence is its own.
+
+Status and events
+^^^^^^^^^^^^^^^^^
+
+In ``TSEQ_STATUS``, BUSY is set from the accepted start until the end. DONE is
+set at every end except a soft reset, and FAILED as well at a failed end, and
+both are cleared by the next start. RESTARTS is cleared by the start. STEP
+shows the step in progress and, after the end, the last step reached (LAST
+after success, the failed step after a failure).
+
+Every step that ends sets its STEP_DONE bit in ``TSEQ_IRQ_STATUS``, and a
+failed step sets its STEP_FAILED bit. Step s + 1 issues its command in the
+cycle after step s ends. At the end of the sequence the line's
+``IRQ_STATUS.TSEQ_DONE`` is set on the same edge as the STEP_DONE bit of LAST,
+and ``IRQ_STATUS.TSEQ_FAILED`` on the same edge as the failed step's
+STEP_FAILED bit. The events of the commands themselves (``COR_DONE``,
+``SLV_DONE`` or ``SLV_FAILED``, ``BANK_SWITCHED``, ``OFFSET_APPLIED``,
+``TRAIN_DONE``, ``REF_SENT``, ``FRAME_APPLIED``, ``LOAD_SWAPPED``) are raised
+as they would be for firmware's own commands.
+
+A step fails in these cases, and the sequence then ends:
+
+* CORRELATE, if ``COR_STATUS.SATURATED`` is set when the job ends,
+* SOLVE, if the job ends with any RESULT other than OK,
+* any step, if an accepted ``CTRL`` write clears ENABLE. The sequence ends on
+  the edge after that write, even if the step would have ended in the same
+  cycle.
+
+A disable withdraws nothing that the sequence has already requested. A
+running correlation or solver job, a pending bank switch, offset, reference
+symbol or frame change, FEQ training and an armed loading swap carry on as if
+firmware had requested them. A soft reset cancels what a soft reset cancels.
+
+Special cases per step
+^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Loss of lock
+     - Soft reset of the line
+   * - LOCK
+     - the step keeps waiting
+     - the sequence ends at once without an event
+   * - CORRELATE
+     - the job is started again at once, from its first pass, and RESTARTS
+       goes up by one (saturating at 255)
+     - as LOCK, and the job ends without ``COR_DONE``
+   * - SOLVE
+     - no effect
+     - as LOCK, and the job ends with RESULT = ABORTED
+   * - SWITCH
+     - no effect
+     - as LOCK, and a switch and offset that have not yet applied are dropped
+   * - AVERAGE
+     - no effect
+     - as LOCK, and the FEQ training ends without an event
+   * - REFERENCE
+     - no effect
+     - as LOCK, the reference send is cancelled if it has not started, and
+       the FEQ training ends without an event
+   * - DATA
+     - no effect, the step's own frame change clears the lock flag
+     - as LOCK, an armed loading swap is cancelled, ADAPT is not set by the
+       sequence, and ``FRAME`` keeps the new value, so a frame change that has
+       not yet applied still applies
+
+A loss of lock is any cycle in which the line stops counting as locked. For
+example, setting TRACK while the sequence correlates makes the line stop
+counting as locked in the next cycle, so the job restarts and RESTARTS goes up
+by one. After a soft reset BUSY is clear and the other ``TSEQ_STATUS`` fields
+keep their values.
+
+With LAST at AVERAGE or later, a frame change cannot meet the sequence other
+than through its own DATA step, because the start is refused with
+FRAME_PENDING set and ``FRAME`` writes are refused while it runs. With LAST at
+SWITCH or earlier, a ``FRAME`` write during the sequence is taken as usual
+(refused only during a correlation job). Its frame change clears the lock
+flag like any other, so it restarts the job in CORRELATE and has no effect on
+the sequence in the other steps.
 
 Register map
 ------------
@@ -882,7 +1065,9 @@ APB timing and errors
 
 A register access completes in its first access cycle (``pready`` high with
 ``penable``). A table access is served by inserting a bubble into the unit that
-owns the table and completes within 20 cycles of its setup phase. ``pslverr``
+owns the table and completes within 20 cycles of its setup phase. The one
+exception is a TEQ bank write to a line that has just been disabled, which
+can take up to 40 cycles (see `Meeting requests`_). ``pslverr``
 is raised, and a write has no effect, for: an unmapped or unaligned address, a
 write with ``pstrb`` other than 4'b1111 to a table or command register, a write
 to a read-only register, a value out of range, and a refused write as listed
@@ -1141,18 +1326,36 @@ Line registers
      - ``TSEQ_CMD``
      - WO
      - 0
-     - [0] START
+     - [0] START, [6:4] FIRST step, [10:8] LAST step
    * - 0x0B8
      - ``TSEQ_STATUS``
      - RO
      - 0
      - [0] BUSY, [1] DONE, [2] FAILED, [6:4] STEP, [15:8] RESTARTS
+   * - 0x0BC
+     - ``TSEQ_DATA``
+     - RW
+     - log2 N_max
+     - [4:0] LOG2N, [26:16] CE, [28] SWAP, [29] ADAPT, the data mode of the
+       DATA step
+   * - 0x0C0
+     - ``TSEQ_IRQ_STATUS``
+     - W1C
+     - 0
+     - [6:0] STEP_DONE, [14:8] STEP_FAILED, bit s - 1 and 8 + s - 1 for step
+       s, see `Interrupts`_
+   * - 0x0C4
+     - ``TSEQ_IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as TSEQ_IRQ_STATUS
 
 ``FRAME`` accepts LOG2N from 9 to the build's largest and CE from 0 to 1,280,
 and refuses other values. ``COR_CFG0`` refuses a field out of its range.
 ``FEQ_TRAIN`` and ``FEQ_SCALE`` are refused while TRAIN_BUSY, ``FEQ_EPOWER``
 while EPOWER_BUSY, ``COR_CFG0`` and ``COR_CFG1`` while
 ``COR_STATUS.BUSY``, and ``VCXO`` while ``CTRL.TRACK`` is set.
+``TSEQ_DATA`` refuses LOG2N and CE values that ``FRAME`` refuses.
 ``SLV_CFG0`` refuses a field out of its range and ``SLV_CFG1`` an
 ITERATIONS of 0. The solver and sequencer registers are described under
 `TEQ training`_. ``FEQ_TRAIN_STATUS`` counts the averaged data symbols that
@@ -1295,7 +1498,9 @@ Interrupts
 ~~~~~~~~~~
 
 ``irq`` is high while any status bit is set together with its enable bit, in
-any line or in the global register. A status bit is set by its event and
+any line (``IRQ_STATUS`` and ``TSEQ_IRQ_STATUS``) or in the global register.
+``IRQ_LINES`` bit l is set while line l has such a bit in either of its two
+status registers. A status bit is set by its event and
 cleared by writing 1 to it. If an event and the clearing write meet in one
 cycle, the bit stays set.
 
@@ -1353,6 +1558,24 @@ cycle, the bit stays set.
    * - 15
      - TSEQ_FAILED
      - a training sequence stopped at a failed step
+
+.. list-table:: Line ``TSEQ_IRQ_STATUS``
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Event
+   * - s - 1 (0 to 6)
+     - STEP_DONE of step s
+     - step s of a training sequence ended and the next step or the end
+       followed
+   * - 8 + s - 1 (8 to 14)
+     - STEP_FAILED of step s
+     - step s of a training sequence failed, see `Training sequencer`_
+
+For example, a sequence run with FIRST = 1 and LAST = 7 that succeeds sets
+``TSEQ_IRQ_STATUS`` to 0x007F and raises ``TSEQ_DONE``. One that saturates
+during correlation sets 0x0201 and raises ``TSEQ_FAILED``.
 
 .. list-table:: Global ``IRQ_STATUS``
    :header-rows: 1
@@ -1420,12 +1643,29 @@ follows.
        BANK_PENDING or ``COR_STATUS.BUSY``
      - refused with PSLVERR, the job in flight is kept
    * - ``TSEQ_CMD.START`` while ``TSEQ_STATUS.BUSY``, ``SLV_STATUS.BUSY``,
-       BANK_PENDING, OFFSET_PENDING or ``COR_STATUS.BUSY``, or with
-       ``CTRL.ENABLE`` clear
+       BANK_PENDING, OFFSET_PENDING or ``COR_STATUS.BUSY``, with
+       ``CTRL.ENABLE`` clear, with FIRST > LAST, or in a state that the
+       range's own rows of `Starting and ranges`_ refuse
      - refused with PSLVERR
    * - ``SLV_CFG0`` to ``SLV_EXP1`` or ``TSEQ_CFG`` write while
        ``SLV_STATUS.BUSY`` or ``TSEQ_STATUS.BUSY``
      - refused with PSLVERR
+   * - ``TSEQ_DATA`` write while ``TSEQ_STATUS.BUSY``
+     - refused with PSLVERR
+   * - ``FRAME``, ``LOAD_SWAP`` or ``FEQ_TRAIN`` write, or ``CMD`` with
+       TRAIN_START, EPOWER_START or REF_SEND, while the line's training
+       sequence runs with LAST at AVERAGE or later
+     - refused with PSLVERR
+   * - ``CTRL`` write that clears ENABLE while the line's training sequence
+       runs
+     - accepted, and the sequence fails at its current step on the next
+       edge, also if the step would have ended in the same cycle. Nothing the
+       sequence requested is withdrawn
+   * - ``CTRL`` write in the cycle in which the DATA step sets ADAPT
+     - the written value is stored with ADAPT set
+   * - Soft reset while the line's training sequence runs
+     - the sequence ends at once without an event, see `Special cases per
+       step`_
    * - ``CMD.BANK_SWITCH`` while the line's solver job is in flight or its
        training sequence runs
      - refused with PSLVERR
@@ -1468,6 +1708,11 @@ follows.
      - refused with PSLVERR
    * - TEQ bank write to either bank while BANK_PENDING
      - refused with PSLVERR
+   * - TEQ bank write to either bank of a line whose ``CTRL.ENABLE`` is
+       clear while samples of the line are still in the TEQ
+     - held with ``pready`` low until the last of those samples has left the
+       TEQ, then carried out. The write completes at most 40 cycles after its
+       setup phase and is never refused for this reason. Reads are not held
    * - Loading write to the active bank of an enabled line
      - refused with PSLVERR
    * - Loading write to the inactive bank while LOAD_ARMED
