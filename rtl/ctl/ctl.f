@@ -5,6 +5,7 @@ gmb_ctl_irq.sv
 gmb_ctl_pending.sv
 gmb_ctl_train.sv
 gmb_ctl_tseq.sv
+gmb_ctl_seq.sv
 gmb_ctl_slv.sv
 gmb_ctl_slv_port.sv
 gmb_ctl_apb.sv

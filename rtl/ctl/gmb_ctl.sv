@@ -40,6 +40,7 @@ module gmb_ctl
     input gmb_frm_status_t [NUM_LINES-1:0]               tim_ctl_status,
     input gmb_frm_event_t  [NUM_LINES-1:0]               tim_ctl_event,
     input logic            [NUM_LINES-1:0]               teq_ctl_bank_done,
+    input logic            [NUM_LINES-1:0]               teq_ctl_line_busy,
     input gmb_frm_event_t  [NUM_LINES-1:0]               buf_ctl_event,
     input logic            [NUM_LINES-1:0]               buf_ctl_ref_pending,
     input logic            [NUM_LINES-1:0][SeqWidth-1:0] buf_ctl_ref_count,
@@ -114,6 +115,7 @@ module gmb_ctl
     input logic [NUM_LINES-1:0][ VcxoWidth-1:0] trk_ctl_vcxo_word,
     input logic [NUM_LINES-1:0]                 trk_ctl_vcxo_update,
     input logic [NUM_LINES-1:0]                 trk_ctl_lock,
+    input logic [NUM_LINES-1:0][  SeqWidth-1:0] trk_ctl_lock_seq,
     input logic [NUM_LINES-1:0]                 trk_ctl_lock_lost,
 
     // VCXO
@@ -144,6 +146,12 @@ module gmb_ctl
   logic            [NUM_LINES-1:0]                 slv_line_job_refused;
   logic            [NUM_LINES-1:0]                 slv_line_done;
   logic            [NUM_LINES-1:0]                 line_locked;
+
+  // Read by the bound checker only
+  ctl_line_view_t  [NUM_LINES-1:0]                 line_view;
+  logic                                            line_view_unused;
+
+  assign line_view_unused = ^line_view;
 
   // Protection attributes carry no meaning for this block
   assign pprot_unused = ^pprot;
@@ -179,11 +187,16 @@ module gmb_ctl
   // change of ENABLE or TRACK. We clear the flag on each of those too, so it
   // never outlives the loop that set it.
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_lock
-    logic loop_enable;
-    logic loop_enable_q;
-    logic pilot_written;
-    logic lock_clear;
-    logic locked_q;
+    logic                loop_enable;
+    logic                loop_enable_q;
+    logic                pilot_written;
+    logic                lock_clear;
+    logic                lock_fresh;
+    logic                locked_q;
+    logic                guard_q;
+    logic [SeqWidth-1:0] floor_q;
+    logic [SeqWidth-1:0] floor_age;
+    logic [SeqWidth-1:0] lock_age;
 
     assign loop_enable = ctl_line_cfg[line].enable && ctl_line_cfg[line].track;
     assign pilot_written = ctl_trk_tbl_valid && trk_ctl_tbl_ack && !trk_ctl_tbl_rsp.err &&
@@ -194,6 +207,31 @@ module gmb_ctl
         ctl_line_cmd[line].soft_reset || tim_ctl_event[line].frame_applied ||
         (loop_enable != loop_enable_q);
 
+    // Stale lock events
+    // After a soft reset or a frame change the tracker can still finish a
+    // symbol of the old loop and declare lock with it. Such a symbol comes
+    // before the floor, so its lock is dropped until the line has run well
+    // past the floor.
+    assign floor_age = tim_ctl_status[line].seq - floor_q;
+    assign lock_age = trk_ctl_lock_seq[line] - floor_q;
+    assign lock_fresh = !guard_q || !lock_age[SeqWidth-1];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        guard_q <= 1'b0;
+        floor_q <= '0;
+      end else if (ctl_line_cmd[line].soft_reset) begin
+        guard_q <= 1'b1;
+        floor_q <= tim_ctl_status[line].seq + 1'b1;
+      end else if (tim_ctl_event[line].frame_applied) begin
+        guard_q <= 1'b1;
+        floor_q <= tim_ctl_status[line].seq;
+      end else if (guard_q && !floor_age[SeqWidth-1] &&
+                   (floor_age >= SeqWidth'(LockGuardPeriods))) begin
+        guard_q <= 1'b0;
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         loop_enable_q <= 1'b0;
@@ -202,7 +240,7 @@ module gmb_ctl
         loop_enable_q <= loop_enable;
         if (lock_clear) begin
           locked_q <= 1'b0;
-        end else if (trk_ctl_lock[line]) begin
+        end else if (trk_ctl_lock[line] && lock_fresh) begin
           locked_q <= 1'b1;
         end
       end
@@ -255,6 +293,7 @@ module gmb_ctl
         .ctl_cor_cfg         (ctl_cor_cfg[line]),
         .ctl_cor_start       (ctl_cor_start[line]),
         .line_tbl_state      (line_tbl_state[line]),
+        .line_view           (line_view[line]),
         .line_irq_pending    (line_irq_pending[line]),
         .line_vcxo_word      (line_vcxo_word[line])
     );
@@ -308,6 +347,7 @@ module gmb_ctl
       .apb_tbl_access     (apb_tbl_access),
       .apb_tbl_valid      (apb_tbl_valid),
       .line_tbl_state     (line_tbl_state),
+      .teq_ctl_line_busy  (teq_ctl_line_busy),
       .tbl_apb_ready      (tbl_apb_ready),
       .tbl_apb_rsp        (tbl_apb_rsp),
       .ctl_tbl_req        (ctl_tbl_req),

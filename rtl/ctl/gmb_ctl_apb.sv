@@ -80,7 +80,8 @@ module gmb_ctl_apb
       RegStuffRefusedCount, RegCorCfg0, RegCorCfg1, RegCorCmd, RegCorStatus, RegFeqAdapt,
       RegFeqEpower, RegFeqTrain, RegFeqScale, RegFeqTrainStatus, RegSlvCfg0, RegSlvCfg1, RegSlvExp0,
       RegSlvExp1, RegSlvCmd, RegSlvStatus, RegSlvDelay, RegSlvMse, RegSlvFailed, RegSlvResidual,
-      RegSlvScale, RegTseqCfg, RegTseqCmd, RegTseqStatus:
+      RegSlvScale, RegTseqCfg, RegTseqCmd, RegTseqStatus, RegTseqData, RegTseqIrqStatus,
+          RegTseqIrqEnable:
       return 1'b1;
       default: return 1'b0;
     endcase

@@ -4,9 +4,10 @@
 // and an accepted command leaves as a one-cycle pulse on the next cycle. The
 // pending flags combine the units' status with flags of our own, which cover
 // the cycles before a unit shows a command and, for a bank switch, the time
-// the switching sample spends in the TEQ. The training registers sit in a
-// block of their own, and so do the solver job and the training sequencer. A
-// write goes ahead only if every block accepts it.
+// the switching sample spends in the TEQ. The training registers, the solver
+// job and the training sequencer sit in blocks of their own, and a write goes
+// ahead only if every block accepts it. The sequencer's commands act here like
+// firmware writes accepted in the same cycle.
 
 module gmb_ctl_line
   import gmb_pkg::*;
@@ -57,6 +58,7 @@ module gmb_ctl_line
     output gmb_cor_cfg_t                      ctl_cor_cfg,
     output logic                              ctl_cor_start,
     output ctl_line_state_t                   line_tbl_state,
+    output ctl_line_view_t                    line_view,
     output logic                              line_irq_pending,
     output logic              [VcxoWidth-1:0] line_vcxo_word
 );
@@ -67,88 +69,101 @@ module gmb_ctl_line
   localparam logic [CeWidth-1:0] CeHighest = CeWidth'(CeMax);
 
   // The frame size in use is not shown in any register
-  logic                               frame_in_use_unused;
+  logic                                frame_in_use_unused;
 
   // Register state
-  logic           [    CtrlWidth-1:0] ctrl_q;
-  logic           [   Log2nWidth-1:0] frame_log2n_q;
-  logic           [      CeWidth-1:0] frame_ce_q;
-  logic           [TeqShiftWidth-1:0] teq_shift_q;
-  logic           [   SlopeWidth-1:0] slope_q;
-  logic           [    VcxoWidth-1:0] vcxo_q;
-  logic           [     SeqWidth-1:0] load_swap_seq_q;
-  gmb_line_cmd_t                      cmd_q;
+  logic           [     CtrlWidth-1:0] ctrl_q;
+  logic           [    Log2nWidth-1:0] frame_log2n_q;
+  logic           [       CeWidth-1:0] frame_ce_q;
+  logic           [ TeqShiftWidth-1:0] teq_shift_q;
+  logic           [    SlopeWidth-1:0] slope_q;
+  logic           [     VcxoWidth-1:0] vcxo_q;
+  logic           [      SeqWidth-1:0] load_swap_seq_q;
+  gmb_line_cmd_t                       cmd_q;
 
   // Access
-  logic                               selected;
-  logic                               write_request;
-  logic                               write_accept;
-  logic                               refused;
-  logic                               strobe_full;
-  logic           [ ApbDataWidth-1:0] wdata;
-  logic           [ ApbDataWidth-1:0] rdata;
-  logic                               train_refused;
-  logic           [ ApbDataWidth-1:0] train_rdata;
+  logic                                selected;
+  logic                                write_request;
+  logic                                write_accept;
+  logic                                refused;
+  logic                                strobe_full;
+  logic           [  ApbDataWidth-1:0] wdata;
+  logic           [  ApbDataWidth-1:0] rdata;
+  logic                                train_refused;
+  logic           [  ApbDataWidth-1:0] train_rdata;
 
-  logic           [ ApbDataWidth-1:0] frame_word;
-  logic           [   Log2nWidth-1:0] frame_log2n_new;
-  logic           [      CeWidth-1:0] frame_ce_new;
-  logic                               frame_in_range;
+  logic           [  ApbDataWidth-1:0] frame_word;
+  logic           [    Log2nWidth-1:0] frame_log2n_new;
+  logic           [       CeWidth-1:0] frame_ce_new;
+  logic                                frame_in_range;
 
   // Commands
-  logic                               cmd_soft_reset;
-  logic                               cmd_slip;
-  logic                               cmd_stuff;
-  logic                               cmd_bank_switch;
-  logic                               cmd_ref_send;
-  logic                               cmd_conflict;
-  logic                               soft_reset_accept;
-  logic                               slip_accept;
-  logic                               stuff_accept;
-  logic                               bank_switch_accept;
-  logic                               ref_send_accept;
-  logic                               offset_accept;
-  logic                               load_swap_accept;
-  logic                               train_busy;
-  logic                               epower_busy;
-  logic                               cor_busy;
-  logic                               tracking;
-  logic                               trk_slip_issue;
-  logic                               trk_stuff_issue;
+  logic                                cmd_soft_reset;
+  logic                                cmd_slip;
+  logic                                cmd_stuff;
+  logic                                cmd_bank_switch;
+  logic                                cmd_ref_send;
+  logic                                cmd_conflict;
+  logic                                soft_reset_accept;
+  logic                                slip_accept;
+  logic                                stuff_accept;
+  logic                                bank_switch_accept;
+  logic                                ref_send_accept;
+  logic                                offset_accept;
+  logic                                load_swap_accept;
+  logic                                train_busy;
+  logic                                epower_busy;
+  logic                                cor_busy;
+  logic                                tracking;
+  logic                                trk_slip_issue;
+  logic                                trk_stuff_issue;
 
   // Solver job and training sequence
-  logic                               slv_refused;
-  logic           [ ApbDataWidth-1:0] slv_rdata;
-  logic                               slv_busy;
-  logic                               tseq_busy;
-  logic                               slv_hold;
-  ctl_tseq_cmd_t                      tseq_line_cmd;
-  logic                               slv_done_event;
-  logic                               slv_failed_event;
-  logic                               tseq_done_event;
-  logic                               tseq_failed_event;
-  logic                               bank_switch_issue;
-  logic                               offset_issue;
+  logic                                slv_refused;
+  logic           [  ApbDataWidth-1:0] slv_rdata;
+  logic                                slv_busy;
+  logic                                slv_hold;
+  logic                                slv_done_event;
+  logic                                slv_failed_event;
+  logic                                job_end;
+  logic                                job_ok;
+  logic           [CorDelay0Width-1:0] slv_delay;
+  logic                                seq_refused;
+  logic           [  ApbDataWidth-1:0] seq_rdata;
+  ctl_tseq_cmd_t                       tseq_cmd;
+  ctl_tseq_data_t                      data_mode;
+  logic                                tseq_busy;
+  logic                                tseq_late;
+  logic                                tseq_done_event;
+  logic                                tseq_failed_event;
+  logic                                seq_irq_pending;
+  logic                                reg_irq_pending;
+  logic                                disable_accept;
+  logic                                bank_switch_issue;
+  logic                                offset_issue;
+  logic                                ref_send_issue;
+  logic                                load_swap_issue;
+  logic           [     CtrlWidth-1:0] ctrl_new;
 
   // Pending flags
-  logic                               slip_pending;
-  logic                               stuff_pending;
-  logic                               offset_pending;
-  logic                               ref_pending;
-  logic                               load_armed;
-  logic                               bank_requested_q;
-  logic                               bank_in_teq_q;
-  logic                               bank_pending;
+  logic                                slip_pending;
+  logic                                stuff_pending;
+  logic                                offset_pending;
+  logic                                ref_pending;
+  logic                                load_armed;
+  logic                                bank_requested_q;
+  logic                                bank_in_teq_q;
+  logic                                bank_pending;
 
   // Status, interrupts and counters
-  gmb_frm_event_t                     line_event;
-  logic           [ ApbDataWidth-1:0] status_word;
-  logic           [ LineIrqWidth-1:0] irq_event;
-  logic           [ LineIrqWidth-1:0] irq_status;
-  logic           [ LineIrqWidth-1:0] irq_enable;
-  logic           [ CounterWidth-1:0] drop_count;
-  logic           [ CounterWidth-1:0] sent_count;
-  logic           [ CounterWidth-1:0] stuff_refused_count;
+  gmb_frm_event_t                      line_event;
+  logic           [  ApbDataWidth-1:0] status_word;
+  logic           [  LineIrqWidth-1:0] irq_event;
+  logic           [  LineIrqWidth-1:0] irq_status;
+  logic           [  LineIrqWidth-1:0] irq_enable;
+  logic           [  CounterWidth-1:0] drop_count;
+  logic           [  CounterWidth-1:0] sent_count;
+  logic           [  CounterWidth-1:0] stuff_refused_count;
 
   assign frame_in_use_unused = ^tim_ctl_status.log2n;
 
@@ -183,7 +198,7 @@ module gmb_ctl_line
       ((cmd_slip && cmd_stuff) ||
        ((cmd_slip || cmd_stuff) && (slip_pending || stuff_pending || cor_busy || tracking)) ||
        (cmd_bank_switch && (bank_pending || slv_hold)) ||
-       (cmd_ref_send && ref_pending));
+       (cmd_ref_send && (ref_pending || tseq_late)));
 
   // Refusals
   always_comb begin
@@ -192,11 +207,11 @@ module gmb_ctl_line
       unique case (apb_reg_access.reg_offset)
         RegCmd: refused = !strobe_full || cmd_conflict || train_refused;
         RegOffset: refused = !strobe_full || offset_pending || cor_busy || tseq_busy;
-        RegLoadSwap: refused = !strobe_full || load_armed;
-        RegFrame: refused = !frame_in_range || cor_busy;
+        RegLoadSwap: refused = !strobe_full || load_armed || tseq_late;
+        RegFrame: refused = !frame_in_range || cor_busy || tseq_late;
         RegVcxo: refused = tracking;
         RegStatus, RegSeq, RegDropCount, RegSentCount, RegStuffRefusedCount: refused = 1'b1;
-        default: refused = train_refused || slv_refused;
+        default: refused = train_refused || slv_refused || seq_refused;
       endcase
     end
   end
@@ -215,9 +230,17 @@ module gmb_ctl_line
   assign load_swap_accept = write_accept && (apb_reg_access.reg_offset == RegLoadSwap);
 
   // The sequencer's switch carries its offset, and both apply at one period
-  // start. Firmware's own switch and offset are refused while it runs.
-  assign bank_switch_issue = bank_switch_accept || tseq_line_cmd.bank_switch;
-  assign offset_issue = offset_accept || tseq_line_cmd.bank_switch;
+  // start. Firmware's own switch and offset are refused while it runs, and so
+  // are its reference sends and loading swaps once the sequence goes past
+  // SWITCH.
+  assign bank_switch_issue = bank_switch_accept || tseq_cmd.bank_switch;
+  assign offset_issue = offset_accept || tseq_cmd.bank_switch;
+  assign ref_send_issue = ref_send_accept || tseq_cmd.ref_send;
+  assign load_swap_issue = load_swap_accept || tseq_cmd.load_arm;
+
+  assign ctrl_new = CtrlWidth'(strobe_merge(ApbDataWidth'(ctrl_q), wdata, apb_reg_access.strb));
+  assign disable_accept = write_accept && (apb_reg_access.reg_offset == RegCtrl) &&
+      !ctrl_new[CtrlEnableBit];
 
   // Tracker requests
   // While TRACK is set only the tracker moves the window. A request that meets
@@ -232,8 +255,13 @@ module gmb_ctl_line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_q <= '0;
-    end else if (write_accept && (apb_reg_access.reg_offset == RegCtrl)) begin
-      ctrl_q <= CtrlWidth'(strobe_merge(ApbDataWidth'(ctrl_q), wdata, apb_reg_access.strb));
+    end else begin
+      if (write_accept && (apb_reg_access.reg_offset == RegCtrl)) begin
+        ctrl_q <= ctrl_new;
+      end
+      if (tseq_cmd.adapt_set) begin
+        ctrl_q[CtrlAdaptBit] <= 1'b1;
+      end
     end
   end
 
@@ -241,6 +269,9 @@ module gmb_ctl_line
     if (!rst_n) begin
       frame_log2n_q <= Log2nReset;
       frame_ce_q    <= '0;
+    end else if (tseq_cmd.frame_load) begin
+      frame_log2n_q <= tseq_cmd.frame_log2n;
+      frame_ce_q    <= tseq_cmd.frame_ce;
     end else if (write_accept && (apb_reg_access.reg_offset == RegFrame)) begin
       frame_log2n_q <= frame_log2n_new;
       frame_ce_q    <= frame_ce_new;
@@ -275,6 +306,8 @@ module gmb_ctl_line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_swap_seq_q <= '0;
+    end else if (tseq_cmd.load_arm) begin
+      load_swap_seq_q <= tseq_cmd.load_seq;
     end else if (load_swap_accept) begin
       load_swap_seq_q <= wdata[SeqWidth-1:0];
     end
@@ -295,7 +328,10 @@ module gmb_ctl_line
       .cor_ctl_done     (cor_ctl_done),
       .cor_ctl_saturated(cor_ctl_saturated),
       .slv_ctl_busy     (slv_hold),
-      .tseq_cor_start   (tseq_line_cmd.cor_start),
+      .tseq_late        (tseq_late),
+      .tseq_cor_start   (tseq_cmd.cor_start),
+      .tseq_train_start (tseq_cmd.train_start),
+      .tseq_train_epoch (tseq_cmd.train_epoch),
       .ctl_feq_cfg      (ctl_feq_cfg),
       .ctl_feq_cmd      (ctl_feq_cmd),
       .ctl_cor_cfg      (ctl_cor_cfg),
@@ -305,7 +341,7 @@ module gmb_ctl_line
       .cor_busy         (cor_busy)
   );
 
-  // Solver job and training sequence
+  // Solver job
   gmb_ctl_slv #(
       .LINE(LINE)
   ) u_slv (
@@ -317,34 +353,72 @@ module gmb_ctl_line
       .soft_reset_accept   (soft_reset_accept),
       .slv_refused         (slv_refused),
       .slv_rdata           (slv_rdata),
-      .line_enable         (ctrl_q[CtrlEnableBit]),
       .line_gen            (tim_ctl_status.gen),
-      .line_locked         (line_locked),
       .bank_pending        (bank_pending),
-      .offset_pending      (offset_pending),
       .cor_busy            (cor_busy),
-      .cor_ctl_done        (cor_ctl_done),
-      .cor_ctl_saturated   (cor_ctl_saturated),
+      .tseq_job_start      (tseq_cmd.job_start),
+      .tseq_busy           (tseq_busy),
       .line_slv_job_valid  (line_slv_job_valid),
       .line_slv_job        (line_slv_job),
       .slv_line_job_taken  (slv_line_job_taken),
       .slv_line_job_refused(slv_line_job_refused),
       .slv_line_done       (slv_line_done),
       .slv_ctl_result      (slv_ctl_result),
-      .tseq_line_cmd       (tseq_line_cmd),
       .slv_busy            (slv_busy),
-      .tseq_busy           (tseq_busy),
       .slv_done_event      (slv_done_event),
       .slv_failed_event    (slv_failed_event),
-      .tseq_done_event     (tseq_done_event),
-      .tseq_failed_event   (tseq_failed_event)
+      .job_end             (job_end),
+      .job_ok              (job_ok),
+      .slv_delay           (slv_delay)
   );
 
   assign slv_hold = slv_busy || tseq_busy;
 
-  // The sequencer's job start stays inside the solver block
-  logic tseq_job_start_unused;
-  assign tseq_job_start_unused = tseq_line_cmd.job_start;
+  // Training sequence
+  gmb_ctl_seq #(
+      .LOG2N_MAX(LOG2N_MAX)
+  ) u_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .apb_reg_access   (apb_reg_access),
+      .write_request    (write_request),
+      .write_accept     (write_accept),
+      .soft_reset_accept(soft_reset_accept),
+      .disable_accept   (disable_accept),
+      .seq_refused      (seq_refused),
+      .seq_rdata        (seq_rdata),
+      .line_enable      (ctrl_q[CtrlEnableBit]),
+      .slv_busy         (slv_busy),
+      .bank_pending     (bank_pending),
+      .offset_pending   (offset_pending),
+      .cor_busy         (cor_busy),
+      .train_busy       (train_busy),
+      .epower_busy      (epower_busy),
+      .train_averaged   (feq_ctl_status.train_averaged),
+      .ref_pending      (ref_pending),
+      .frame_pending    (tim_ctl_status.frame_pending),
+      .load_armed       (load_armed),
+      .frame_log2n      (frame_log2n_q),
+      .frame_ce         (frame_ce_q),
+      .slv_delay        (slv_delay),
+      .line_epoch       (tim_ctl_status.epoch),
+      .line_seq         (tim_ctl_status.seq),
+      .line_locked      (line_locked),
+      .cor_ctl_done     (cor_ctl_done),
+      .cor_ctl_saturated(cor_ctl_saturated),
+      .job_end          (job_end),
+      .job_ok           (job_ok),
+      .train_done       (feq_ctl_line_event.train_done),
+      .frame_applied    (line_event.frame_applied),
+      .load_swapped     (feq_ctl_load_swapped),
+      .tseq_cmd         (tseq_cmd),
+      .data_mode        (data_mode),
+      .tseq_busy        (tseq_busy),
+      .tseq_late        (tseq_late),
+      .tseq_done_event  (tseq_done_event),
+      .tseq_failed_event(tseq_failed_event),
+      .seq_irq_pending  (seq_irq_pending)
+  );
 
   // Command pulses
   always_ff @(posedge clk or negedge rst_n) begin
@@ -362,16 +436,16 @@ module gmb_ctl_line
       cmd_q.stuff         <= stuff_accept || trk_stuff_issue;
       cmd_q.bank_switch   <= bank_switch_issue;
       cmd_q.offset_load   <= offset_issue;
-      cmd_q.ref_send      <= ref_send_accept;
-      cmd_q.load_swap_arm <= load_swap_accept;
+      cmd_q.ref_send      <= ref_send_issue;
+      cmd_q.load_swap_arm <= load_swap_issue;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_q.offset <= '0;
-    end else if (tseq_line_cmd.bank_switch) begin
-      cmd_q.offset <= tseq_line_cmd.offset;
+    end else if (tseq_cmd.bank_switch) begin
+      cmd_q.offset <= tseq_cmd.offset;
     end else if (offset_accept) begin
       cmd_q.offset <= wdata[OffsetWidth-1:0];
     end
@@ -380,6 +454,8 @@ module gmb_ctl_line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_q.load_swap_seq <= '0;
+    end else if (tseq_cmd.load_arm) begin
+      cmd_q.load_swap_seq <= tseq_cmd.load_seq;
     end else if (load_swap_accept) begin
       cmd_q.load_swap_seq <= wdata[SeqWidth-1:0];
     end
@@ -416,7 +492,7 @@ module gmb_ctl_line
   gmb_ctl_pending u_ref_pending (
       .clk         (clk),
       .rst_n       (rst_n),
-      .command     (ref_send_accept),
+      .command     (ref_send_issue),
       .cancel      (soft_reset_accept),
       .unit_pending(buf_ctl_ref_pending),
       .pending     (ref_pending)
@@ -425,7 +501,7 @@ module gmb_ctl_line
   gmb_ctl_pending u_load_armed (
       .clk         (clk),
       .rst_n       (rst_n),
-      .command     (load_swap_accept),
+      .command     (load_swap_issue),
       .cancel      (soft_reset_accept),
       .unit_pending(feq_ctl_load_armed),
       .pending     (load_armed)
@@ -494,8 +570,10 @@ module gmb_ctl_line
       .strb        (apb_reg_access.strb),
       .status      (irq_status),
       .enable      (irq_enable),
-      .pending     (line_irq_pending)
+      .pending     (reg_irq_pending)
   );
+
+  assign line_irq_pending = reg_irq_pending || seq_irq_pending;
 
   // Counters
   gmb_ctl_counter #(
@@ -563,7 +641,7 @@ module gmb_ctl_line
       RegDropCount: rdata = drop_count;
       RegSentCount: rdata = sent_count;
       RegStuffRefusedCount: rdata = stuff_refused_count;
-      default: rdata = train_rdata | slv_rdata;
+      default: rdata = train_rdata | slv_rdata | seq_rdata;
     endcase
   end
 
@@ -591,6 +669,25 @@ module gmb_ctl_line
   assign line_tbl_state.load_armed = load_armed;
   assign line_tbl_state.cor_busy = cor_busy;
   assign line_tbl_state.slv_busy = slv_hold;
+
+  assign line_view.enable = ctrl_q[CtrlEnableBit];
+  assign line_view.tseq_busy = tseq_busy;
+  assign line_view.tseq_late = tseq_late;
+  assign line_view.slv_busy = slv_busy;
+  assign line_view.bank_pending = bank_pending;
+  assign line_view.offset_pending = offset_pending;
+  assign line_view.frame_pending = tim_ctl_status.frame_pending;
+  assign line_view.cor_busy = cor_busy;
+  assign line_view.train_busy = train_busy;
+  assign line_view.epower_busy = epower_busy;
+  assign line_view.train_averaged = feq_ctl_status.train_averaged;
+  assign line_view.ref_pending = ref_pending;
+  assign line_view.load_armed = load_armed;
+  assign line_view.data_swap = data_mode.swap;
+  assign line_view.data_adapt = data_mode.adapt;
+  assign line_view.data_frame_same = (data_mode.log2n == frame_log2n_q) &&
+      (data_mode.ce == frame_ce_q);
+  assign line_view.tseq_cmd = tseq_cmd;
 
   assign line_vcxo_word = vcxo_q;
 

@@ -52,6 +52,9 @@ package gmb_ctl_pkg;
   localparam logic [RegOffsetWidth-1:0] RegTseqCfg = 8'hB0;
   localparam logic [RegOffsetWidth-1:0] RegTseqCmd = 8'hB4;
   localparam logic [RegOffsetWidth-1:0] RegTseqStatus = 8'hB8;
+  localparam logic [RegOffsetWidth-1:0] RegTseqData = 8'hBC;
+  localparam logic [RegOffsetWidth-1:0] RegTseqIrqStatus = 8'hC0;
+  localparam logic [RegOffsetWidth-1:0] RegTseqIrqEnable = 8'hC4;
 
   // Global register offsets
   localparam logic [RegOffsetWidth-1:0] RegId = 8'h00;
@@ -145,27 +148,61 @@ package gmb_ctl_pkg;
 
   // Training sequencer fields
   localparam int unsigned TseqCmdStartBit = 0;
+  localparam int unsigned TseqCmdFirstLow = 4;
+  localparam int unsigned TseqCmdLastLow = 8;
   localparam int unsigned TseqStatusBusyBit = 0;
   localparam int unsigned TseqStatusDoneBit = 1;
   localparam int unsigned TseqStatusFailedBit = 2;
   localparam int unsigned TseqStatusStepLow = 4;
   localparam int unsigned TseqStatusRestartsLow = 8;
   localparam int unsigned TseqRestartsWidth = 8;
+  localparam int unsigned TseqDataSwapBit = 28;
+  localparam int unsigned TseqDataAdaptBit = 29;
+  localparam int unsigned TseqSteps = 7;
+
+  // Periods after a soft reset or frame change in which lock events are
+  // checked against the floor
+  localparam int unsigned LockGuardPeriods = 16;
+  localparam int unsigned TseqIrqFailedLow = 8;
+  localparam int unsigned TseqIrqWidth = TseqIrqFailedLow + TseqSteps;
+  localparam logic [TseqIrqWidth-1:0] TseqIrqUsed = 15'h7F7F;
 
   typedef enum logic [2:0] {
     TSEQ_IDLE      = 3'd0,
     TSEQ_LOCK      = 3'd1,
     TSEQ_CORRELATE = 3'd2,
     TSEQ_SOLVE     = 3'd3,
-    TSEQ_SWITCH    = 3'd4
+    TSEQ_SWITCH    = 3'd4,
+    TSEQ_AVERAGE   = 3'd5,
+    TSEQ_REFERENCE = 3'd6,
+    TSEQ_DATA      = 3'd7
   } ctl_tseq_step_e;
 
-  // Commands of the training sequencer to its line
+  // Data mode that the DATA step switches to
+  typedef struct packed {
+    logic [Log2nWidth-1:0] log2n;
+    logic [CeWidth-1:0]    ce;
+    logic                  swap;
+    logic                  adapt;
+  } ctl_tseq_data_t;
+
+  // Commands of the training sequencer to its line. The pulses leave a
+  // register each, except load_arm and adapt_set, which act on the edge of the
+  // event that causes them.
   typedef struct packed {
     logic                   cor_start;
     logic                   job_start;
     logic                   bank_switch;
     logic [OffsetWidth-1:0] offset;
+    logic                   train_start;
+    logic [EpochWidth-1:0]  train_epoch;
+    logic                   ref_send;
+    logic                   frame_load;
+    logic [Log2nWidth-1:0]  frame_log2n;
+    logic [CeWidth-1:0]     frame_ce;
+    logic                   load_arm;
+    logic [SeqWidth-1:0]    load_seq;
+    logic                   adapt_set;
   } ctl_tseq_cmd_t;
 
   localparam int unsigned BuildLinesLow = 0;
@@ -274,6 +311,28 @@ package gmb_ctl_pkg;
     logic cor_busy;
     logic slv_busy;
   } ctl_line_state_t;
+
+  // Line state behind the refusals of solver and sequencer starts, for the
+  // checkers and proofs
+  typedef struct packed {
+    logic          enable;
+    logic          tseq_busy;
+    logic          tseq_late;
+    logic          slv_busy;
+    logic          bank_pending;
+    logic          offset_pending;
+    logic          frame_pending;
+    logic          cor_busy;
+    logic          train_busy;
+    logic          epower_busy;
+    logic          train_averaged;
+    logic          ref_pending;
+    logic          load_armed;
+    logic          data_swap;
+    logic          data_adapt;
+    logic          data_frame_same;
+    ctl_tseq_cmd_t tseq_cmd;
+  } ctl_line_view_t;
 
   // Register response of one block
   typedef struct packed {

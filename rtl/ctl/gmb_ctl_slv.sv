@@ -1,4 +1,4 @@
-// Solver job, results and training sequence registers of one line
+// Solver job and result registers of one line
 //
 // A job start, from firmware or from the training sequencer, is offered to the
 // shared solver with the job registers and the line's generation, and the line
@@ -25,14 +25,11 @@ module gmb_ctl_slv
     output logic                               slv_refused,
     output logic            [ApbDataWidth-1:0] slv_rdata,
 
-    input logic                line_enable,
     input logic [GenWidth-1:0] line_gen,
-    input logic                line_locked,
     input logic                bank_pending,
-    input logic                offset_pending,
     input logic                cor_busy,
-    input logic                cor_ctl_done,
-    input logic                cor_ctl_saturated,
+    input logic                tseq_job_start,
+    input logic                tseq_busy,
 
     output logic            line_slv_job_valid,
     output gmb_slv_job_t    line_slv_job,
@@ -41,13 +38,12 @@ module gmb_ctl_slv
     input  logic            slv_line_done,
     input  gmb_slv_result_t slv_ctl_result,
 
-    output ctl_tseq_cmd_t tseq_line_cmd,
-    output logic          slv_busy,
-    output logic          tseq_busy,
-    output logic          slv_done_event,
-    output logic          slv_failed_event,
-    output logic          tseq_done_event,
-    output logic          tseq_failed_event
+    output logic                      slv_busy,
+    output logic                      slv_done_event,
+    output logic                      slv_failed_event,
+    output logic                      job_end,
+    output logic                      job_ok,
+    output logic [CorDelay0Width-1:0] slv_delay
 );
 
   typedef struct packed {
@@ -63,48 +59,38 @@ module gmb_ctl_slv
     logic [SlvExpWidth-1:0]    pivot_exp;
   } job_cfg_t;
 
-  logic            [     ApbDataWidth-1:0] wdata;
-  logic                                    strobe_full;
-  logic                                    hold;
-  logic                                    access_write_unused;
+  logic            [ApbDataWidth-1:0] wdata;
+  logic                               strobe_full;
+  logic                               hold;
+  logic                               access_write_unused;
 
   // Job registers
-  job_cfg_t                                cfg_q;
-  logic            [     ApbDataWidth-1:0] cfg0_word;
-  logic            [     ApbDataWidth-1:0] cfg1_word;
-  logic            [     ApbDataWidth-1:0] exp0_word;
-  logic            [     ApbDataWidth-1:0] exp1_word;
-  logic            [     ApbDataWidth-1:0] cfg0_new;
-  logic            [     ApbDataWidth-1:0] cfg1_new;
-  logic            [     ApbDataWidth-1:0] exp0_new;
-  logic            [     ApbDataWidth-1:0] exp1_new;
-  logic                                    cfg0_in_range;
-  logic                                    cfg1_in_range;
+  job_cfg_t                           cfg_q;
+  logic            [ApbDataWidth-1:0] cfg0_word;
+  logic            [ApbDataWidth-1:0] cfg1_word;
+  logic            [ApbDataWidth-1:0] exp0_word;
+  logic            [ApbDataWidth-1:0] exp1_word;
+  logic            [ApbDataWidth-1:0] cfg0_new;
+  logic            [ApbDataWidth-1:0] cfg1_new;
+  logic            [ApbDataWidth-1:0] exp0_new;
+  logic            [ApbDataWidth-1:0] exp1_new;
+  logic                               cfg0_in_range;
+  logic                               cfg1_in_range;
 
   // Job in flight
-  logic                                    cmd_job_start;
-  logic                                    job_start;
-  logic                                    offer_q;
-  logic                                    queued_q;
-  logic                                    aborted_q;
-  logic                                    job_taken;
+  logic                               cmd_job_start;
+  logic                               job_start;
+  logic                               offer_q;
+  logic                               queued_q;
+  logic                               aborted_q;
+  logic                               job_taken;
 
   // Results
-  gmb_slv_result_t                         result_q;
-  logic                                    done_q;
-  logic                                    refused_q;
-  gmb_slv_result_t                         result_kept;
-  logic            [     ApbDataWidth-1:0] status_word;
-
-  // Training sequence
-  logic            [      OffsetWidth-1:0] adjust_q;
-  logic                                    tseq_start;
-  ctl_tseq_cmd_t                           tseq_cmd;
-  logic                                    tseq_done;
-  logic                                    tseq_failed;
-  ctl_tseq_step_e                          tseq_step;
-  logic            [TseqRestartsWidth-1:0] tseq_restarts;
-  logic            [     ApbDataWidth-1:0] tseq_status_word;
+  gmb_slv_result_t                    result_q;
+  logic                               done_q;
+  logic                               refused_q;
+  gmb_slv_result_t                    result_kept;
+  logic            [ApbDataWidth-1:0] status_word;
 
   assign access_write_unused = apb_reg_access.write;
   assign wdata = apb_reg_access.wdata;
@@ -144,14 +130,10 @@ module gmb_ctl_slv
       unique case (apb_reg_access.reg_offset)
         RegSlvCfg0: slv_refused = !cfg0_in_range || hold;
         RegSlvCfg1: slv_refused = !cfg1_in_range || hold;
-        RegSlvExp0, RegSlvExp1, RegTseqCfg: slv_refused = hold;
+        RegSlvExp0, RegSlvExp1: slv_refused = hold;
         RegSlvCmd:
         slv_refused = !strobe_full || (wdata[SlvCmdStartBit] && (hold || bank_pending || cor_busy));
-        RegTseqCmd:
-        slv_refused = !strobe_full || (wdata[TseqCmdStartBit] &&
-            (hold || bank_pending || offset_pending || cor_busy || !line_enable));
-        RegSlvStatus, RegSlvDelay, RegSlvMse, RegSlvFailed, RegSlvResidual, RegSlvScale,
-            RegTseqStatus:
+        RegSlvStatus, RegSlvDelay, RegSlvMse, RegSlvFailed, RegSlvResidual, RegSlvScale:
         slv_refused = 1'b1;
         default: slv_refused = 1'b0;
       endcase
@@ -202,20 +184,12 @@ module gmb_ctl_slv
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adjust_q <= '0;
-    end else if (write_accept && (apb_reg_access.reg_offset == RegTseqCfg)) begin
-      adjust_q <= OffsetWidth'(strobe_merge(ApbDataWidth'(adjust_q), wdata, apb_reg_access.strb));
-    end
-  end
-
   // Job offer
   // A soft reset withdraws an offer that the solver has not taken. Once taken,
   // the job is aborted by the soft reset pulse and still ends with a done.
   assign cmd_job_start = write_accept && (apb_reg_access.reg_offset == RegSlvCmd) &&
       wdata[SlvCmdStartBit];
-  assign job_start = cmd_job_start || (tseq_cmd.job_start && !soft_reset_accept);
+  assign job_start = cmd_job_start || (tseq_job_start && !soft_reset_accept);
   assign job_taken = offer_q && slv_line_job_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,51 +287,10 @@ module gmb_ctl_slv
     status_word[SlvStatusRefusedBit] = refused_q;
   end
 
-  // Training sequence
-  assign tseq_start = write_accept && (apb_reg_access.reg_offset == RegTseqCmd) &&
-      wdata[TseqCmdStartBit];
-
-  gmb_ctl_tseq u_tseq (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .start            (tseq_start),
-      .cancel           (soft_reset_accept),
-      .adjust           (adjust_q),
-      .line_locked      (line_locked),
-      .cor_ctl_done     (cor_ctl_done),
-      .cor_ctl_saturated(cor_ctl_saturated),
-      .job_end          (slv_line_done || (job_taken && slv_line_job_refused)),
-      .job_ok           (slv_line_done && !aborted_q && (slv_ctl_result.status == SLV_OK)),
-      .job_delay        (slv_ctl_result.delay),
-      .bank_pending     (bank_pending),
-      .offset_pending   (offset_pending),
-      .tseq_cmd         (tseq_cmd),
-      .tseq_busy        (tseq_busy),
-      .tseq_done        (tseq_done),
-      .tseq_failed      (tseq_failed),
-      .tseq_step        (tseq_step),
-      .tseq_restarts    (tseq_restarts),
-      .tseq_done_event  (tseq_done_event),
-      .tseq_failed_event(tseq_failed_event)
-  );
-
-  // A command that leaves in the cycle of an accepted soft reset is dropped,
-  // because the sequence it belongs to ends in that cycle.
-  always_comb begin
-    tseq_line_cmd             = tseq_cmd;
-    tseq_line_cmd.cor_start   = tseq_cmd.cor_start && !soft_reset_accept;
-    tseq_line_cmd.job_start   = tseq_cmd.job_start && !soft_reset_accept;
-    tseq_line_cmd.bank_switch = tseq_cmd.bank_switch && !soft_reset_accept;
-  end
-
-  always_comb begin
-    tseq_status_word                                           = '0;
-    tseq_status_word[TseqStatusBusyBit]                        = tseq_busy;
-    tseq_status_word[TseqStatusDoneBit]                        = tseq_done;
-    tseq_status_word[TseqStatusFailedBit]                      = tseq_failed;
-    tseq_status_word[TseqStatusStepLow+:$bits(tseq_step)]      = tseq_step;
-    tseq_status_word[TseqStatusRestartsLow+:TseqRestartsWidth] = tseq_restarts;
-  end
+  // Job end as the training sequencer sees it
+  assign job_end = slv_line_done || (job_taken && slv_line_job_refused);
+  assign job_ok = slv_line_done && !aborted_q && (slv_ctl_result.status == SLV_OK);
+  assign slv_delay = CorDelay0Width'(result_q.delay);
 
   // Read data
   always_comb begin
@@ -374,8 +307,6 @@ module gmb_ctl_slv
       RegSlvFailed: slv_rdata = result_q.failed;
       RegSlvResidual: slv_rdata = result_q.residual;
       RegSlvScale: slv_rdata = ApbDataWidth'(signed'(result_q.tap_scale));
-      RegTseqCfg: slv_rdata = ApbDataWidth'(adjust_q);
-      RegTseqStatus: slv_rdata = tseq_status_word;
       default: slv_rdata = '0;
     endcase
   end

@@ -20,6 +20,7 @@ module gmb_ctl_tbl
     input  ctl_tbl_access_t                 apb_tbl_access,
     input  logic                            apb_tbl_valid,
     input  ctl_line_state_t [NUM_LINES-1:0] line_tbl_state,
+    input  logic            [NUM_LINES-1:0] teq_ctl_line_busy,
     output logic                            tbl_apb_ready,
     output ctl_reg_rsp_t                    tbl_apb_rsp,
 
@@ -53,11 +54,14 @@ module gmb_ctl_tbl
   typedef enum logic [1:0] {
     TBL_IDLE,
     TBL_WAIT,
-    TBL_DONE
+    TBL_DONE,
+    TBL_HOLD
   } tbl_state_e;
 
   tbl_state_e                              tbl_state_q;
   ctl_line_state_t                         line_state;
+  logic                                    line_teq_busy;
+  logic                                    teq_hold;
   logic                                    table_access;
   logic                                    strobe_full;
   logic                                    write_refused;
@@ -89,9 +93,11 @@ module gmb_ctl_tbl
   // Line state of the access
   always_comb begin
     line_state = '0;
+    line_teq_busy = 1'b0;
     for (int line = 0; line < NUM_LINES; line++) begin
       if (apb_tbl_access.line == LineWidth'(line)) begin
         line_state = line_tbl_state[line];
+        line_teq_busy = teq_ctl_line_busy[line];
       end
     end
   end
@@ -131,7 +137,14 @@ module gmb_ctl_tbl
       (apb_tbl_access.write ? !apb_tbl_access.coef_word1 : apb_tbl_access.coef_word1);
   assign immediate = table_access && (tbl_state_q == TBL_IDLE) &&
       (local_access || (apb_tbl_access.write && write_refused));
-  assign issue = table_access && (tbl_state_q == TBL_IDLE) && !immediate;
+
+  // A disabled line's samples still in the TEQ read its banks, so a bank
+  // write waits for them here. The line takes no new samples, so the wait
+  // ends within the TEQ's latency.
+  assign teq_hold = (apb_tbl_access.table_sel == TBL_TEQ) && apb_tbl_access.write &&
+      !line_state.enable && line_teq_busy;
+  assign issue = table_access && !teq_hold &&
+      (((tbl_state_q == TBL_IDLE) && !immediate) || (tbl_state_q == TBL_HOLD));
 
   // Acknowledge of the table in use
   always_comb begin
@@ -193,7 +206,14 @@ module gmb_ctl_tbl
       tbl_state_q <= TBL_IDLE;
     end else begin
       unique case (tbl_state_q)
-        TBL_IDLE: if (issue) tbl_state_q <= TBL_WAIT;
+        TBL_IDLE: begin
+          if (issue) begin
+            tbl_state_q <= TBL_WAIT;
+          end else if (table_access && !immediate) begin
+            tbl_state_q <= TBL_HOLD;
+          end
+        end
+        TBL_HOLD: if (issue) tbl_state_q <= TBL_WAIT;
         TBL_WAIT: if (ack_taken) tbl_state_q <= TBL_DONE;
         TBL_DONE: if (table_access) tbl_state_q <= TBL_IDLE;
         default:  tbl_state_q <= TBL_IDLE;

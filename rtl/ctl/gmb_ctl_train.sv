@@ -22,12 +22,15 @@ module gmb_ctl_train
     output logic                               train_refused,
     output logic            [ApbDataWidth-1:0] train_rdata,
 
-    input gmb_feq_line_status_t feq_ctl_status,
-    input logic                 cor_ctl_busy,
-    input logic                 cor_ctl_done,
-    input logic                 cor_ctl_saturated,
-    input logic                 slv_ctl_busy,
-    input logic                 tseq_cor_start,
+    input gmb_feq_line_status_t                  feq_ctl_status,
+    input logic                                  cor_ctl_busy,
+    input logic                                  cor_ctl_done,
+    input logic                                  cor_ctl_saturated,
+    input logic                                  slv_ctl_busy,
+    input logic                                  tseq_late,
+    input logic                                  tseq_cor_start,
+    input logic                                  tseq_train_start,
+    input logic                 [EpochWidth-1:0] tseq_train_epoch,
 
     output gmb_feq_line_cfg_t ctl_feq_cfg,
     output gmb_feq_line_cmd_t ctl_feq_cmd,
@@ -85,8 +88,8 @@ module gmb_ctl_train
   assign cmd_epower_start = wdata[CmdEpowerStartBit];
 
   assign cmd_conflict = !cmd_soft_reset &&
-      ((cmd_train_start && (cmd_epower_start || train_busy || epower_busy)) ||
-       (cmd_epower_start && (epower_busy || train_busy)));
+      ((cmd_train_start && (cmd_epower_start || train_busy || epower_busy || tseq_late)) ||
+       (cmd_epower_start && (epower_busy || train_busy || tseq_late)));
 
   // Correlator configuration after the byte strobes
   assign cor_cfg0_word = (ApbDataWidth'(cor_cfg_q.taps) << CorCfgTapsLow) |
@@ -111,7 +114,8 @@ module gmb_ctl_train
     if (write_request) begin
       unique case (apb_reg_access.reg_offset)
         RegCmd: train_refused = cmd_conflict;
-        RegFeqTrain, RegFeqScale: train_refused = train_busy;
+        RegFeqTrain: train_refused = train_busy || tseq_late;
+        RegFeqScale: train_refused = train_busy;
         RegFeqEpower: train_refused = epower_busy;
         RegCorCfg0: train_refused = !cor_cfg0_in_range || cor_busy;
         RegCorCfg1: train_refused = cor_busy;
@@ -123,7 +127,8 @@ module gmb_ctl_train
   end
 
   // Accepted commands
-  assign train_start_accept = write_accept && cmd_write && !cmd_soft_reset && cmd_train_start;
+  assign train_start_accept = (write_accept && cmd_write && !cmd_soft_reset && cmd_train_start) ||
+      tseq_train_start;
   assign epower_start_accept = write_accept && cmd_write && !cmd_soft_reset && cmd_epower_start;
   assign cor_start_accept = (write_accept && (apb_reg_access.reg_offset == RegCorCmd) &&
       wdata[CorCmdStartBit]) || tseq_cor_start;
@@ -138,29 +143,36 @@ module gmb_ctl_train
   assign feq_train_status_word = (ApbDataWidth'(feq_ctl_status.train_symbols) << FeqTrainSymbolsLow) |
       ApbDataWidth'(feq_ctl_status.zero_count);
 
+  // The sequencer's epoch goes last, although a FEQ_TRAIN write can never
+  // meet it because the write is refused while the sequence runs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       feq_cfg_q <= '0;
-    end else if (write_accept) begin
-      unique case (apb_reg_access.reg_offset)
-        RegFeqAdapt:
-        feq_cfg_q.step <= FeqStepWidth'(strobe_merge(
-            ApbDataWidth'(feq_cfg_q.step), wdata, apb_reg_access.strb
-        ));
-        RegFeqEpower:
-        feq_cfg_q.epower_log2 <= FeqEpowerLog2Width'(strobe_merge(
-            ApbDataWidth'(feq_cfg_q.epower_log2), wdata, apb_reg_access.strb
-        ));
-        RegFeqTrain: begin
-          feq_cfg_q.train_log2  <= FeqTrainLog2Width'(feq_train_merged);
-          feq_cfg_q.train_epoch <= EpochWidth'(feq_train_merged >> FeqTrainEpochLow);
-        end
-        RegFeqScale: begin
-          feq_cfg_q.scale_mant <= FeqScaleMantWidth'(feq_scale_merged);
-          feq_cfg_q.scale_exp  <= FeqScaleExpWidth'(feq_scale_merged >> FeqScaleExpLow);
-        end
-        default: feq_cfg_q <= feq_cfg_q;
-      endcase
+    end else begin
+      if (write_accept) begin
+        unique case (apb_reg_access.reg_offset)
+          RegFeqAdapt:
+          feq_cfg_q.step <= FeqStepWidth'(strobe_merge(
+              ApbDataWidth'(feq_cfg_q.step), wdata, apb_reg_access.strb
+          ));
+          RegFeqEpower:
+          feq_cfg_q.epower_log2 <= FeqEpowerLog2Width'(strobe_merge(
+              ApbDataWidth'(feq_cfg_q.epower_log2), wdata, apb_reg_access.strb
+          ));
+          RegFeqTrain: begin
+            feq_cfg_q.train_log2  <= FeqTrainLog2Width'(feq_train_merged);
+            feq_cfg_q.train_epoch <= EpochWidth'(feq_train_merged >> FeqTrainEpochLow);
+          end
+          RegFeqScale: begin
+            feq_cfg_q.scale_mant <= FeqScaleMantWidth'(feq_scale_merged);
+            feq_cfg_q.scale_exp  <= FeqScaleExpWidth'(feq_scale_merged >> FeqScaleExpLow);
+          end
+          default: ;
+        endcase
+      end
+      if (tseq_train_start) begin
+        feq_cfg_q.train_epoch <= tseq_train_epoch;
+      end
     end
   end
 

@@ -28,6 +28,7 @@ module gmb_teq
     output logic                          teq_buf_valid,
     output gmb_teq_beat_t                 teq_buf_beat,
     output logic          [NUM_LINES-1:0] teq_ctl_bank_done,
+    output logic          [NUM_LINES-1:0] teq_ctl_line_busy,
 
     input  logic         ctl_teq_tbl_valid,
     input  gmb_tbl_req_t ctl_tbl_req,
@@ -261,8 +262,9 @@ module gmb_teq
   assign stage_line_unused = ^slv_teq_tap_line;
 
   gmb_teq_coef #(
-      .NUM_LINES(NUM_LINES),
-      .MULTS    (MULTS)
+      .NUM_LINES   (NUM_LINES),
+      .MULTS       (MULTS),
+      .DRAIN_CYCLES(Latency)
   ) u_coef (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -276,6 +278,9 @@ module gmb_teq
       .commit_valid     (commit_take),
       .commit_line      (commit_line),
       .commit_bank      (commit_bank),
+      .beat_valid       (tim_teq_valid),
+      .beat_line        (beat_line),
+      .line_busy        (teq_ctl_line_busy),
       .mac_coef_line    (job_line_q),
       .mac_coef_bank    (issue_bank),
       .mac_coef_group   (issue_group),

@@ -5,6 +5,7 @@ module gmb_teq_coef
 #(
     parameter  int unsigned NUM_LINES      = 1,
     parameter  int unsigned MULTS          = 8,
+    parameter  int unsigned DRAIN_CYCLES   = 18,
     localparam int unsigned LineIndexWidth = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1,
     localparam int unsigned Groups         = TeqTapsMax / MULTS,
     localparam int unsigned GroupWidth     = (Groups > 1) ? $clog2(Groups) : 1
@@ -24,6 +25,10 @@ module gmb_teq_coef
     input logic [LineIndexWidth-1:0] commit_line,
     input logic                      commit_bank,
 
+    input  logic                      beat_valid,
+    input  logic [LineIndexWidth-1:0] beat_line,
+    output logic [     NUM_LINES-1:0] line_busy,
+
     input  logic [LineIndexWidth-1:0]                   mac_coef_line,
     input  logic                                        mac_coef_bank,
     input  logic [    GroupWidth-1:0]                   mac_coef_group,
@@ -32,13 +37,14 @@ module gmb_teq_coef
 
   localparam int unsigned Banks = 2;
   localparam int unsigned MultIndexWidth = $clog2(MULTS);
+  localparam int unsigned DrainWidth = $clog2(DRAIN_CYCLES + 1);
 
   typedef logic [TeqCoefWidth-1:0] coef_t;
 
   // Taps are stored as group and multiplier, so the datapath picks a whole
   // group without index arithmetic.
-  coef_t                      coef_q        [NUM_LINES][Banks] [Groups][MULTS];
-  coef_t                      stage_q       [   Groups][MULTS];
+  coef_t                      coef_q        [NUM_LINES] [Banks] [Groups][MULTS];
+  coef_t                      stage_q       [   Groups] [MULTS];
 
   logic  [LineIndexWidth-1:0] read_line;
   logic                       table_serve;
@@ -51,6 +57,7 @@ module gmb_teq_coef
   coef_t                      table_word;
   logic                       table_ack_q;
   coef_t                      table_rdata_q;
+  logic  [    DrainWidth-1:0] drain_q       [NUM_LINES];
 
   // Table decode
   // Control holds the request until the acknowledge, so a request is served
@@ -133,6 +140,31 @@ module gmb_teq_coef
   end
 
   assign teq_ctl_tbl_ack = table_ack_q;
+
+  // Beats in flight per line
+  // A beat of the line is in the pipeline for DRAIN_CYCLES after it arrives,
+  // and control holds a bank write of a disabled line until none is left.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < NUM_LINES; l++) begin
+        drain_q[l] <= '0;
+      end
+    end else begin
+      for (int l = 0; l < NUM_LINES; l++) begin
+        if (beat_valid && (beat_line == LineIndexWidth'(l))) begin
+          drain_q[l] <= DrainWidth'(DRAIN_CYCLES);
+        end else if (drain_q[l] != '0) begin
+          drain_q[l] <= drain_q[l] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NUM_LINES; l++) begin
+      line_busy[l] = (drain_q[l] != '0);
+    end
+  end
 
   // Datapath read
   assign read_line = (NUM_LINES > 1) ? mac_coef_line : '0;

@@ -90,6 +90,7 @@ module gmb_eq_core
   logic                                                             teq_buf_valid;
   gmb_teq_beat_t                                                    teq_buf_beat;
   logic                 [        NUM_LINES-1:0]                     teq_ctl_bank_done;
+  logic                 [        NUM_LINES-1:0]                     teq_ctl_line_busy;
 
   // Buffer to FEQ and control
   logic                                                             buf_feq_desc_valid;
@@ -161,6 +162,7 @@ module gmb_eq_core
   logic                 [        NUM_LINES-1:0][     VcxoWidth-1:0] trk_ctl_vcxo_word;
   logic                 [        NUM_LINES-1:0]                     trk_ctl_vcxo_update;
   logic                 [        NUM_LINES-1:0]                     trk_ctl_lock;
+  logic                 [        NUM_LINES-1:0][      SeqWidth-1:0] trk_ctl_lock_seq;
   logic                 [        NUM_LINES-1:0]                     trk_ctl_lock_lost;
 
   // Registers
@@ -247,6 +249,7 @@ module gmb_eq_core
       .teq_buf_valid      (teq_buf_valid),
       .teq_buf_beat       (teq_buf_beat),
       .teq_ctl_bank_done  (teq_ctl_bank_done),
+      .teq_ctl_line_busy  (teq_ctl_line_busy),
       .ctl_teq_tbl_valid  (ctl_teq_tbl_valid),
       .ctl_tbl_req        (ctl_tbl_req),
       .teq_ctl_tbl_ack    (teq_ctl_tbl_ack),
@@ -371,6 +374,7 @@ module gmb_eq_core
       .trk_ctl_vcxo_word  (trk_ctl_vcxo_word),
       .trk_ctl_vcxo_update(trk_ctl_vcxo_update),
       .trk_ctl_lock       (trk_ctl_lock),
+      .trk_ctl_lock_seq   (trk_ctl_lock_seq),
       .trk_ctl_lock_lost  (trk_ctl_lock_lost)
   );
 
@@ -479,6 +483,7 @@ module gmb_eq_core
       .tim_ctl_status      (tim_ctl_status),
       .tim_ctl_event       (tim_ctl_event),
       .teq_ctl_bank_done   (teq_ctl_bank_done),
+      .teq_ctl_line_busy   (teq_ctl_line_busy),
       .buf_ctl_event       (buf_ctl_event),
       .buf_ctl_ref_pending (buf_ctl_ref_pending),
       .buf_ctl_ref_count   (buf_ctl_ref_count),
@@ -538,6 +543,7 @@ module gmb_eq_core
       .trk_ctl_vcxo_word   (trk_ctl_vcxo_word),
       .trk_ctl_vcxo_update (trk_ctl_vcxo_update),
       .trk_ctl_lock        (trk_ctl_lock),
+      .trk_ctl_lock_seq    (trk_ctl_lock_seq),
       .trk_ctl_lock_lost   (trk_ctl_lock_lost),
       .vcxo_word           (vcxo_word),
       .vcxo_update         (vcxo_update),

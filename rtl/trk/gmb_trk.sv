@@ -33,6 +33,7 @@ module gmb_trk
     output logic [NUM_LINES-1:0][ VcxoWidth-1:0] trk_ctl_vcxo_word,
     output logic [NUM_LINES-1:0]                 trk_ctl_vcxo_update,
     output logic [NUM_LINES-1:0]                 trk_ctl_lock,
+    output logic [NUM_LINES-1:0][  SeqWidth-1:0] trk_ctl_lock_seq,
     output logic [NUM_LINES-1:0]                 trk_ctl_lock_lost
 );
 
@@ -321,6 +322,7 @@ module gmb_trk
       .trk_ctl_vcxo_word  (trk_ctl_vcxo_word),
       .trk_ctl_vcxo_update(trk_ctl_vcxo_update),
       .trk_ctl_lock       (trk_ctl_lock),
+      .trk_ctl_lock_seq   (trk_ctl_lock_seq),
       .trk_ctl_lock_lost  (trk_ctl_lock_lost)
   );
 

@@ -48,6 +48,7 @@ module gmb_trk_loop
     output logic [NUM_LINES-1:0][ VcxoWidth-1:0] trk_ctl_vcxo_word,
     output logic [NUM_LINES-1:0]                 trk_ctl_vcxo_update,
     output logic [NUM_LINES-1:0]                 trk_ctl_lock,
+    output logic [NUM_LINES-1:0][  SeqWidth-1:0] trk_ctl_lock_seq,
     output logic [NUM_LINES-1:0]                 trk_ctl_lock_lost
 );
 
@@ -713,6 +714,7 @@ module gmb_trk_loop
         period_seq_q[line] <= '0;
         period_move_q[line] <= '0;
         request_seq_q[line] <= '0;
+        trk_ctl_lock_seq[line] <= '0;
       end
       active_q            <= '0;
       slip_pending_q      <= '0;
@@ -752,6 +754,9 @@ module gmb_trk_loop
         line_q[work_line_q&LineMask] <= work_q;
         trk_ctl_vcxo_update[work_line_q&LineMask] <= 1'b1;
         trk_ctl_lock[work_line_q&LineMask] <= work_lock_q;
+        if (work_lock_q) begin
+          trk_ctl_lock_seq[work_line_q&LineMask] <= work_seq_q;
+        end
         trk_ctl_lock_lost[work_line_q&LineMask] <= work_lock_lost_q;
         if (work_slip_q || work_stuff_q) begin
           request_seq_q[work_line_q&LineMask] <= work_seq_q + RequestApplyDistance;

@@ -10,8 +10,8 @@ mode prove
 abc pdr
 
 [script]
-lines1: read_slang -G NUM_LINES=1 --top gmb_ctl_apb_formal gmb_pkg.sv gmb_slv_pkg.sv gmb_trk_pkg.sv gmb_ctl_pkg.sv gmb_ctl_counter.sv gmb_ctl_irq.sv gmb_ctl_pending.sv gmb_ctl_train.sv gmb_ctl_tseq.sv gmb_ctl_slv.sv gmb_ctl_slv_port.sv gmb_ctl_apb.sv gmb_ctl_line.sv gmb_ctl_global.sv gmb_ctl_tbl.sv gmb_ctl_rec.sv gmb_ctl.sv gmb_ctl_apb_formal.sv
-lines2: read_slang -G NUM_LINES=2 --top gmb_ctl_apb_formal gmb_pkg.sv gmb_slv_pkg.sv gmb_trk_pkg.sv gmb_ctl_pkg.sv gmb_ctl_counter.sv gmb_ctl_irq.sv gmb_ctl_pending.sv gmb_ctl_train.sv gmb_ctl_tseq.sv gmb_ctl_slv.sv gmb_ctl_slv_port.sv gmb_ctl_apb.sv gmb_ctl_line.sv gmb_ctl_global.sv gmb_ctl_tbl.sv gmb_ctl_rec.sv gmb_ctl.sv gmb_ctl_apb_formal.sv
+lines1: read_slang -G NUM_LINES=1 --top gmb_ctl_apb_formal gmb_pkg.sv gmb_slv_pkg.sv gmb_trk_pkg.sv gmb_ctl_pkg.sv gmb_ctl_counter.sv gmb_ctl_irq.sv gmb_ctl_pending.sv gmb_ctl_train.sv gmb_ctl_tseq.sv gmb_ctl_seq.sv gmb_ctl_slv.sv gmb_ctl_slv_port.sv gmb_ctl_apb.sv gmb_ctl_line.sv gmb_ctl_global.sv gmb_ctl_tbl.sv gmb_ctl_rec.sv gmb_ctl.sv gmb_ctl_apb_formal.sv
+lines2: read_slang -G NUM_LINES=2 --top gmb_ctl_apb_formal gmb_pkg.sv gmb_slv_pkg.sv gmb_trk_pkg.sv gmb_ctl_pkg.sv gmb_ctl_counter.sv gmb_ctl_irq.sv gmb_ctl_pending.sv gmb_ctl_train.sv gmb_ctl_tseq.sv gmb_ctl_seq.sv gmb_ctl_slv.sv gmb_ctl_slv_port.sv gmb_ctl_apb.sv gmb_ctl_line.sv gmb_ctl_global.sv gmb_ctl_tbl.sv gmb_ctl_rec.sv gmb_ctl.sv gmb_ctl_apb_formal.sv
 prep -top gmb_ctl_apb_formal
 
 [files]
@@ -24,6 +24,7 @@ prep -top gmb_ctl_apb_formal
 ../../../rtl/ctl/gmb_ctl_pending.sv
 ../../../rtl/ctl/gmb_ctl_train.sv
 ../../../rtl/ctl/gmb_ctl_tseq.sv
+../../../rtl/ctl/gmb_ctl_seq.sv
 ../../../rtl/ctl/gmb_ctl_slv.sv
 ../../../rtl/ctl/gmb_ctl_slv_port.sv
 ../../../rtl/ctl/gmb_ctl_apb.sv
