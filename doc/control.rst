@@ -27,9 +27,12 @@ The unit is split into small modules:
        correlation job registers, with their refusals and busy flags
    * - ``gmb_ctl_slv``
      - one line's solver job and result registers, its job offer and busy
-       flag, and the training sequencer's registers
+       flag
+   * - ``gmb_ctl_seq``
+     - one line's training sequencer registers, the start refusals and the
+       per-step interrupts
    * - ``gmb_ctl_tseq``
-     - one line's TEQ training sequencer
+     - one line's training sequencer state machine
    * - ``gmb_ctl_slv_port``
      - the solver job port shared by the lines
    * - ``gmb_ctl_global``
@@ -265,7 +268,16 @@ write is refused with ``pslverr`` in its first access cycle when:
      - ``pstrb`` not 4'b1111
 
 Reads are never refused. A legal access registers ``ctl_tbl_req`` and the one
-``ctl_X_tbl_valid``, and holds both until the unit's ack. The read data is
+``ctl_X_tbl_valid``, and holds both until the unit's ack.
+
+A ``teq`` write to a line whose ENABLE is clear waits in a hold state while
+``teq_ctl_line_busy`` of that line is set, and is sent once it clears. The
+TEQ raises that flag for its pipeline latency (18 cycles in the CPE, 13 in the
+line card) after each beat of the line, so the wait ends at most one latency
+after the line's last beat. Without the hold, a write right after a disable
+could change a tap while the line's last samples still read the bank, and
+those samples would leave filtered by half of each bank. Reads and refused
+writes never wait. The read data is
 formatted into the APB word in the ack cycle: 18-bit values (TEQ taps, FEQ
 gains, FEQ real mantissa) are sign-extended, and the reference, loading,
 accumulator and correlation low words are passed as they are.
@@ -385,45 +397,88 @@ second copy per line would never be used.
 Training sequencer
 ------------------
 
-``gmb_ctl_tseq`` runs one line's sequence as a small state machine. Its
-commands leave as one-cycle pulses from flops and enter the line block like
-firmware's own commands, so they set the same pending flags.
+``gmb_ctl_tseq`` runs one line's sequence as a small state machine, and
+``gmb_ctl_seq`` around it holds ``TSEQ_CFG``, ``TSEQ_DATA`` and the per-step
+status and enable registers and decides whether a start is taken. The start
+write carries FIRST and LAST, which we store with the start. Each step then
+goes through the same two states:
 
 .. list-table::
    :header-rows: 1
 
    * - State
-     - Leaves when
-     - Command on leaving
-   * - idle
-     - an accepted ``TSEQ_CMD.START``
-     - none
-   * - lock
-     - the line is locked
-     - correlation start
-   * - correlate
-     - ``cor_ctl_done``, outside the guard cycles
-     - none (a correlation start on each loss of lock while waiting)
+     - What happens
+   * - issue
+     - one cycle, in which the step's command is driven combinationally into
+       the line block, exactly where an accepted firmware write of that cycle
+       would go
+   * - wait
+     - the step waits for its outcome (lock, ``cor_ctl_done``, the job's end,
+       BANK_PENDING and OFFSET_PENDING clear, TRAIN_AVERAGED,
+       ``train_done``, ``frame_applied``)
    * - check
-     - one cycle later, to fail if ``cor_ctl_saturated`` is set
-     - solver job start
-   * - solve
-     - the line's job ends
-     - bank switch with the offset, if RESULT is OK
-   * - switch issued
-     - one cycle later
-     - none
-   * - switch wait
-     - BANK_PENDING and OFFSET_PENDING are both clear
-     - none
+     - one cycle after ``cor_ctl_done``, to fail if ``cor_ctl_saturated`` is
+       set
+   * - swap wait
+     - DATA with SWAP only, until ``feq_ctl_load_swapped``
+
+When a step ends we either finish (the step was LAST) or go to the issue state
+of the next one, so every command leaves one cycle after the step before it
+ended. Driving the commands from the issue state rather than from a flop means
+that our own pending flags are already up in the first wait cycle, and the
+wait for BANK_PENDING and OFFSET_PENDING to clear cannot end early. SWITCH
+reads ``SLV_DELAY`` from the result register, which the job's end has loaded
+by then, so a SWITCH run alone uses the last job's delay with no extra path.
+
+The commands reach the rest of control as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Command
+     - Taken by
+   * - CORRELATE
+     - ``cor_start``
+     - ``gmb_ctl_train``, like ``COR_CMD.START``
+   * - SOLVE
+     - ``job_start``
+     - ``gmb_ctl_slv``, like ``SLV_CMD.START``
+   * - SWITCH
+     - ``bank_switch`` with ``offset``
+     - the line, as ``bank_switch`` and ``offset_load`` in one
+       ``ctl_line_cmd``
+   * - AVERAGE
+     - ``train_start`` with ``train_epoch``
+     - ``gmb_ctl_train``, which loads ``FEQ_TRAIN.EPOCH`` and sends
+       ``ctl_feq_cmd.train_start``
+   * - REFERENCE
+     - ``ref_send``
+     - the line, like ``CMD.REF_SEND``
+   * - DATA
+     - ``frame_load``, then ``load_arm`` and ``adapt_set``
+     - the line's ``FRAME`` register, the ``LOAD_SWAP`` register and pulse,
+       and ``CTRL.ADAPT``
+
+``load_arm`` and ``adapt_set`` are not issue-state commands. They are driven
+in the cycle of the event they answer (``frame_applied`` or
+``feq_ctl_load_swapped``), so the registers change on the same edge as the
+interrupt status bit of that event. The loading swap target is the line's
+``tim_ctl_status.seq`` in the ``frame_applied`` cycle, which the timing stage
+has already moved to the new period.
 
 A correlator done pulse within four cycles of a correlation start is ignored,
-because it can only belong to the job that the start replaced. The bank switch
-and offset share one pulse from the sequencer, which the line turns into
-``bank_switch`` and ``offset_load`` in one ``ctl_line_cmd``. The state after
-issuing waits one cycle so that our own pending flags, which rise on the
-command, are visible before we look for them to clear. Any command of the
-sequencer that meets an accepted soft reset in the same cycle is dropped.
+because it can only belong to the job that the start replaced. A soft reset
+(``cancel``) or an accepted ``CTRL`` write that clears ENABLE (``disable``)
+stops the machine in the same cycle and suppresses every command of that
+cycle. The disable also raises TSEQ_FAILED and the STEP_FAILED bit of the
+current step. Both win over a step that would end in that cycle.
+
+``tseq_late`` is set while the sequence runs with LAST at AVERAGE or later.
+The line, ``gmb_ctl_train`` and ``gmb_ctl_seq`` use it for the extra refusals
+of FRAME, LOAD_SWAP, FEQ_TRAIN and the FEQ and reference commands, so nothing
+else can change the frame, the loading or the FEQ's training while the
+sequence still has to do it.
 
 Pilot lock
 ~~~~~~~~~~
@@ -442,20 +497,27 @@ tracker's loop without a pulse:
 * any change of ENABLE and TRACK both set, compared with the cycle before.
 
 A clear wins over a set in the same cycle. The sequencer's lock input is
-``!CTRL.TRACK || flag``, so with TRACK clear the lock state lasts one cycle,
-and with TRACK set it waits for the tracker. The sequencer registers its lock
-input, and a cycle in which the input falls while it correlates sends a new
-correlation start at once and adds one to RESTARTS. Setting TRACK during a
-correlation therefore restarts it, because the flag is still clear.
+``!CTRL.TRACK || flag``, so with TRACK clear the lock step ends in its first
+wait cycle, and with TRACK set it waits for the tracker. The sequencer
+registers its lock input, and a cycle in which the input falls while it
+correlates sends a new correlation start at once and adds one to RESTARTS.
+Setting TRACK during a correlation therefore restarts it, because the flag is
+still clear.
 
-One gap remains, about events that reach the tracker later than they
-reach us. The tracker sees a soft reset or a frame change only when the tags
-of the new period arrive, so a ``trk_ctl_lock`` pulse of a symbol from before
-it can still follow our clear and set the flag again, after which the tracker
-restarts its loop without telling us. A soft reset cancels the sequence and a
-frame change is refused while the correlator runs, so only a sequence that
-waits in the lock state can be fooled this way. A lock level from the
-tracker would close it.
+The tracker sees a soft reset or a frame change only when the tags of the new
+period arrive, so it can still finish a symbol of the old loop after our clear
+and declare lock with it. We drop such a lock at the source of the confusion.
+The tracker sends the sequence number of the declaring symbol on
+``trk_ctl_lock_seq`` with every lock pulse. On a ``soft_reset`` pulse we set a
+floor to the line's current sequence number plus one, on ``frame_applied`` to
+the sequence number of the new period, and in both cases we raise a guard. A
+lock pulse is taken while the guard is up only if its sequence number is at or
+after the floor in modulo 2^16 order. The guard comes down once the line's
+sequence number is 16 periods past the floor, long after the last symbol of
+the old loop has left the tracker, so a loop that locks much later is never
+mistaken for an old one. Pilot writes and ENABLE or TRACK changes need no
+floor, because the tracker drops the loop's work in progress in the same
+cycle.
 
 Timing records and VCXO words
 -----------------------------
@@ -485,7 +547,7 @@ Checker
 ``gmb_ctl_chk`` is bound to every instance of ``gmb_ctl``. It checks the APB
 rules (``pready`` and ``pslverr`` only in the access phase, stable signals
 while waiting, register accesses in the first access cycle, every access done
-within 20 cycles of its setup phase), the table handshakes (one valid at a
+within 20 cycles of its setup phase and a TEQ bank write within 40), the table handshakes (one valid at a
 time, held with a stable request until the ack, one ack per request, within
 16 cycles), that a refused transfer raises no table valid and no command
 pulse, that every forwarded table write is legal against the state of its
@@ -496,8 +558,20 @@ accepted APB write or a tracker request of the same kind in the cycle before,
 and while TRACK is set only the tracker request will do. A pulse with both
 ``bank_switch`` and ``offset_load`` is the training sequencer's, because no
 single write can give both. The other command bits always need an accepted
-write, and a refused write may share its cycle with a tracker request or the
-sequencer's switch, which then leaves alone.
+write or the sequencer's command of the cycle before, and a refused write may
+share its cycle with a tracker request or a sequencer command, which then
+leaves alone.
+
+The checker also carries the simulation twins of the control proof (see the
+formal document, section "Control unit"). For every line it checks that a
+``SLV_CMD`` or ``TSEQ_CMD`` start is refused in every state that the interface
+specification lists, that an unblocked sequencer start is taken and runs, that
+the writes a running sequence owns are refused, and that a TEQ bank write of a
+disabled line reaches the TEQ only once the line's samples have left it. It
+also checks the sequencer's own commands: one at a time, only while it runs,
+each legal against the line's state, and no sequence left running once ENABLE
+falls. It reads the line state through ``line_view``, an array of
+``gmb_ctl`` that only the checker uses.
 
 ``gmb_ctl_slv_chk``, also bound to ``gmb_ctl``, checks the solver job port:
 no offer is refused, a line never has two jobs in the solver, an offer

@@ -907,7 +907,7 @@ A write to ``TSEQ_CMD`` with START clear has no effect. The last row makes
 sure that DATA always sees a frame change, so it cannot wait for ever.
 
 While the sequence runs, these writes of the line are refused with PSLVERR:
-``COR_CMD``, ``SLV_CMD``, ``CMD.BANK_SWITCH``, ``OFFSET``, correlation table
+``COR_CMD``, ``SLV_CMD.START``, ``CMD.BANK_SWITCH``, ``OFFSET``, correlation table
 writes, writes to the inactive TEQ bank, ``SLV_CFG0`` to ``SLV_EXP1``,
 ``TSEQ_CFG`` and ``TSEQ_DATA``. If LAST is AVERAGE or later, ``FRAME``,
 ``LOAD_SWAP``, ``FEQ_TRAIN``, ``CMD.TRAIN_START``, ``CMD.EPOWER_START`` and
@@ -1502,7 +1502,9 @@ any line (``IRQ_STATUS`` and ``TSEQ_IRQ_STATUS``) or in the global register.
 ``IRQ_LINES`` bit l is set while line l has such a bit in either of its two
 status registers. A status bit is set by its event and
 cleared by writing 1 to it. If an event and the clearing write meet in one
-cycle, the bit stays set.
+cycle, the bit stays set. Every event that a unit reports to control has a
+bit below, except a data symbol sent to the FFT engine, which is part of
+normal operation and is counted in ``SENT_COUNT`` instead.
 
 .. list-table:: Line ``IRQ_STATUS``
    :header-rows: 1
@@ -1700,6 +1702,24 @@ follows.
      - refused with PSLVERR
    * - ``FRAME`` written twice before a period start
      - the later value is used
+   * - Frame change, offset, slip or stuff, and bank switch all due at one
+       period start
+     - all apply at that start, in the order of `Symbol timing`_. The period
+       has the new N, D is formed from the new CE, and a stuff is refused if
+       the new CE plus the offset is 0
+   * - Loading swap armed when a frame change applies
+     - the swap applies at the first data symbol at or after its target, with
+       whatever frame that symbol has
+   * - ``PILOT0`` or ``PILOT1`` write and a frame change or soft reset of a
+       tracking line close together
+     - both restart the loop. The pilot write does so at once and the frame
+       change or soft reset after the update of the symbol before it, so the
+       loop runs from the later of the two restarts
+   * - Write to a tracker loop register (gains, gear lengths, lock and loss
+       rules) while the line tracks
+     - accepted. Each field takes effect at its next use, so the update in
+       work may use old values of some fields and new values of others, and
+       the next update uses the new values only
    * - Slip and bank switch in one period
      - both apply, all N kept samples use the new bank
    * - Stuff in a period with D = 0
@@ -1796,6 +1816,12 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - control
      - per line
      - the first sample of a period with a bank switch left the TEQ
+   * - ``teq_ctl_line_busy``
+     - TEQ
+     - control
+     - per line
+     - a sample of the line is in the TEQ (set for the TEQ's latency after
+       each beat of the line)
    * - ``buf_feq_desc_valid``, ``buf_feq_desc``, ``feq_buf_desc_ready``
      - buffer
      - FEQ ``gmb_feq``
@@ -1962,6 +1988,12 @@ Pulses last one cycle. ``l`` is a line index and arrays are indexed by line.
      - control
      - per line
      - lock event pulses
+   * - ``trk_ctl_lock_seq``
+     - tracker
+     - control
+     - 16 per line
+     - sequence number of the symbol that declared lock, valid with
+       ``trk_ctl_lock``
    * - ``ctl_X_tbl_valid``, ``ctl_tbl_req``
      - control
      - owner of table X

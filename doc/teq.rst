@@ -160,6 +160,17 @@ in the cycle of its own acknowledge. Reads return the tap sign-extended to
 refuses writes to a bank in use, so a write changes only a bank that no sample
 in flight uses.
 
+A line that has just been disabled still has up to one beat per latency in
+the pipeline, and those samples read the active bank, which firmware may now
+write. ``gmb_teq_coef`` therefore keeps a countdown per line, loaded with the
+latency (18 cycles in the CPE, 13 in the line card) whenever a beat of the
+line arrives, and shows it as ``teq_ctl_line_busy``. Control holds a bank
+write of a disabled line until the flag is clear. The timing stage forwards no
+beat of a disabled line, so the flag clears within one latency of the
+disable. The countdown covers the whole pipeline, although the banks are only
+read in the first ``Steps`` cycles, because the interface promises that no
+sample of the line is left in the TEQ when the write goes ahead.
+
 The solver writes its taps one per cycle into a staging copy of 32 taps
 (``slv_teq_tap_valid``, ``slv_teq_tap_index``, ``slv_teq_tap_value``) and then
 commits the copy into a line's inactive bank in one cycle

@@ -2,6 +2,7 @@
 
 module gmb_ctl_chk
   import gmb_pkg::*;
+  import gmb_ctl_pkg::ctl_line_view_t;
 #(
     parameter int unsigned NUM_LINES = 1,
     parameter int unsigned LOG2N_MAX = 14
@@ -23,6 +24,8 @@ module gmb_ctl_chk
     input gmb_line_cmd_t   [NUM_LINES-1:0] ctl_line_cmd,
     input gmb_frm_status_t [NUM_LINES-1:0] tim_ctl_status,
     input logic            [NUM_LINES-1:0] teq_ctl_bank_done,
+    input logic            [NUM_LINES-1:0] teq_ctl_line_busy,
+    input ctl_line_view_t  [NUM_LINES-1:0] line_view,
     input logic            [NUM_LINES-1:0] buf_ctl_ref_pending,
     input logic            [NUM_LINES-1:0] feq_ctl_load_bank,
     input logic            [NUM_LINES-1:0] feq_ctl_load_armed,
@@ -55,6 +58,7 @@ module gmb_ctl_chk
   localparam int unsigned TableCount = 6;
   localparam int unsigned TrkTable = 5;
   localparam int unsigned ApbWaitMax = 20;
+  localparam int unsigned TeqHoldWaitMax = 40;
   localparam int unsigned TeqBankBit = 5;
   localparam int unsigned LoadBankBit = LOG2N_MAX - 4;
   localparam logic [ApbAddrWidth-1:0] GlobalBase = 21'h10_0000;
@@ -87,6 +91,10 @@ module gmb_ctl_chk
   logic                             req_ref_pending;
   logic                             req_load_bank;
   logic                             req_load_armed;
+  logic                             teq_bank_setup;
+  logic                             sequencer_config;
+  logic            [ NUM_LINES-1:0] seq_ref_q;
+  logic            [ NUM_LINES-1:0] seq_arm_q;
 
   assign tbl_valid = {
     ctl_trk_tbl_valid,
@@ -116,6 +124,22 @@ module gmb_ctl_chk
   assign register_page = (paddr >= GlobalBase) ||
       ((paddr[LineRegionBits-1:0] >> RegPageBits) == '0);
 
+  // TEQ bank windows of a line, 0x400 to 0x4FF
+  assign teq_bank_setup = apb_setup && pwrite && (paddr < GlobalBase) &&
+      (paddr[LineRegionBits-1:RegPageBits] == (LineRegionBits - RegPageBits)'(4));
+
+
+  // The sequencer changes FRAME and CTRL.ADAPT itself, also beside a refused
+  // write
+  always_comb begin
+    sequencer_config = 1'b0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (line_view[line].tseq_cmd.frame_load || line_view[line].tseq_cmd.adapt_set) begin
+        sequencer_config = 1'b1;
+      end
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -144,7 +168,10 @@ module gmb_ctl_chk
   assert property (apb_setup && register_page |=> pready);
 
   a_bounded_wait :
-  assert property (apb_setup |-> ##[1:ApbWaitMax] pready);
+  assert property (apb_setup && !teq_bank_setup |-> ##[1:ApbWaitMax] pready);
+
+  a_teq_write_wait :
+  assert property (teq_bank_setup |-> ##[1:TeqHoldWaitMax] pready);
 
   // Table handshakes
   a_one_table :
@@ -196,18 +223,22 @@ module gmb_ctl_chk
       trk_slip_q   <= '0;
       trk_stuff_q  <= '0;
       track_q      <= '0;
+      seq_ref_q    <= '0;
+      seq_arm_q    <= '0;
     end else begin
       write_done_q <= apb_done && pwrite && !pslverr;
       trk_slip_q   <= trk_ctl_slip;
       trk_stuff_q  <= trk_ctl_stuff;
       for (int line = 0; line < NUM_LINES; line++) begin
-        track_q[line] <= ctl_line_cfg[line].track;
+        track_q[line]   <= ctl_line_cfg[line].track;
+        seq_ref_q[line] <= line_view[line].tseq_cmd.ref_send;
+        seq_arm_q[line] <= line_view[line].tseq_cmd.load_arm;
       end
     end
   end
 
   a_refused_keeps_config :
-  assert property (apb_done && pslverr && pwrite |=> $stable(ctl_line_cfg));
+  assert property (apb_done && pslverr && pwrite && !sequencer_config |=> $stable(ctl_line_cfg));
 
   // Table writes against the state of the line
   always_comb begin
@@ -254,6 +285,16 @@ module gmb_ctl_chk
   a_ref_write_legal :
   assert property ($rose(ctl_ref_tbl_valid) && ctl_tbl_req.write |-> !ref_write_illegal);
 
+  // A bank write of a disabled line waits for the line's samples to leave
+  // the TEQ
+  a_teq_write_after_drain :
+  assert property ($rose(
+      ctl_teq_tbl_valid
+  ) && ctl_tbl_req.write && !req_cfg.enable |-> !teq_ctl_line_busy[ctl_tbl_req.line]);
+
+  c_teq_write_held :
+  cover property (teq_bank_setup ##1 !pready [* 25]);
+
   // Command pulses legal when issued
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
     gmb_line_cmd_t   cmd;
@@ -269,7 +310,8 @@ module gmb_ctl_chk
     // refused write. Only the rest of the pulse needs an accepted write.
     assign sequencer_switch[line] = cmd.bank_switch && cmd.offset_load;
     assign cmd_from_write[line] = ((cmd.bank_switch || cmd.offset_load) && !sequencer_switch[line]) ||
-        cmd.ref_send || cmd.load_swap_arm || cmd.soft_reset ||
+        (cmd.ref_send && !seq_ref_q[line]) || (cmd.load_swap_arm && !seq_arm_q[line]) ||
+        cmd.soft_reset ||
         (cmd.slip && !trk_slip_q[line]) || (cmd.stuff && !trk_stuff_q[line]);
 
     // A switch is outstanding from its pulse until the TEQ reports it. A soft
@@ -338,6 +380,92 @@ module gmb_ctl_chk
     c_tracker_move :
     cover property (track_q[line] && (cmd.slip || cmd.stuff));
 
+    // Solver and sequencer starts, judged on the state of the access cycle
+    localparam logic [ApbAddrWidth-1:0] LineBase = ApbAddrWidth'(line) << LineRegionBits;
+
+    ctl_line_view_t       view;
+    logic                 reg_write;
+    logic           [7:0] reg_offset;
+    logic           [2:0] first_step;
+    logic           [2:0] last_step;
+    logic                 start_blocked;
+    logic           [7:0] seq_pulses;
+
+    assign view = line_view[line];
+    assign reg_write = apb_done && pwrite &&
+        (paddr[ApbAddrWidth-1:LineRegionBits] == LineBase[ApbAddrWidth-1:LineRegionBits]) &&
+        (paddr[LineRegionBits-1:RegPageBits] == '0);
+    assign reg_offset = paddr[7:0];
+    assign first_step = (pwdata[6:4] == 3'd0) ? 3'd1 : pwdata[6:4];
+    assign last_step = (pwdata[10:8] == 3'd0) ? 3'd4 : pwdata[10:8];
+    assign start_blocked = view.tseq_busy || view.slv_busy || view.bank_pending ||
+        view.offset_pending || view.cor_busy || !view.enable || (first_step > last_step) ||
+        ((first_step <= 3'd5) && (last_step >= 3'd5) && (view.train_busy || view.epower_busy)) ||
+        ((first_step <= 3'd6) && (last_step >= 3'd6) &&
+         (view.ref_pending || ((first_step == 3'd6) && !view.train_averaged))) ||
+        ((last_step >= 3'd5) && view.frame_pending) ||
+        ((last_step == 3'd7) && ((view.data_swap && view.load_armed) || view.data_frame_same));
+
+    a_slv_start_refused :
+    assert property (reg_write && (reg_offset == 8'h90) && pwdata[0] &&
+                     (view.slv_busy || view.tseq_busy || view.bank_pending || view.cor_busy) |->
+                     pslverr);
+
+    a_tseq_start_refused :
+    assert property (reg_write && (reg_offset == 8'hB4) && pwdata[0] && start_blocked |-> pslverr);
+
+    a_tseq_start_taken :
+    assert property (reg_write && (reg_offset == 8'hB4) && pwdata[0] && !start_blocked &&
+                     (pstrb == 4'hF) |-> !pslverr ##1 view.tseq_busy);
+
+    // Firmware keeps out of what a running sequence does
+    a_tseq_holds_firmware :
+    assert property (reg_write && view.tseq_busy &&
+                     ((reg_offset inside {8'h0C, 8'h58, 8'h80, 8'h84, 8'h88, 8'h8C, 8'hB0, 8'hBC}) ||
+                      ((reg_offset == 8'h90) && pwdata[0]) ||
+                      ((reg_offset == 8'h04) && !pwdata[0] && pwdata[3])) |-> pslverr);
+
+    a_tseq_late_holds_firmware :
+    assert property (reg_write && view.tseq_late &&
+                     ((reg_offset inside {8'h08, 8'h1C, 8'h68}) ||
+                      ((reg_offset == 8'h04) && !pwdata[0] && (pwdata[6:4] != '0))) |-> pslverr);
+
+    // Sequencer commands, one at a time and each legal when issued
+    assign seq_pulses = {
+      view.tseq_cmd.cor_start,
+      view.tseq_cmd.job_start,
+      view.tseq_cmd.bank_switch,
+      view.tseq_cmd.train_start,
+      view.tseq_cmd.ref_send,
+      view.tseq_cmd.frame_load,
+      view.tseq_cmd.load_arm,
+      view.tseq_cmd.adapt_set
+    };
+
+    a_seq_command_while_busy :
+    assert property (seq_pulses != '0 |-> view.tseq_busy && $onehot(seq_pulses));
+
+    a_seq_train_legal :
+    assert property (view.tseq_cmd.train_start |-> !view.train_busy && !view.epower_busy);
+
+    a_seq_ref_legal :
+    assert property (view.tseq_cmd.ref_send |-> !view.ref_pending && view.train_averaged);
+
+    a_seq_frame_legal :
+    assert property (view.tseq_cmd.frame_load |-> !view.frame_pending && !view.data_frame_same);
+
+    a_seq_arm_legal :
+    assert property (view.tseq_cmd.load_arm |-> !view.load_armed);
+
+    a_seq_ends_on_disable :
+    assert property ($fell(ctl_line_cfg[line].enable) |-> !view.tseq_busy);
+
+    c_seq_data_step :
+    cover property (view.tseq_cmd.frame_load);
+
+    c_seq_start_refused :
+    cover property (reg_write && (reg_offset == 8'hB4) && pwdata[0] && pslverr);
+
     c_sequencer_switch :
     cover property (sequencer_switch[line]);
   end
@@ -373,6 +501,8 @@ bind gmb_ctl gmb_ctl_chk #(
     .ctl_line_cmd       (ctl_line_cmd),
     .tim_ctl_status     (tim_ctl_status),
     .teq_ctl_bank_done  (teq_ctl_bank_done),
+    .teq_ctl_line_busy  (teq_ctl_line_busy),
+    .line_view          (line_view),
     .buf_ctl_ref_pending(buf_ctl_ref_pending),
     .feq_ctl_load_bank  (feq_ctl_load_bank),
     .feq_ctl_load_armed (feq_ctl_load_armed),
