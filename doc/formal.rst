@@ -46,7 +46,7 @@ Results
      - ``gmb_ctl``, 1 and 2 lines, log2 N up to 9
      - PDR
      - proved
-     - 14 s and 24 s
+     - 87 s and 96 s of processor time
 
 ``make formal`` runs the four sets in parallel in about 25 s on 8 cores with
 the machine busy. A set passes only if every task of it ends in PASS. A failed, undecided or
@@ -101,8 +101,9 @@ Properties
        ``pready``.
      - ``a_pready_in_access``, ``a_pslverr_with_pready``
    * - ``ctl_apb``
-     - Every transfer ends by the 20th cycle after its setup phase.
-     - ``a_bounded_wait``
+     - Every transfer ends by the 20th cycle after its setup phase, and a TEQ
+       bank write by the 40th (one line only, see below).
+     - ``a_bounded_wait``, ``a_teq_write_wait``
    * - ``ctl_apb``
      - A refused write leaves the configuration of every line unchanged
        (framer, FEQ, correlator, solver job registers and the sequencer's
@@ -115,6 +116,33 @@ Properties
        unit refused it itself.
      - ``a_refused_keeps_config``, ``a_refused_keeps_vcxo``,
        ``a_refused_no_command``, ``a_refused_not_forwarded``
+   * - ``ctl_apb``
+     - A ``SLV_CMD`` start is refused while the line's job is in flight, its
+       sequence runs, BANK_PENDING or the correlator is busy. A ``TSEQ_CMD``
+       start is refused in every state that the interface specification lists
+       for its step range (FIRST and LAST with their defaults), and taken
+       otherwise, after which the sequence runs. While a sequence runs, the
+       writes it owns are refused, and with LAST at AVERAGE or later also
+       ``FRAME``, ``LOAD_SWAP``, ``FEQ_TRAIN`` and the FEQ and reference
+       commands.
+     - ``a_slv_start_refused``, ``a_tseq_start_refused``,
+       ``a_tseq_start_taken``, ``a_tseq_holds_firmware``,
+       ``a_tseq_late_holds_firmware``
+   * - ``ctl_apb``
+     - A TEQ bank write is refused while BANK_PENDING, to the active bank of
+       an enabled line, and to the inactive bank while the line's job is in
+       flight or its sequence runs. A write to a disabled line reaches the TEQ
+       only when ``teq_ctl_line_busy`` of the line is clear.
+     - ``a_teq_write_legal``, ``a_teq_write_after_drain``
+
+The 40-cycle bound of a TEQ bank write, which a disabled line can hold while
+its samples drain, is proved at one line. At two lines the harness leaves TEQ
+bank writes out of ``a_bounded_wait`` (``HOLD_WAIT`` = 0), because with the
+bound the proof took over three minutes of processor time on a busy machine,
+and the 20-cycle bound of every other transfer is still proved there. The
+simulation twin checks the 40 cycles in every build. The ``ctl_apb`` times
+above were measured with ``sby`` on that machine at a load average of about
+40, so they are upper figures.
 
 The bound of 20 cycles is tight within one cycle. With the table units taking
 their full 16 cycles to acknowledge, the proof still holds at 19 cycles and
@@ -128,7 +156,12 @@ proof covers the FEQ, correlator, solver and sequencer as well.
 
 The solver job registers, ADJUST, the sequencer's busy flag and its commands
 have no ports on ``gmb_ctl``, so the harness reads them by hierarchical
-reference into each line block. The job registers are compared as the job
+reference, mostly through ``line_view``, the line state that ``gmb_ctl``
+keeps for the checker. The refusal properties compare each verdict with the
+rule written out from the interface specification, not with the RTL's own
+refusal signals. In the checker the TEQ bank refusals are checked on the
+forwarded request (``a_teq_write_legal``), and the proof checks the
+``pslverr`` of the first access cycle (``a_teq_write_refused``). The job registers are compared as the job
 that the line would offer, with the generation masked, because the generation
 follows the framer's status and not a register.
 
@@ -149,7 +182,10 @@ assumptions are the contracts of the neighbouring units:
   and strobes through the access phase, and starts no transfer in reset.
   Each of the eight table units acknowledges its own request once, within 16
   cycles, and any of them may set ``err``. The tracker never asks for a slip
-  and a stuff of one line in the same cycle. Its slope, VCXO words, strobes
+  and a stuff of one line in the same cycle. A line's
+  ``teq_ctl_line_busy`` rises only two cycles after the line was enabled,
+  because the timing stage forwards beats of enabled lines only, and stays
+  set for at most 18 cycles while the line is disabled. Its slope, VCXO words, strobes
   and lock events are free, as are the FEQ's and correlator's status, events
   and busy flags. The solver takes a job whenever its ready is high, refuses
   only the job that it takes in the same cycle, and signals done only for a

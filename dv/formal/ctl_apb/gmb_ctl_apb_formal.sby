@@ -11,7 +11,7 @@ abc pdr
 
 [script]
 lines1: read_slang -G NUM_LINES=1 --top gmb_ctl_apb_formal gmb_pkg.sv gmb_slv_pkg.sv gmb_trk_pkg.sv gmb_ctl_pkg.sv gmb_ctl_counter.sv gmb_ctl_irq.sv gmb_ctl_pending.sv gmb_ctl_train.sv gmb_ctl_tseq.sv gmb_ctl_seq.sv gmb_ctl_slv.sv gmb_ctl_slv_port.sv gmb_ctl_apb.sv gmb_ctl_line.sv gmb_ctl_global.sv gmb_ctl_tbl.sv gmb_ctl_rec.sv gmb_ctl.sv gmb_ctl_apb_formal.sv
-lines2: read_slang -G NUM_LINES=2 --top gmb_ctl_apb_formal gmb_pkg.sv gmb_slv_pkg.sv gmb_trk_pkg.sv gmb_ctl_pkg.sv gmb_ctl_counter.sv gmb_ctl_irq.sv gmb_ctl_pending.sv gmb_ctl_train.sv gmb_ctl_tseq.sv gmb_ctl_seq.sv gmb_ctl_slv.sv gmb_ctl_slv_port.sv gmb_ctl_apb.sv gmb_ctl_line.sv gmb_ctl_global.sv gmb_ctl_tbl.sv gmb_ctl_rec.sv gmb_ctl.sv gmb_ctl_apb_formal.sv
+lines2: read_slang -G NUM_LINES=2 -G HOLD_WAIT=0 --top gmb_ctl_apb_formal gmb_pkg.sv gmb_slv_pkg.sv gmb_trk_pkg.sv gmb_ctl_pkg.sv gmb_ctl_counter.sv gmb_ctl_irq.sv gmb_ctl_pending.sv gmb_ctl_train.sv gmb_ctl_tseq.sv gmb_ctl_seq.sv gmb_ctl_slv.sv gmb_ctl_slv_port.sv gmb_ctl_apb.sv gmb_ctl_line.sv gmb_ctl_global.sv gmb_ctl_tbl.sv gmb_ctl_rec.sv gmb_ctl.sv gmb_ctl_apb_formal.sv
 prep -top gmb_ctl_apb_formal
 
 [files]

@@ -7,7 +7,8 @@ module gmb_ctl_apb_formal
 #(
     parameter int unsigned NUM_LINES        = 1,
     parameter int unsigned LOG2N_MAX        = 9,
-    parameter int unsigned SAMPLES_PER_BEAT = 2
+    parameter int unsigned SAMPLES_PER_BEAT = 2,
+    parameter bit          HOLD_WAIT        = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +24,7 @@ module gmb_ctl_apb_formal
     input gmb_frm_status_t [NUM_LINES-1:0]               tim_ctl_status,
     input gmb_frm_event_t  [NUM_LINES-1:0]               tim_ctl_event,
     input logic            [NUM_LINES-1:0]               teq_ctl_bank_done,
+    input logic            [NUM_LINES-1:0]               teq_ctl_line_busy,
     input gmb_frm_event_t  [NUM_LINES-1:0]               buf_ctl_event,
     input logic            [NUM_LINES-1:0]               buf_ctl_ref_pending,
     input logic            [NUM_LINES-1:0][SeqWidth-1:0] buf_ctl_ref_count,
@@ -54,6 +56,7 @@ module gmb_ctl_apb_formal
     input logic [NUM_LINES-1:0][ VcxoWidth-1:0] trk_ctl_vcxo_word,
     input logic [NUM_LINES-1:0]                 trk_ctl_vcxo_update,
     input logic [NUM_LINES-1:0]                 trk_ctl_lock,
+    input logic [NUM_LINES-1:0][  SeqWidth-1:0] trk_ctl_lock_seq,
     input logic [NUM_LINES-1:0]                 trk_ctl_lock_lost,
 
     input logic         [TableCount-1:0] unit_ack,
@@ -61,8 +64,12 @@ module gmb_ctl_apb_formal
 );
 
   localparam int unsigned ApbWaitMax = 20;
-  localparam int unsigned WaitWidth = 5;
+  localparam int unsigned TeqHoldWaitMax = 40;
+  localparam int unsigned DrainMax = 19;
+  localparam int unsigned WaitWidth = HOLD_WAIT ? 6 : 5;
   localparam int unsigned AckWaitWidth = 5;
+  localparam int unsigned LineRegionBits = 18;
+  localparam int unsigned RegPageBits = 8;
 
   logic              [ApbDataWidth-1:0]                prdata;
   logic                                                pready;
@@ -105,6 +112,7 @@ module gmb_ctl_apb_formal
       .tim_ctl_status      (tim_ctl_status),
       .tim_ctl_event       (tim_ctl_event),
       .teq_ctl_bank_done   (teq_ctl_bank_done),
+      .teq_ctl_line_busy   (teq_ctl_line_busy),
       .buf_ctl_event       (buf_ctl_event),
       .buf_ctl_ref_pending (buf_ctl_ref_pending),
       .buf_ctl_ref_count   (buf_ctl_ref_count),
@@ -164,6 +172,7 @@ module gmb_ctl_apb_formal
       .trk_ctl_vcxo_word   (trk_ctl_vcxo_word),
       .trk_ctl_vcxo_update (trk_ctl_vcxo_update),
       .trk_ctl_lock        (trk_ctl_lock),
+      .trk_ctl_lock_seq    (trk_ctl_lock_seq),
       .trk_ctl_lock_lost   (trk_ctl_lock_lost),
       .vcxo_word           (vcxo_word),
       .vcxo_update         (vcxo_update),
@@ -259,6 +268,42 @@ module gmb_ctl_apb_formal
     assume ((trk_ctl_slip & trk_ctl_stuff) == '0);
   end
 
+  // TEQ
+  // The timing stage forwards a beat only for a line enabled in that cycle,
+  // and the TEQ shows it as busy two cycles later. A disabled line takes no
+  // new beats, so its samples leave the TEQ within the pipeline's latency.
+  logic [NUM_LINES-1:0][4:0] drain_q;
+  logic [NUM_LINES-1:0]      busy_q;
+  logic [NUM_LINES-1:0]      enable_q;
+  logic [NUM_LINES-1:0]      enable_q2;
+
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_drain
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drain_q[line]   <= '0;
+        busy_q[line]    <= 1'b0;
+        enable_q[line]  <= 1'b0;
+        enable_q2[line] <= 1'b0;
+      end else begin
+        busy_q[line]    <= teq_ctl_line_busy[line];
+        enable_q[line]  <= ctl_line_cfg[line].enable;
+        enable_q2[line] <= enable_q[line];
+        if (teq_ctl_line_busy[line] && !ctl_line_cfg[line].enable) begin
+          drain_q[line] <= drain_q[line] + 1'b1;
+        end else begin
+          drain_q[line] <= '0;
+        end
+      end
+    end
+
+    always_comb begin
+      assume (drain_q[line] < 5'(DrainMax));
+      if (teq_ctl_line_busy[line] && !busy_q[line]) begin
+        assume (enable_q2[line]);
+      end
+    end
+  end
+
   // Solver
   // A refusal names the job taken in its cycle, and a done ends a job that the
   // solver holds for the line of the result.
@@ -303,11 +348,12 @@ module gmb_ctl_apb_formal
   // Solver job registers and training sequencer of each line
   // The job's generation follows the framer's status, so it is masked out of
   // the configuration that a refused write must keep.
-  gmb_slv_job_t  [NUM_LINES-1:0]                  job_cfg;
-  logic          [NUM_LINES-1:0][OffsetWidth-1:0] seq_adjust;
-  logic          [NUM_LINES-1:0]                  seq_busy;
-  ctl_tseq_cmd_t [NUM_LINES-1:0]                  seq_cmd;
-  logic          [NUM_LINES-1:0]                  job_offered;
+  gmb_slv_job_t   [NUM_LINES-1:0]                  job_cfg;
+  logic           [NUM_LINES-1:0][OffsetWidth-1:0] seq_adjust;
+  logic           [NUM_LINES-1:0]                  seq_busy;
+  ctl_tseq_cmd_t  [NUM_LINES-1:0]                  seq_cmd;
+  ctl_line_view_t [NUM_LINES-1:0]                  view;
+  logic           [NUM_LINES-1:0]                  job_offered;
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line_state
     always_comb begin
@@ -315,9 +361,10 @@ module gmb_ctl_apb_formal
       job_cfg[line].gen = '0;
     end
 
-    assign seq_adjust[line]  = u_ctl.g_line[line].u_line.u_slv.adjust_q;
-    assign seq_busy[line]    = u_ctl.g_line[line].u_line.u_slv.tseq_busy;
-    assign seq_cmd[line]     = u_ctl.g_line[line].u_line.tseq_line_cmd;
+    assign view[line]        = u_ctl.line_view[line];
+    assign seq_adjust[line]  = u_ctl.g_line[line].u_line.u_seq.adjust_q;
+    assign seq_busy[line]    = view[line].tseq_busy;
+    assign seq_cmd[line]     = view[line].tseq_cmd;
     assign job_offered[line] = u_ctl.line_slv_job_valid[line];
   end
 
@@ -326,6 +373,8 @@ module gmb_ctl_apb_formal
   logic                                               forwarded_q;
   logic                                               unit_error_q;
   logic                                               refused_write;
+  logic                                               seq_config;
+  logic                                               teq_bank_access;
   logic                                               refused_write_q;
   gmb_line_cfg_t     [NUM_LINES-1:0]                  cfg_q;
   gmb_feq_line_cfg_t [NUM_LINES-1:0]                  feq_cfg_q;
@@ -342,13 +391,16 @@ module gmb_ctl_apb_formal
   logic              [NUM_LINES-1:0]                  job_offered_q;
 
   assign refused_write = access && pready && pslverr && pwrite;
+  assign teq_bank_access = pwrite && (paddr[ApbAddrWidth-1:LineRegionBits] < 3'(NUM_LINES)) &&
+      (paddr[LineRegionBits-1:RegPageBits] == 10'd4);
 
   // Command pulses, without the fields that travel with them
   // A slip or stuff that the tracker asked for a cycle earlier may sit beside
-  // a refused write, and so may a correlator start, solver job or bank switch
-  // with offset that the line's sequencer issued. None of them counts as the
-  // write's command. A new job offer or a sequencer leaving idle does.
+  // a refused write, and so may any command that the line's sequencer issued.
+  // None of them counts as the write's command. A new job offer or a
+  // sequencer leaving idle does.
   logic [NUM_LINES-1:0] command_pulse;
+  logic                 seq_config_q;
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_pulse
     assign command_pulse[line] = ctl_line_cmd[line].soft_reset ||
@@ -356,8 +408,10 @@ module gmb_ctl_apb_formal
         (ctl_line_cmd[line].stuff && !trk_stuff_q[line]) ||
         (ctl_line_cmd[line].bank_switch && !seq_cmd_q[line].bank_switch) ||
         (ctl_line_cmd[line].offset_load && !seq_cmd_q[line].bank_switch) ||
-        ctl_line_cmd[line].ref_send || ctl_line_cmd[line].load_swap_arm ||
-        ctl_feq_cmd[line].train_start || ctl_feq_cmd[line].epower_start ||
+        (ctl_line_cmd[line].ref_send && !seq_cmd_q[line].ref_send) ||
+        (ctl_line_cmd[line].load_swap_arm && !seq_cmd_q[line].load_arm) ||
+        (ctl_feq_cmd[line].train_start && !seq_cmd_q[line].train_start) ||
+        ctl_feq_cmd[line].epower_start ||
         (ctl_cor_start[line] && !seq_cmd_q[line].cor_start) ||
         (job_offered[line] && !job_offered_q[line] && !seq_cmd_q[line].job_start) ||
         (seq_busy[line] && !seq_busy_q[line]);
@@ -397,7 +451,19 @@ module gmb_ctl_apb_formal
     end
   end
 
+  // The sequencer writes FRAME, CTRL.ADAPT and FEQ_TRAIN.EPOCH itself
+  always_comb begin
+    seq_config = 1'b0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (seq_cmd[line].frame_load || seq_cmd[line].adapt_set || seq_cmd[line].train_start ||
+          seq_cmd[line].load_arm) begin
+        seq_config = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
+    seq_config_q  <= seq_config;
     cfg_q         <= ctl_line_cfg;
     feq_cfg_q     <= ctl_feq_cfg;
     cor_cfg_q     <= ctl_cor_cfg;
@@ -421,17 +487,19 @@ module gmb_ctl_apb_formal
   a_pslverr_with_pready :
   assert property (@(posedge clk) !rst_n || !pslverr || pready);
 
-  // PREADY by the twentieth cycle after the setup phase
+  // PREADY by the twentieth cycle after the setup phase, and by the fortieth
+  // for a TEQ bank write. Without HOLD_WAIT a TEQ bank write has no bound here.
   a_bounded_wait :
   assert property (@(posedge clk) !rst_n || !in_access_q || pready ||
-      wait_q < WaitWidth'(ApbWaitMax - 1));
+      (teq_bank_access && !HOLD_WAIT) ||
+      wait_q < WaitWidth'((teq_bank_access ? TeqHoldWaitMax : ApbWaitMax) - 1));
 
   // A refused write changes nothing: no configuration, solver job register,
   // sequencer setting, VCXO word, command or table write, unless the table
   // unit itself refused it. The tracker may still move the VCXO word of a line
   // that tracks.
   a_refused_keeps_config :
-  assert property (@(posedge clk) !rst_n || !refused_write_q ||
+  assert property (@(posedge clk) !rst_n || !refused_write_q || seq_config_q ||
       (ctl_line_cfg == cfg_q && ctl_feq_cfg == feq_cfg_q && ctl_cor_cfg == cor_cfg_q &&
        job_cfg == job_cfg_q && seq_adjust == seq_adjust_q && vcxo_kept == '1));
 
@@ -440,5 +508,106 @@ module gmb_ctl_apb_formal
 
   a_refused_not_forwarded :
   assert property (@(posedge clk) !rst_n || !refused_write || !forwarded_q || unit_error_q);
+
+  // Refusals of solver starts, sequencer starts and TEQ bank writes, judged on
+  // the line's state in the first access cycle, which completes a register
+  // access and a refused table write
+  logic first_access;
+  logic teq_valid_q;
+
+  assign first_access = access && in_access_q && (wait_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      teq_valid_q <= 1'b0;
+    end else begin
+      teq_valid_q <= unit_valid[0];
+    end
+  end
+
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_refusal
+    logic       line_hit;
+    logic       reg_write;
+    logic [7:0] reg_offset;
+    logic [2:0] first_step;
+    logic [2:0] last_step;
+    logic       start_blocked;
+    logic       teq_write;
+    logic       teq_bank;
+    logic       teq_refusal;
+    logic       start_taken_q;
+
+    assign line_hit = (paddr[ApbAddrWidth-1:LineRegionBits] == 3'(line));
+    assign reg_write = first_access && pwrite && line_hit &&
+        (paddr[LineRegionBits-1:RegPageBits] == '0);
+    assign reg_offset = paddr[7:0];
+    assign first_step = (pwdata[6:4] == 3'd0) ? 3'd1 : pwdata[6:4];
+    assign last_step = (pwdata[10:8] == 3'd0) ? 3'd4 : pwdata[10:8];
+    assign start_blocked = view[line].tseq_busy || view[line].slv_busy ||
+        view[line].bank_pending || view[line].offset_pending || view[line].cor_busy ||
+        !view[line].enable || (first_step > last_step) ||
+        ((first_step <= 3'd5) && (last_step >= 3'd5) &&
+         (view[line].train_busy || view[line].epower_busy)) ||
+        ((first_step <= 3'd6) && (last_step >= 3'd6) &&
+         (view[line].ref_pending || ((first_step == 3'd6) && !view[line].train_averaged))) ||
+        ((last_step >= 3'd5) && view[line].frame_pending) ||
+        ((last_step == 3'd7) &&
+         ((view[line].data_swap && view[line].load_armed) || view[line].data_frame_same));
+
+    assign teq_write = first_access && teq_bank_access && line_hit;
+    assign teq_bank = paddr[7];
+    assign teq_refusal = view[line].bank_pending ||
+        (view[line].enable && (teq_bank == tim_ctl_status[line].active_bank)) ||
+        ((view[line].slv_busy || view[line].tseq_busy) &&
+         (teq_bank != tim_ctl_status[line].active_bank));
+
+    a_slv_start_refused :
+    assert property (@(posedge clk) !rst_n || !(reg_write && (reg_offset == 8'h90) && pwdata[0] &&
+        (view[line].slv_busy || view[line].tseq_busy || view[line].bank_pending ||
+         view[line].cor_busy)) || (pready && pslverr));
+
+    a_tseq_start_refused :
+    assert property (@(posedge clk) !rst_n ||
+        !(reg_write && (reg_offset == 8'hB4) && pwdata[0] && start_blocked) || (pready && pslverr));
+
+    a_tseq_start_taken :
+    assert property (@(posedge clk) !rst_n ||
+        !(reg_write && (reg_offset == 8'hB4) && pwdata[0] && !start_blocked && (pstrb == 4'hF)) ||
+        (pready && !pslverr));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        start_taken_q <= 1'b0;
+      end else begin
+        start_taken_q <= reg_write && (reg_offset == 8'hB4) && pwdata[0] && pready && !pslverr;
+      end
+    end
+
+    a_tseq_runs_after_start :
+    assert property (@(posedge clk) !rst_n || !start_taken_q || view[line].tseq_busy);
+
+    a_tseq_holds_firmware :
+    assert property (@(posedge clk) !rst_n || !(reg_write && view[line].tseq_busy &&
+        ((reg_offset == 8'h0C) || (reg_offset == 8'h58) || (reg_offset == 8'h80) ||
+         (reg_offset == 8'h84) || (reg_offset == 8'h88) || (reg_offset == 8'h8C) ||
+         ((reg_offset == 8'h90) && pwdata[0]) || (reg_offset == 8'hB0) || (reg_offset == 8'hBC) ||
+         ((reg_offset == 8'h04) && !pwdata[0] && pwdata[3]))) || (pready && pslverr));
+
+    a_tseq_late_holds_firmware :
+    assert property (@(posedge clk) !rst_n || !(reg_write && view[line].tseq_late &&
+        ((reg_offset == 8'h08) || (reg_offset == 8'h1C) || (reg_offset == 8'h68) ||
+         ((reg_offset == 8'h04) && !pwdata[0] && (pwdata[6:4] != '0)))) || (pready && pslverr));
+
+    a_teq_write_refused :
+    assert property (@(posedge clk) !rst_n || !(teq_write && teq_refusal) || (pready && pslverr));
+
+    // A bank write of a disabled line reaches the TEQ only once the line's
+    // samples have left it
+    a_teq_write_after_drain :
+    assert property (@(posedge clk) !rst_n ||
+        !(unit_valid[0] && !teq_valid_q && ctl_tbl_req.write &&
+          (ctl_tbl_req.line == LineWidth'(line)) && !ctl_line_cfg[line].enable) ||
+        !teq_ctl_line_busy[line]);
+  end
 
 endmodule
