@@ -854,7 +854,8 @@ the lock comes from the loop that runs now. The tracker tags its lock event
 with the sequence number s of the symbol that declared it, and control keeps
 a floor F and a guard flag per line:
 
-* an accepted soft reset sets F to ``SEQ`` + 1 (mod 2^16) and sets the guard,
+* a soft reset sets F to ``SEQ`` + 1 (mod 2^16), with ``SEQ`` read in the
+  cycle after the accepted write, and sets the guard,
 * an applied frame change sets F to the sequence number of the period that
   the new frame starts (``SEQ`` in the cycle of ``FRAME_APPLIED``) and sets
   the guard,
@@ -938,8 +939,9 @@ A step fails in these cases, and the sequence then ends:
 * CORRELATE, if ``COR_STATUS.SATURATED`` is set when the job ends,
 * SOLVE, if the job ends with any RESULT other than OK,
 * any step, if an accepted ``CTRL`` write clears ENABLE. The sequence ends on
-  the edge after that write, even if the step would have ended in the same
-  cycle.
+  the edge that completes the write, which also clears ENABLE, even if the
+  step would have ended in the same cycle, and no command of that cycle
+  leaves.
 
 A disable withdraws nothing that the sequence has already requested. A
 running correlation or solver job, a pending bank switch, offset, reference
@@ -1660,9 +1662,9 @@ follows.
      - refused with PSLVERR
    * - ``CTRL`` write that clears ENABLE while the line's training sequence
        runs
-     - accepted, and the sequence fails at its current step on the next
-       edge, also if the step would have ended in the same cycle. Nothing the
-       sequence requested is withdrawn
+     - accepted, and the sequence fails at its current step on the edge that
+       completes the write, also if the step would have ended in that cycle.
+       Nothing the sequence requested before is withdrawn
    * - ``CTRL`` write in the cycle in which the DATA step sets ADAPT
      - the written value is stored with ADAPT set
    * - Soft reset while the line's training sequence runs
