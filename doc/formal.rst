@@ -46,10 +46,12 @@ Results
      - ``gmb_ctl``, 1 and 2 lines, log2 N up to 9
      - PDR
      - proved
-     - 87 s and 96 s of processor time
+     - 205 s and 81 s of processor time
 
-``make formal`` runs the four sets in parallel in about 25 s on 8 cores with
-the machine busy. A set passes only if every task of it ends in PASS. A failed, undecided or
+``make formal`` (``JOBS=2``) runs the four sets in 3 min 49 s with the
+machine at a load average of about 45, almost all of it in ``ctl_apb``. The
+same ``lines1`` task has also finished in 87 s of processor time, so its time
+varies with the machine. A set passes only if every task of it ends in PASS. A failed, undecided or
 timed-out proof fails the target (``FORMAL_TIMEOUT``, 900 s by default).
 
 Properties
@@ -140,9 +142,7 @@ its samples drain, is proved at one line. At two lines the harness leaves TEQ
 bank writes out of ``a_bounded_wait`` (``HOLD_WAIT`` = 0), because with the
 bound the proof took over three minutes of processor time on a busy machine,
 and the 20-cycle bound of every other transfer is still proved there. The
-simulation twin checks the 40 cycles in every build. The ``ctl_apb`` times
-above were measured with ``sby`` on that machine at a load average of about
-40, so they are upper figures.
+simulation twin checks the 40 cycles in every build.
 
 The bound of 20 cycles is tight within one cycle. With the table units taking
 their full 16 cycles to acknowledge, the proof still holds at 19 cycles and
