@@ -436,3 +436,6 @@ The uncovered code that matters is the following:
   correlation restart after a loss of lock and the failure on a saturated
   correlation. In every test the line already counts as locked when the
   sequence starts, and no lock is lost or correlation saturated during it.
+  The steps AVERAGE, REFERENCE and DATA, the step ranges and the disable are
+  run by the sequencer's unit testbench (``make unit-ctl``) only, until the
+  top-level tests use them.

@@ -118,13 +118,14 @@ module gmb_ctl_tseq
           TSEQ_SWITCH: step_ok = !bank_pending && !offset_pending;
           TSEQ_AVERAGE: step_ok = train_averaged;
           TSEQ_REFERENCE: step_ok = train_done;
-          TSEQ_DATA: begin
+
+          // DATA, the only step left, because a wait never has step 0
+          default: begin
             to_swap   = frame_applied && data_mode.swap;
             load_arm  = frame_applied && data_mode.swap;
             adapt_set = frame_applied && !data_mode.swap && data_mode.adapt;
             step_ok   = frame_applied && !data_mode.swap;
           end
-          default: ;
         endcase
       end
       SEQ_COR_CHECK: begin
