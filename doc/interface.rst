@@ -831,8 +831,8 @@ FRAME_PENDING, and the new frame applies at the next period start of the line
 With SWAP set, the step ends on the edge that sets
 ``IRQ_STATUS.LOAD_SWAPPED``, and ``CTRL.ADAPT`` is set on that edge if
 ``TSEQ_DATA.ADAPT`` is set. The first data symbol with the new loading is
-then equalized with the trained coefficients alone, and adaptation starts
-with the next data symbol of the line. An accepted ``CTRL`` write in the cycle
+then equalized with the trained coefficients alone, and, if ADAPT was clear
+before, adaptation starts with the next data symbol of the line. An accepted ``CTRL`` write in the cycle
 in which the sequencer sets ADAPT stores the written value with ADAPT set.
 Pilot tracking is not touched by the sequence. Note that the frame change
 restarts the tracker's loop, which then locks again on its own.
