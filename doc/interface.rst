@@ -938,6 +938,12 @@ A step fails in these cases, and the sequence then ends:
 
 * CORRELATE, if ``COR_STATUS.SATURATED`` is set when the job ends,
 * SOLVE, if the job ends with any RESULT other than OK,
+* REFERENCE, if ``TRAIN_DONE`` has not come by the cycle in which the line's
+  ``SEQ`` is 16 or more (mod 2^16) past its value in the cycle that issued the
+  reference request. This ends the wait when the FFT engine loses the
+  reference symbol or the FEQ discards it (``DESC_SKIPPED``,
+  ``SYM_UNMATCHED``), because the line's data symbols keep the periods
+  counting. Normally ``TRAIN_DONE`` comes within two or three periods,
 * any step, if an accepted ``CTRL`` write clears ENABLE. The sequence ends on
   the edge that completes the write, which also clears ENABLE, even if the
   step would have ended in the same cycle, and no command of that cycle

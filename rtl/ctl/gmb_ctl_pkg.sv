@@ -159,6 +159,7 @@ package gmb_ctl_pkg;
   localparam int unsigned TseqDataSwapBit = 28;
   localparam int unsigned TseqDataAdaptBit = 29;
   localparam int unsigned TseqSteps = 7;
+  localparam int unsigned TseqRefLimitPeriods = 16;
 
   // Periods after a soft reset or frame change in which lock events are
   // checked against the floor

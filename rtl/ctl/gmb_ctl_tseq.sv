@@ -56,6 +56,10 @@ module gmb_ctl_tseq
   localparam int unsigned CorGuardCycles = 4;
   localparam int unsigned GuardWidth = $clog2(CorGuardCycles + 1);
 
+  // A reference symbol lost on its way back from the FFT engine never
+  // trains, so REFERENCE gives up after this many of the line's periods.
+  localparam logic [SeqWidth-1:0] RefLimitPeriods = SeqWidth'(TseqRefLimitPeriods);
+
   typedef enum logic [2:0] {
     SEQ_IDLE,
     SEQ_ISSUE,
@@ -73,6 +77,7 @@ module gmb_ctl_tseq
   logic           [TseqRestartsWidth-1:0] restarts_q;
   logic           [       GuardWidth-1:0] guard_q;
   logic                                   locked_q;
+  logic           [         SeqWidth-1:0] ref_seq_q;
 
   logic                                   stop;
   logic                                   begin_run;
@@ -87,12 +92,14 @@ module gmb_ctl_tseq
   logic                                   to_swap;
   logic                                   load_arm;
   logic                                   adapt_set;
+  logic                                   ref_expired;
 
   assign stop = cancel || disable_now;
   assign begin_run = (state_q == SEQ_IDLE) && start && !stop;
   assign lock_lost = locked_q && !line_locked;
   assign cor_done_seen = cor_ctl_done && (guard_q == '0);
   assign next_step = ctl_tseq_step_e'(step_q + 1'b1);
+  assign ref_expired = (SeqWidth'(line_seq - ref_seq_q) >= RefLimitPeriods);
 
   // Step outcomes
   always_comb begin
@@ -117,7 +124,10 @@ module gmb_ctl_tseq
           end
           TSEQ_SWITCH: step_ok = !bank_pending && !offset_pending;
           TSEQ_AVERAGE: step_ok = train_averaged;
-          TSEQ_REFERENCE: step_ok = train_done;
+          TSEQ_REFERENCE: begin
+            step_ok   = train_done;
+            step_fail = !train_done && ref_expired;
+          end
 
           // DATA, the only step left, because a wait never has step 0
           default: begin
@@ -214,6 +224,15 @@ module gmb_ctl_tseq
       guard_q <= GuardWidth'(CorGuardCycles);
     end else if (guard_q != '0) begin
       guard_q <= guard_q - 1'b1;
+    end
+  end
+
+  // Period of the reference request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_seq_q <= '0;
+    end else if ((state_q == SEQ_ISSUE) && (step_q == TSEQ_REFERENCE)) begin
+      ref_seq_q <= line_seq;
     end
   end
 
