@@ -21,10 +21,6 @@ module gmb_fp_add
   localparam int unsigned ExtraBits = 3;
   localparam int unsigned AlignWidth = FpMantWidth + ExtraBits;
   localparam int unsigned SumWidth = AlignWidth + 1;
-  localparam int unsigned ShiftWidth = $clog2(AlignWidth + 1);
-  localparam logic signed [FpExpCalcWidth-1:0] ExpOverflow = FpExpCalcWidth'(FpExpMax);
-
-  typedef logic signed [FpExpCalcWidth-1:0] exp_calc_t;
 
   // Result decided without arithmetic (NaN, infinity, both zero)
   typedef struct packed {
@@ -32,68 +28,55 @@ module gmb_fp_add
     fp_t  value;
   } special_t;
 
-  logic       [    Latency-1:0] valid_q;
+  logic        [         Latency-1:0] valid_q;
 
   // Align stage
-  fp_fields_t                   a_fields;
-  fp_fields_t                   b_fields;
-  fp_class_t                    a_class;
-  fp_class_t                    b_class;
-  logic                         swap;
-  logic                         big_sign;
-  logic       [ FpExpWidth-1:0] big_exponent;
-  logic       [FpMantWidth-1:0] big_mant;
-  logic       [FpMantWidth-1:0] a_mant;
-  logic       [FpMantWidth-1:0] b_mant;
-  logic       [ AlignWidth-1:0] a_shifted;
-  logic       [ AlignWidth-1:0] b_shifted;
-  logic                         a_sticky;
-  logic                         b_sticky;
-  logic       [ FpExpWidth-1:0] exp_diff;
-  logic       [ AlignWidth-1:0] small_shifted;
-  logic                         small_sticky;
-  special_t                     special_s0;
+  fp_fields_t                         a_fields;
+  fp_fields_t                         b_fields;
+  fp_class_t                          a_class;
+  fp_class_t                          b_class;
+  logic                               swap;
+  logic                               big_sign;
+  logic        [      FpExpWidth-1:0] big_exponent;
+  logic        [     FpMantWidth-1:0] big_mant;
+  logic        [     FpMantWidth-1:0] a_mant;
+  logic        [     FpMantWidth-1:0] b_mant;
+  logic        [      AlignWidth-1:0] a_shifted;
+  logic        [      AlignWidth-1:0] b_shifted;
+  logic                               a_sticky;
+  logic                               b_sticky;
+  logic        [      FpExpWidth-1:0] exp_diff;
+  logic        [      AlignWidth-1:0] small_shifted;
+  logic                               small_sticky;
+  special_t                           special_s0;
 
-  special_t                     special_s1_q;
-  logic                         sign_s1_q;
-  logic                         subtract_s1_q;
-  logic       [ FpExpWidth-1:0] exp_s1_q;
-  logic       [ AlignWidth-1:0] big_s1_q;
-  logic       [ AlignWidth-1:0] small_s1_q;
+  special_t                           special_s1_q;
+  logic                               sign_s1_q;
+  logic                               subtract_s1_q;
+  logic        [      FpExpWidth-1:0] exp_s1_q;
+  logic        [      AlignWidth-1:0] big_s1_q;
+  logic        [      AlignWidth-1:0] small_s1_q;
 
   // Add stage
-  special_t                     special_s2_q;
-  logic                         sign_s2_q;
-  logic       [ FpExpWidth-1:0] exp_s2_q;
-  logic       [   SumWidth-1:0] sum_s2_q;
+  special_t                           special_s2_q;
+  logic                               sign_s2_q;
+  logic        [      FpExpWidth-1:0] exp_s2_q;
+  logic        [        SumWidth-1:0] sum_s2_q;
 
   // Normalize stage
-  logic       [ ShiftWidth-1:0] leading_zeros;
-  logic       [ AlignWidth-1:0] norm_mant;
-  exp_calc_t                    norm_exp;
-  special_t                     special_s3_q;
-  logic                         sign_s3_q;
-  logic                         zero_s3_q;
-  exp_calc_t                    exp_s3_q;
-  logic       [ AlignWidth-1:0] mant_s3_q;
+  logic        [FpNormCountWidth-1:0] leading_zeros;
+  logic        [      AlignWidth-1:0] norm_mant;
+  fp_exp_t                            norm_exp;
+  special_t                           special_s3_q;
+  logic                               sign_s3_q;
+  logic                               zero_s3_q;
+  fp_exp_t                            exp_s3_q;
+  logic        [      AlignWidth-1:0] mant_s3_q;
 
   // Round stage
-  logic                         round_up;
-  logic       [  FpMantWidth:0] rounded_mant;
-  exp_calc_t                    rounded_exp;
-  fp_t                          packed_result;
-  fp_t                          result_q;
-
-  function automatic logic [ShiftWidth-1:0] count_leading_zeros(input logic [AlignWidth-1:0] value);
-    logic [ShiftWidth-1:0] count;
-    count = ShiftWidth'(AlignWidth);
-    for (int bit_index = 0; bit_index < AlignWidth; bit_index++) begin
-      if (value[bit_index]) begin
-        count = ShiftWidth'(AlignWidth - 1 - bit_index);
-      end
-    end
-    return count;
-  endfunction
+  fp_rounded_t                        rounded;
+  fp_t                                packed_result;
+  fp_t                                result_q;
 
   // Unpack and order by magnitude
   // Both significands are aligned by the exponent difference while the
@@ -171,15 +154,18 @@ module gmb_fp_add
   end
 
   // Normalize
-  assign leading_zeros = count_leading_zeros(sum_s2_q[AlignWidth-1:0]);
+  // A zero sum counts past the sum's width, which only the zero flag sees
+  assign leading_zeros = fp_leading_zeros(
+      {sum_s2_q[AlignWidth-1:0], (FpNormWidth - AlignWidth)'(0)}
+  );
 
   always_comb begin
     if (sum_s2_q[SumWidth-1]) begin
       norm_mant = {sum_s2_q[SumWidth-1:2], sum_s2_q[1] | sum_s2_q[0]};
-      norm_exp  = exp_calc_t'(exp_s2_q) + exp_calc_t'(1);
+      norm_exp  = fp_exp_t'(exp_s2_q) + fp_exp_t'(1);
     end else begin
       norm_mant = sum_s2_q[AlignWidth-1:0] << leading_zeros;
-      norm_exp  = exp_calc_t'(exp_s2_q) - exp_calc_t'(leading_zeros);
+      norm_exp  = fp_exp_t'(exp_s2_q) - fp_exp_t'(leading_zeros);
     end
   end
 
@@ -194,25 +180,17 @@ module gmb_fp_add
   end
 
   // Round and pack
-  // A sum below 2^-126 is a multiple of 2^-149 and exact, so unlike the
-  // multiplier and divider no carry to the smallest normal is needed here.
-  assign round_up = mant_s3_q[ExtraBits-1] && ((|mant_s3_q[ExtraBits-2:0]) || mant_s3_q[ExtraBits]);
-  assign rounded_mant = {1'b0, mant_s3_q[AlignWidth-1:ExtraBits]} + (FpMantWidth + 1)'(round_up);
-  assign rounded_exp = rounded_mant[FpMantWidth] ? exp_s3_q + exp_calc_t'(1) : exp_s3_q;
+  assign rounded = fp_round(
+      exp_s3_q, mant_s3_q[AlignWidth-1:ExtraBits], mant_s3_q[ExtraBits-1], |mant_s3_q[ExtraBits-2:0]
+  );
 
   always_comb begin
     if (special_s3_q.active) begin
       packed_result = special_s3_q.value;
     end else if (zero_s3_q) begin
       packed_result = '0;
-    end else if (rounded_exp <= exp_calc_t'(0)) begin
-      packed_result = {sign_s3_q, (FpWidth - 1)'(0)};
-    end else if (rounded_exp >= ExpOverflow) begin
-      packed_result = {sign_s3_q, FpExpMax, FpFracWidth'(0)};
-    end else if (rounded_mant[FpMantWidth]) begin
-      packed_result = {sign_s3_q, rounded_exp[FpExpWidth-1:0], FpFracWidth'(0)};
     end else begin
-      packed_result = {sign_s3_q, rounded_exp[FpExpWidth-1:0], rounded_mant[FpFracWidth-1:0]};
+      packed_result = fp_pack(sign_s3_q, rounded);
     end
   end
 

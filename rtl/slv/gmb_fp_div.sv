@@ -20,10 +20,7 @@ module gmb_fp_div
   localparam int unsigned QuotientBits = FpMantWidth + 1;
   localparam int unsigned Latency = QuotientBits + 2;
   localparam int unsigned RemWidth = FpMantWidth + 2;
-  localparam logic signed [FpExpCalcWidth-1:0] ExpOverflow = FpExpCalcWidth'(FpExpMax);
   localparam logic signed [FpExpCalcWidth-1:0] Bias = FpExpCalcWidth'(FpBias);
-
-  typedef logic signed [FpExpCalcWidth-1:0] exp_calc_t;
 
   typedef struct packed {
     logic active;
@@ -34,38 +31,36 @@ module gmb_fp_div
   typedef struct packed {
     special_t                special;
     logic                    sign;
-    exp_calc_t               exponent;
+    fp_exp_t                 exponent;
     logic [FpMantWidth-1:0]  divisor;
     logic [RemWidth-1:0]     remainder;
     logic [QuotientBits-1:0] quotient;
   } step_t;
 
-  logic       [     Latency-1:0] valid_q;
+  logic        [     Latency-1:0] valid_q;
 
-  fp_fields_t                    a_fields;
-  fp_fields_t                    b_fields;
-  fp_class_t                     a_class;
-  fp_class_t                     b_class;
-  logic       [ FpMantWidth-1:0] a_mant;
-  logic       [ FpMantWidth-1:0] b_mant;
-  logic                          quotient_sign;
-  logic                          pre_shift;
-  special_t                      special_s0;
+  fp_fields_t                     a_fields;
+  fp_fields_t                     b_fields;
+  fp_class_t                      a_class;
+  fp_class_t                      b_class;
+  logic        [ FpMantWidth-1:0] a_mant;
+  logic        [ FpMantWidth-1:0] b_mant;
+  logic                           quotient_sign;
+  logic                           pre_shift;
+  special_t                       special_s0;
 
-  step_t                         step_q         [QuotientBits+1];
-  step_t                         step_next      [QuotientBits+1];
+  step_t                          step_q         [QuotientBits+1];
+  step_t                          step_next      [QuotientBits+1];
 
   // Round and pack
-  special_t                      last_special;
-  logic                          last_sign;
-  exp_calc_t                     last_exp;
-  logic       [    RemWidth-1:0] last_remainder;
-  logic       [QuotientBits-1:0] last_quotient;
-  logic                          round_up;
-  logic       [   FpMantWidth:0] rounded_mant;
-  exp_calc_t                     rounded_exp;
-  fp_t                           packed_result;
-  fp_t                           result_q;
+  special_t                       last_special;
+  logic                           last_sign;
+  fp_exp_t                        last_exp;
+  logic        [    RemWidth-1:0] last_remainder;
+  logic        [QuotientBits-1:0] last_quotient;
+  fp_rounded_t                    rounded;
+  fp_t                            packed_result;
+  fp_t                            result_q;
 
   assign a_fields = in_a;
   assign b_fields = in_b;
@@ -92,8 +87,8 @@ module gmb_fp_div
   always_comb begin
     step_next[0].special = special_s0;
     step_next[0].sign = quotient_sign;
-    step_next[0].exponent = exp_calc_t'(a_fields.exponent) - exp_calc_t'(b_fields.exponent)
-        + Bias - exp_calc_t'(pre_shift);
+    step_next[0].exponent = fp_exp_t'(a_fields.exponent) - fp_exp_t'(b_fields.exponent)
+        + Bias - fp_exp_t'(pre_shift);
     step_next[0].divisor = b_mant;
     step_next[0].remainder = pre_shift ? {1'b0, a_mant, 1'b0} : {2'b00, a_mant};
     step_next[0].quotient = '0;
@@ -126,25 +121,15 @@ module gmb_fp_div
   assign last_exp = step_q[QuotientBits].exponent;
   assign last_remainder = step_q[QuotientBits].remainder;
   assign last_quotient = step_q[QuotientBits].quotient;
-  // Just below 2^-126 only an all-ones significand rounds up to the smallest
-  // normal on the subnormal grid. Carrying it here makes the result equal to
-  // gradual underflow followed by a flush.
-  assign round_up = (last_quotient[0] && ((last_remainder != '0) || last_quotient[1]))
-      || ((last_exp == exp_calc_t'(0)) && (&last_quotient[QuotientBits-1:1]));
-  assign rounded_mant = {1'b0, last_quotient[QuotientBits-1:1]} + (FpMantWidth + 1)'(round_up);
-  assign rounded_exp = rounded_mant[FpMantWidth] ? last_exp + exp_calc_t'(1) : last_exp;
+  assign rounded = fp_round(
+      last_exp, last_quotient[QuotientBits-1:1], last_quotient[0], last_remainder != '0
+  );
 
   always_comb begin
     if (last_special.active) begin
       packed_result = last_special.value;
-    end else if (rounded_exp <= exp_calc_t'(0)) begin
-      packed_result = {last_sign, (FpWidth - 1)'(0)};
-    end else if (rounded_exp >= ExpOverflow) begin
-      packed_result = {last_sign, FpExpMax, FpFracWidth'(0)};
-    end else if (rounded_mant[FpMantWidth]) begin
-      packed_result = {last_sign, rounded_exp[FpExpWidth-1:0], FpFracWidth'(0)};
     end else begin
-      packed_result = {last_sign, rounded_exp[FpExpWidth-1:0], rounded_mant[FpFracWidth-1:0]};
+      packed_result = fp_pack(last_sign, rounded);
     end
   end
 

@@ -18,43 +18,29 @@ module gmb_fp_from_int48
 
   localparam int unsigned Latency = 3;
   localparam int unsigned WordWidth = SlvCorDataWidth;
-  localparam int unsigned CountWidth = $clog2(WordWidth + 1);
   localparam int unsigned TailWidth = WordWidth - FpMantWidth;
   localparam logic [FpExpWidth-1:0] TopExponent = FpExpWidth'(FpBias + WordWidth - 1);
 
   typedef logic [FpExpWidth-1:0] exp_calc_t;
 
-  logic      [    Latency-1:0] valid_q;
+  logic        [         Latency-1:0] valid_q;
 
   // Magnitude
-  logic                        sign_s1_q;
-  logic      [SlvExpWidth-1:0] scale_s1_q;
-  logic      [  WordWidth-1:0] magnitude_s1_q;
+  logic                               sign_s1_q;
+  logic        [     SlvExpWidth-1:0] scale_s1_q;
+  logic        [       WordWidth-1:0] magnitude_s1_q;
 
   // Normalize
-  logic      [ CountWidth-1:0] leading_zeros;
-  logic                        sign_s2_q;
-  logic                        zero_s2_q;
-  exp_calc_t                   exp_s2_q;
-  logic      [  WordWidth-1:0] norm_s2_q;
+  logic        [FpNormCountWidth-1:0] leading_zeros;
+  logic                               sign_s2_q;
+  logic                               zero_s2_q;
+  exp_calc_t                          exp_s2_q;
+  logic        [       WordWidth-1:0] norm_s2_q;
 
   // Round and pack
-  logic                        round_up;
-  logic      [  FpMantWidth:0] rounded_mant;
-  exp_calc_t                   rounded_exp;
-  fp_t                         packed_result;
-  fp_t                         result_q;
-
-  function automatic logic [CountWidth-1:0] count_leading_zeros(input logic [WordWidth-1:0] value);
-    logic [CountWidth-1:0] count;
-    count = CountWidth'(WordWidth);
-    for (int bit_index = 0; bit_index < WordWidth; bit_index++) begin
-      if (value[bit_index]) begin
-        count = CountWidth'(WordWidth - 1 - bit_index);
-      end
-    end
-    return count;
-  endfunction
+  fp_rounded_t                        rounded;
+  fp_t                                packed_result;
+  fp_t                                result_q;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -64,7 +50,7 @@ module gmb_fp_from_int48
     end
   end
 
-  assign leading_zeros = count_leading_zeros(magnitude_s1_q);
+  assign leading_zeros = fp_leading_zeros(magnitude_s1_q);
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
@@ -75,17 +61,19 @@ module gmb_fp_from_int48
     end
   end
 
-  assign round_up = norm_s2_q[TailWidth-1] && ((|norm_s2_q[TailWidth-2:0]) || norm_s2_q[TailWidth]);
-  assign rounded_mant = {1'b0, norm_s2_q[WordWidth-1-:FpMantWidth]} + (FpMantWidth + 1)'(round_up);
-  assign rounded_exp = rounded_mant[FpMantWidth] ? exp_s2_q + exp_calc_t'(1) : exp_s2_q;
+  // The exponent stays within 64 .. 175, so the pack neither flushes nor overflows
+  assign rounded = fp_round(
+      fp_exp_t'(exp_s2_q),
+      norm_s2_q[WordWidth-1-:FpMantWidth],
+      norm_s2_q[TailWidth-1],
+      |norm_s2_q[TailWidth-2:0]
+  );
 
   always_comb begin
     if (zero_s2_q) begin
       packed_result = '0;
-    end else if (rounded_mant[FpMantWidth]) begin
-      packed_result = {sign_s2_q, rounded_exp[FpExpWidth-1:0], FpFracWidth'(0)};
     end else begin
-      packed_result = {sign_s2_q, rounded_exp[FpExpWidth-1:0], rounded_mant[FpFracWidth-1:0]};
+      packed_result = fp_pack(sign_s2_q, rounded);
     end
   end
 

@@ -20,57 +20,53 @@ module gmb_fp_mul
   localparam int unsigned HalfWidth = FpMantWidth / 2;
   localparam int unsigned PartialWidth = 2 * HalfWidth;
   localparam int unsigned ProductWidth = 2 * FpMantWidth;
-  localparam logic signed [FpExpCalcWidth-1:0] ExpOverflow = FpExpCalcWidth'(FpExpMax);
   localparam logic signed [FpExpCalcWidth-1:0] Bias = FpExpCalcWidth'(FpBias);
-
-  typedef logic signed [FpExpCalcWidth-1:0] exp_calc_t;
 
   typedef struct packed {
     logic active;
     fp_t  value;
   } special_t;
 
-  logic       [     Latency-1:0] valid_q;
+  logic        [     Latency-1:0] valid_q;
 
   // Partial products
-  fp_fields_t                    a_fields;
-  fp_fields_t                    b_fields;
-  fp_class_t                     a_class;
-  fp_class_t                     b_class;
-  logic       [ FpMantWidth-1:0] a_mant;
-  logic       [ FpMantWidth-1:0] b_mant;
-  logic                          product_sign;
-  special_t                      special_s0;
+  fp_fields_t                     a_fields;
+  fp_fields_t                     b_fields;
+  fp_class_t                      a_class;
+  fp_class_t                      b_class;
+  logic        [ FpMantWidth-1:0] a_mant;
+  logic        [ FpMantWidth-1:0] b_mant;
+  logic                           product_sign;
+  special_t                       special_s0;
 
-  special_t                      special_s1_q;
-  logic                          sign_s1_q;
-  exp_calc_t                     exp_s1_q;
-  logic       [PartialWidth-1:0] high_high_s1_q;
-  logic       [PartialWidth-1:0] high_low_s1_q;
-  logic       [PartialWidth-1:0] low_high_s1_q;
-  logic       [PartialWidth-1:0] low_low_s1_q;
+  special_t                       special_s1_q;
+  logic                           sign_s1_q;
+  fp_exp_t                        exp_s1_q;
+  logic        [PartialWidth-1:0] high_high_s1_q;
+  logic        [PartialWidth-1:0] high_low_s1_q;
+  logic        [PartialWidth-1:0] low_high_s1_q;
+  logic        [PartialWidth-1:0] low_low_s1_q;
 
   // Sum
-  special_t                      special_s2_q;
-  logic                          sign_s2_q;
-  exp_calc_t                     exp_s2_q;
-  logic       [ProductWidth-1:0] product_s2_q;
+  special_t                       special_s2_q;
+  logic                           sign_s2_q;
+  fp_exp_t                        exp_s2_q;
+  logic        [ProductWidth-1:0] product_s2_q;
 
   // Normalize and round
-  logic       [ FpMantWidth-1:0] norm_mant;
-  logic                          guard;
-  logic                          sticky;
-  exp_calc_t                     norm_exp;
-  logic                          subnormal_carry;
-  logic       [   FpMantWidth:0] rounded_mant;
-  special_t                      special_s3_q;
-  logic                          sign_s3_q;
-  exp_calc_t                     exp_s3_q;
-  logic       [ FpFracWidth-1:0] fraction_s3_q;
+  logic        [ FpMantWidth-1:0] norm_mant;
+  logic                           guard;
+  logic                           sticky;
+  fp_exp_t                        norm_exp;
+  fp_rounded_t                    rounded;
+  special_t                       special_s3_q;
+  logic                           sign_s3_q;
+  fp_exp_t                        exp_s3_q;
+  logic        [ FpFracWidth-1:0] fraction_s3_q;
 
   // Pack
-  fp_t                           packed_result;
-  fp_t                           result_q;
+  fp_t                            packed_result;
+  fp_t                            result_q;
 
   assign a_fields = in_a;
   assign b_fields = in_b;
@@ -100,7 +96,7 @@ module gmb_fp_mul
     if (in_valid) begin
       special_s1_q   <= special_s0;
       sign_s1_q      <= product_sign;
-      exp_s1_q       <= exp_calc_t'(a_fields.exponent) + exp_calc_t'(b_fields.exponent) - Bias;
+      exp_s1_q       <= fp_exp_t'(a_fields.exponent) + fp_exp_t'(b_fields.exponent) - Bias;
       high_high_s1_q <= a_mant[FpMantWidth-1:HalfWidth] * b_mant[FpMantWidth-1:HalfWidth];
       high_low_s1_q  <= a_mant[FpMantWidth-1:HalfWidth] * b_mant[HalfWidth-1:0];
       low_high_s1_q  <= a_mant[HalfWidth-1:0] * b_mant[FpMantWidth-1:HalfWidth];
@@ -126,7 +122,7 @@ module gmb_fp_mul
       norm_mant = product_s2_q[ProductWidth-1-:FpMantWidth];
       guard     = product_s2_q[FpMantWidth-1];
       sticky    = |product_s2_q[FpMantWidth-2:0];
-      norm_exp  = exp_s2_q + exp_calc_t'(1);
+      norm_exp  = exp_s2_q + fp_exp_t'(1);
     end else begin
       norm_mant = product_s2_q[ProductWidth-2-:FpMantWidth];
       guard     = product_s2_q[FpMantWidth-2];
@@ -135,19 +131,14 @@ module gmb_fp_mul
     end
   end
 
-  // Just below 2^-126 only an all-ones significand rounds up to the smallest
-  // normal on the subnormal grid. Carrying it here makes the result equal to
-  // gradual underflow followed by a flush.
-  assign subnormal_carry = (norm_exp == exp_calc_t'(0)) && (&norm_mant);
-  assign rounded_mant = {1'b0, norm_mant}
-      + (FpMantWidth + 1)'((guard && (sticky || norm_mant[0])) || subnormal_carry);
+  assign rounded = fp_round(norm_exp, norm_mant, guard, sticky);
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       special_s3_q  <= special_s2_q;
       sign_s3_q     <= sign_s2_q;
-      exp_s3_q      <= rounded_mant[FpMantWidth] ? norm_exp + exp_calc_t'(1) : norm_exp;
-      fraction_s3_q <= rounded_mant[FpMantWidth] ? '0 : rounded_mant[FpFracWidth-1:0];
+      exp_s3_q      <= rounded.exponent;
+      fraction_s3_q <= rounded.fraction;
     end
   end
 
@@ -155,12 +146,8 @@ module gmb_fp_mul
   always_comb begin
     if (special_s3_q.active) begin
       packed_result = special_s3_q.value;
-    end else if (exp_s3_q <= exp_calc_t'(0)) begin
-      packed_result = {sign_s3_q, (FpWidth - 1)'(0)};
-    end else if (exp_s3_q >= ExpOverflow) begin
-      packed_result = {sign_s3_q, FpExpMax, FpFracWidth'(0)};
     end else begin
-      packed_result = {sign_s3_q, exp_s3_q[FpExpWidth-1:0], fraction_s3_q};
+      packed_result = fp_pack(sign_s3_q, {exp_s3_q, fraction_s3_q});
     end
   end
 

@@ -36,25 +36,23 @@ module gmb_fp_sqrt
     logic [RootBits-1:0]      root;
   } step_t;
 
-  logic       [    Latency-1:0] valid_q;
+  logic        [    Latency-1:0] valid_q;
 
-  fp_fields_t                   a_fields;
-  fp_class_t                    a_class;
-  logic       [FpMantWidth-1:0] a_mant;
-  special_t                     special_s0;
+  fp_fields_t                    a_fields;
+  fp_class_t                     a_class;
+  logic        [FpMantWidth-1:0] a_mant;
+  special_t                      special_s0;
 
-  step_t                        step_q         [RootBits+1];
-  step_t                        step_next      [RootBits+1];
+  step_t                         step_q         [RootBits+1];
+  step_t                         step_next      [RootBits+1];
 
-  special_t                     last_special;
-  logic       [ FpExpWidth-1:0] last_exp;
-  logic       [   RemWidth-1:0] last_remainder;
-  logic       [   RootBits-1:0] last_root;
-  logic                         round_up;
-  logic       [  FpMantWidth:0] rounded_mant;
-  logic       [ FpExpWidth-1:0] rounded_exp;
-  fp_t                          packed_result;
-  fp_t                          result_q;
+  special_t                      last_special;
+  logic        [ FpExpWidth-1:0] last_exp;
+  logic        [   RemWidth-1:0] last_remainder;
+  logic        [   RootBits-1:0] last_root;
+  fp_rounded_t                   rounded;
+  fp_t                           packed_result;
+  fp_t                           result_q;
 
   assign a_fields = in_a;
   assign a_class  = fp_classify(in_a[FpWidth-2:0]);
@@ -116,17 +114,15 @@ module gmb_fp_sqrt
   assign last_exp = step_q[RootBits].exponent;
   assign last_remainder = step_q[RootBits].remainder;
   assign last_root = step_q[RootBits].root;
-  assign round_up = last_root[0] && ((last_remainder != '0) || last_root[1]);
-  assign rounded_mant = {1'b0, last_root[RootBits-1:1]} + (FpMantWidth + 1)'(round_up);
-  assign rounded_exp = last_exp + FpExpWidth'(rounded_mant[FpMantWidth]);
+  assign rounded = fp_round(
+      fp_exp_t'(last_exp), last_root[RootBits-1:1], last_root[0], last_remainder != '0
+  );
 
   always_comb begin
     if (last_special.active) begin
       packed_result = last_special.value;
-    end else if (rounded_mant[FpMantWidth]) begin
-      packed_result = {1'b0, rounded_exp, FpFracWidth'(0)};
     end else begin
-      packed_result = {1'b0, rounded_exp, rounded_mant[FpFracWidth-1:0]};
+      packed_result = fp_pack(1'b0, rounded);
     end
   end
 

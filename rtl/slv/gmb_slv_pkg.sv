@@ -72,6 +72,17 @@ package gmb_slv_pkg;
     logic [SlvExpWidth-1:0]    iterations;
   } gmb_slv_job_t;
 
+  // Job fields that the scalar steps and the result use
+  typedef struct packed {
+    logic [SlvLineWidth-1:0]   line;
+    logic [SlvGenWidth-1:0]    gen;
+    logic [SlvWindowWidth-1:0] window;
+    logic [SlvDelayWidth-1:0]  delay0;
+    logic [SlvExpWidth-1:0]    load_exp;
+    logic [SlvExpWidth-1:0]    shift_exp;
+    logic [SlvExpWidth-1:0]    pivot_exp;
+  } slv_scalar_job_t;
+
   typedef struct packed {
     logic [SlvLineWidth-1:0]       line;
     logic [SlvGenWidth-1:0]        gen;
@@ -266,6 +277,13 @@ package gmb_slv_pkg;
     SEQ_WAIT_SCALAR
   } slv_seq_state_e;
 
+  // Factorization in progress
+  typedef enum logic [1:0] {
+    CHOL_RYY_PLAIN,
+    CHOL_RYY_LOADED,
+    CHOL_RDELTA
+  } slv_chol_e;
+
   // Pass classes
   function automatic logic pass_is_ring(input slv_pass_e kind);
     return (kind == PASS_CHOL_DIAG) || (kind == PASS_CHOL_OFF) || (kind == PASS_Z)
@@ -390,6 +408,59 @@ package gmb_slv_pkg;
       end
     end
     return {1'b0, exponent, fraction};
+  endfunction
+
+  // Round and pack, shared by the arithmetic units
+  localparam int unsigned FpNormWidth = SlvCorDataWidth;
+  localparam int unsigned FpNormCountWidth = $clog2(FpNormWidth + 1);
+
+  typedef logic signed [FpExpCalcWidth-1:0] fp_exp_t;
+
+  typedef struct packed {
+    fp_exp_t                exponent;
+    logic [FpFracWidth-1:0] fraction;
+  } fp_rounded_t;
+
+  // Leading zeros of a value placed at the top of FpNormWidth bits
+  function automatic logic [FpNormCountWidth-1:0] fp_leading_zeros(
+      input logic [FpNormWidth-1:0] value);
+    logic [FpNormCountWidth-1:0] count;
+    count = FpNormCountWidth'(FpNormWidth);
+    for (int bit_index = 0; bit_index < FpNormWidth; bit_index++) begin
+      if (value[bit_index]) begin
+        count = FpNormCountWidth'(FpNormWidth - 1 - bit_index);
+      end
+    end
+    return count;
+  endfunction
+
+  // Round a normalized significand to nearest even. Just below 2^-126 only an
+  // all-ones significand rounds up to the smallest normal on the subnormal
+  // grid. Carrying it here makes the result equal to gradual underflow
+  // followed by a flush. A sum or a converted word never lands there, because
+  // it is exact at that size.
+  function automatic fp_rounded_t fp_round(input fp_exp_t exponent,
+                                           input logic [FpMantWidth-1:0] mant, input logic guard,
+                                           input logic sticky);
+    logic        [FpMantWidth:0] rounded;
+    logic                        tiny_carry;
+    fp_rounded_t                 result;
+    tiny_carry = (exponent == fp_exp_t'(0)) && (&mant);
+    rounded = {1'b0, mant} + (FpMantWidth + 1)'((guard && (sticky || mant[0])) || tiny_carry);
+    result.exponent = rounded[FpMantWidth] ? exponent + fp_exp_t'(1) : exponent;
+    result.fraction = rounded[FpMantWidth] ? '0 : rounded[FpFracWidth-1:0];
+    return result;
+  endfunction
+
+  // Flush below 2^-126 and overflow to infinity
+  function automatic fp_t fp_pack(input logic sign, input fp_rounded_t rounded);
+    if (rounded.exponent <= fp_exp_t'(0)) begin
+      return {sign, (FpWidth - 1)'(0)};
+    end
+    if (rounded.exponent >= fp_exp_t'(FpExpMax)) begin
+      return {sign, FpExpMax, FpFracWidth'(0)};
+    end
+    return {sign, rounded.exponent[FpExpWidth-1:0], rounded.fraction};
   endfunction
 
 endpackage

@@ -5,6 +5,8 @@
 // the inverse iterations and the MSE, and last the taps of the best delay.
 // Every step is a pass of the issue unit or a scalar operation on the lanes,
 // and we wait for each to finish, so all loop counts come from the job alone.
+// The scalar unit beside us holds the operands and kept values of the scalar
+// steps and answers each test we branch on.
 
 module gmb_slv_seq
   import gmb_slv_pkg::*;
@@ -19,109 +21,78 @@ module gmb_slv_seq
     output logic         engine_queue_done,
     input  logic         queue_engine_abort,
 
-    output gmb_slv_job_t seq_job,
-    output logic         seq_kill,
+    output gmb_slv_job_t    seq_job,
+    output slv_scalar_job_t seq_scalar_job,
+    output logic            seq_kill,
 
     output logic      seq_issue_start,
     output slv_pass_t seq_pass,
     input  logic      issue_seq_done,
 
-    output logic        seq_lanes_scalar_valid,
-    output slv_scalar_e seq_lanes_scalar_op,
-    output fp_t         seq_lanes_scalar_a,
-    output fp_t         seq_lanes_scalar_b,
-    input  logic        lanes_seq_scalar_valid,
-    input  fp_t         lanes_seq_scalar_result,
+    input logic lanes_seq_scalar_valid,
+
+    output slv_seq_state_e                          seq_scalar_state,
+    output slv_chol_e                               seq_scalar_chol,
+    output slv_index_t                              seq_scalar_loop,
+    output logic                                    seq_scalar_chol_last,
+    output logic           [SlvDelayIndexWidth-1:0] seq_scalar_delay,
+    output logic           [                   1:0] seq_scalar_attempt,
+    output logic                                    seq_scalar_taps_done,
+    input  logic                                    scalar_seq_pivot_ok,
+    input  logic                                    scalar_seq_mean_ok,
+    input  logic                                    scalar_seq_norm_ok,
+    input  logic                                    scalar_seq_mu_ok,
+    input  logic                                    scalar_seq_have_best,
+    input  logic           [SlvDelayIndexWidth-1:0] scalar_seq_best_delay,
+    input  fp_t                                     scalar_seq_value,
+    input  fp_t                                     scalar_seq_rn,
 
     output logic                    seq_data_write_work,
     output logic                    seq_data_write_rcp,
     output logic [SlvElemWidth-1:0] seq_data_index,
-    output fp_t                     seq_data_value,
     output logic                    seq_data_b_start,
     output logic                    seq_data_b_keep,
-    output logic                    seq_data_b_best,
-    input  fp_t                     data_seq_work,
-    input  fp_t                     data_seq_rcp,
-    input  fp_t                     data_seq_dot,
-    input  fp_t                     data_seq_base,
 
     output logic seq_cor_start,
     input  logic cor_seq_done,
 
-    output logic                               seq_taps_start,
-    input  logic                               taps_seq_cond,
-    input  logic signed [SlvTapScaleWidth-1:0] taps_seq_scale,
-    input  logic                               taps_seq_commit,
+    output logic seq_taps_start,
+    input  logic taps_seq_cond,
+    input  logic taps_seq_commit,
 
-    output logic            slv_ctl_done,
-    output gmb_slv_result_t slv_ctl_result
+    output logic slv_ctl_done
 );
 
   localparam int unsigned AbortWidth = 6;
   localparam logic [AbortWidth-1:0] AbortDrain = 6'd40;
 
-  typedef enum logic [1:0] {
-    CHOL_RYY_PLAIN,
-    CHOL_RYY_LOADED,
-    CHOL_RDELTA
-  } chol_e;
-
-  typedef logic signed [FpExpCalcWidth-1:0] shift_t;
-
-  slv_seq_state_e                           state_q;
-  slv_seq_state_e                           return_q;
-  gmb_slv_job_t                             job_q;
-  slv_pass_t                                pass_q;
-  logic                                     issue_start_q;
-  logic                                     scalar_valid_q;
-  slv_scalar_e                              scalar_op_q;
-  fp_t                                      scalar_a_q;
-  fp_t                                      scalar_b_q;
-  fp_t                                      scalar_q;
-  logic                                     cor_start_q;
-  logic                                     taps_start_q;
-  logic                                     b_start_q;
-  logic                                     b_keep_q;
-  logic                                     b_best_q;
-  logic            [        AbortWidth-1:0] abort_count_q;
+  slv_seq_state_e                          state_q;
+  slv_seq_state_e                          return_q;
+  gmb_slv_job_t                            job_q;
+  slv_pass_t                               pass_q;
+  logic                                    issue_start_q;
+  logic                                    cor_start_q;
+  logic                                    taps_start_q;
+  logic                                    b_start_q;
+  logic                                    b_keep_q;
+  logic           [        AbortWidth-1:0] abort_count_q;
 
   // Loops
-  chol_e                                    chol_q;
-  slv_index_t                               loop_q;
-  slv_index_t                               chol_size_q;
-  logic            [SlvDelayIndexWidth-1:0] delay_q;
-  logic            [       SlvExpWidth-1:0] iteration_q;
-  logic            [                   1:0] attempt_q;
-  logic                                     final_q;
+  slv_chol_e                               chol_q;
+  slv_index_t                              loop_q;
+  slv_index_t                              chol_size_q;
+  logic           [SlvDelayIndexWidth-1:0] delay_q;
+  logic           [       SlvExpWidth-1:0] iteration_q;
+  logic           [                   1:0] attempt_q;
+  logic                                    final_q;
 
-  // Scalars
-  fp_t                                      delta_q;
-  fp_t                                      ryy0_q;
-  fp_t                                      mean_diag_q;
-  fp_t                                      sigma_q;
-  fp_t                                      rn_q;
-  fp_t                                      xq_q;
-  fp_t                                      mu_q;
-
-  // Best delay
-  logic                                     have_best_q;
-  logic            [SlvDelayIndexWidth-1:0] best_delay_q;
-  fp_t                                      best_mu_q;
-  fp_t                                      best_rho_q;
-  logic            [      SlvDelaysMax-1:0] failed_q;
-  gmb_slv_result_t                          result_q;
-
-  logic                                     busy;
-  logic                                     taps_done;
-  slv_index_t                               window;
-  slv_index_t                               taps;
-  fp_t                                      pivot_floor_q;
-  logic                                     pivot_ok_q;
-  logic                                     pivot_ok;
-  logic                                     last_delay;
-  logic                                     last_iteration;
-  logic                                     better;
-  shift_t                                   shift_exponent;
+  logic                                    busy;
+  logic                                    taps_done;
+  slv_index_t                              window;
+  slv_index_t                              taps;
+  logic                                    chol_more;
+  logic                                    last_delay;
+  logic                                    last_iteration;
 
   assign window = slv_index_t'(job_q.window);
   assign taps = slv_index_t'(job_q.taps);
@@ -130,95 +101,46 @@ module gmb_slv_seq
   assign seq_kill = busy && queue_engine_abort && !taps_done;
   assign engine_queue_take = (state_q == SEQ_IDLE) && queue_engine_valid;
 
-  // A pivot passes if finite, above zero and at least 2^-T of its diagonal.
-  // The floor is taken with d and the outcome registered, to keep the test
-  // off the path into the next scalar operands.
-  assign pivot_ok = fp_is_finite(
-      scalar_q[FpWidth-2:0]
-  ) && fp_positive(
-      scalar_q
-  ) && !fp_is_nan(
-      pivot_floor_q[FpWidth-2:0]
-  ) && !fp_less(
-      scalar_q, pivot_floor_q
-  );
-
+  assign chol_more = (loop_q + slv_index_t'(1) < chol_size_q);
   assign last_delay = (delay_q == SlvDelayIndexWidth'(job_q.delays - SlvDelaysWidth'(1)));
   assign last_iteration = (iteration_q == job_q.iterations - SlvExpWidth'(1));
-  assign better = !have_best_q || fp_less(mu_q, best_mu_q);
-  assign shift_exponent = shift_t'(attempt_q) * shift_t'(SlvShiftStepExp)
-      - shift_t'(job_q.shift_exp);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= SEQ_IDLE;
-      return_q       <= SEQ_IDLE;
-      job_q          <= '0;
-      pass_q         <= '0;
-      issue_start_q  <= 1'b0;
-      scalar_valid_q <= 1'b0;
-      scalar_op_q    <= SCALAR_ADD;
-      scalar_a_q     <= '0;
-      scalar_b_q     <= '0;
-      scalar_q       <= '0;
-      cor_start_q    <= 1'b0;
-      taps_start_q   <= 1'b0;
-      b_start_q      <= 1'b0;
-      b_keep_q       <= 1'b0;
-      b_best_q       <= 1'b0;
-      abort_count_q  <= '0;
-      chol_q         <= CHOL_RYY_PLAIN;
-      loop_q         <= '0;
-      chol_size_q    <= '0;
-      delay_q        <= '0;
-      iteration_q    <= '0;
-      attempt_q      <= '0;
-      final_q        <= 1'b0;
-      delta_q        <= '0;
-      pivot_floor_q  <= '0;
-      pivot_ok_q     <= 1'b0;
-      ryy0_q         <= '0;
-      mean_diag_q    <= '0;
-      sigma_q        <= '0;
-      rn_q           <= '0;
-      xq_q           <= '0;
-      mu_q           <= '0;
-      have_best_q    <= 1'b0;
-      best_delay_q   <= '0;
-      best_mu_q      <= '0;
-      best_rho_q     <= '0;
-      failed_q       <= '0;
-      result_q       <= '0;
+      state_q       <= SEQ_IDLE;
+      return_q      <= SEQ_IDLE;
+      job_q         <= '0;
+      pass_q        <= '0;
+      issue_start_q <= 1'b0;
+      cor_start_q   <= 1'b0;
+      taps_start_q  <= 1'b0;
+      b_start_q     <= 1'b0;
+      b_keep_q      <= 1'b0;
+      abort_count_q <= '0;
+      chol_q        <= CHOL_RYY_PLAIN;
+      loop_q        <= '0;
+      chol_size_q   <= '0;
+      delay_q       <= '0;
+      iteration_q   <= '0;
+      attempt_q     <= '0;
+      final_q       <= 1'b0;
     end else begin
-      issue_start_q  <= 1'b0;
-      scalar_valid_q <= 1'b0;
-      pivot_ok_q     <= pivot_ok;
-      cor_start_q    <= 1'b0;
-      taps_start_q   <= 1'b0;
-      b_start_q      <= 1'b0;
-      b_keep_q       <= 1'b0;
-      b_best_q       <= 1'b0;
+      issue_start_q <= 1'b0;
+      cor_start_q   <= 1'b0;
+      taps_start_q  <= 1'b0;
+      b_start_q     <= 1'b0;
+      b_keep_q      <= 1'b0;
 
       if (seq_kill) begin
-        state_q         <= SEQ_ABORT;
-        abort_count_q   <= AbortDrain;
-        result_q        <= '0;
-        result_q.line   <= job_q.line;
-        result_q.gen    <= job_q.gen;
-        result_q.status <= SLV_ABORTED;
+        state_q       <= SEQ_ABORT;
+        abort_count_q <= AbortDrain;
       end else begin
         case (state_q)
           SEQ_IDLE: begin
             if (queue_engine_valid) begin
-              job_q         <= queue_engine_job;
-              result_q      <= '0;
-              result_q.line <= queue_engine_job.line;
-              result_q.gen  <= queue_engine_job.gen;
-              have_best_q   <= 1'b0;
-              failed_q      <= '0;
+              job_q <= queue_engine_job;
               if (queue_engine_aborted) begin
-                result_q.status <= SLV_ABORTED;
-                state_q         <= SEQ_DONE;
+                state_q <= SEQ_DONE;
               end else begin
                 cor_start_q <= 1'b1;
                 state_q     <= SEQ_CONVERT;
@@ -230,7 +152,6 @@ module gmb_slv_seq
             if (cor_seq_done) begin
               chol_q          <= CHOL_RYY_PLAIN;
               chol_size_q     <= slv_index_t'(job_q.taps);
-              delta_q         <= FpPosZero;
               pass_q.matrix_g <= 1'b1;
               loop_q          <= '0;
               state_q         <= SEQ_CHOL_DIAG;
@@ -248,34 +169,21 @@ module gmb_slv_seq
           end
 
           SEQ_CHOL_D: begin
-            if ((chol_q == CHOL_RYY_PLAIN) && (loop_q == '0)) begin
-              ryy0_q <= data_seq_base;
-            end
-            scalar_valid_q <= 1'b1;
-            scalar_op_q    <= SCALAR_ADD;
-            scalar_a_q     <= data_seq_base;
-            scalar_b_q     <= delta_q;
-            return_q       <= SEQ_CHOL_P;
-            state_q        <= SEQ_WAIT_SCALAR;
+            return_q <= SEQ_CHOL_P;
+            state_q  <= SEQ_WAIT_SCALAR;
           end
 
           SEQ_CHOL_P: begin
-            pivot_floor_q  <= fp_scale(scalar_q, -shift_t'(job_q.pivot_exp));
-            scalar_valid_q <= 1'b1;
-            scalar_op_q    <= SCALAR_ADD;
-            scalar_a_q     <= scalar_q;
-            scalar_b_q     <= {~data_seq_dot[FpWidth-1], data_seq_dot[FpWidth-2:0]};
-            return_q       <= SEQ_CHOL_TEST;
-            state_q        <= SEQ_WAIT_SCALAR;
+            return_q <= SEQ_CHOL_TEST;
+            state_q  <= SEQ_WAIT_SCALAR;
           end
 
           SEQ_CHOL_TEST: state_q <= SEQ_CHOL_DECIDE;
 
           SEQ_CHOL_DECIDE: begin
-            if (!pivot_ok_q) begin
+            if (!scalar_seq_pivot_ok) begin
               if (chol_q != CHOL_RDELTA) begin
-                result_q.status <= SLV_COND;
-                state_q         <= SEQ_DONE;
+                state_q <= SEQ_DONE;
               end else if (attempt_q != 2'(SlvAttempts - 1)) begin
                 attempt_q <= attempt_q + 2'd1;
                 loop_q    <= '0;
@@ -284,27 +192,20 @@ module gmb_slv_seq
                 state_q <= SEQ_DELAY_FAIL;
               end
             end else begin
-              scalar_valid_q <= 1'b1;
-              scalar_op_q    <= SCALAR_SQRT;
-              scalar_a_q     <= scalar_q;
-              return_q       <= SEQ_CHOL_RCP;
-              state_q        <= SEQ_WAIT_SCALAR;
+              return_q <= SEQ_CHOL_RCP;
+              state_q  <= SEQ_WAIT_SCALAR;
             end
           end
 
           SEQ_CHOL_RCP: begin
-            scalar_valid_q <= 1'b1;
-            scalar_op_q    <= SCALAR_DIV;
-            scalar_a_q     <= FpOne;
-            scalar_b_q     <= scalar_q;
-            return_q       <= SEQ_CHOL_WRITE;
-            state_q        <= SEQ_WAIT_SCALAR;
+            return_q <= SEQ_CHOL_WRITE;
+            state_q  <= SEQ_WAIT_SCALAR;
           end
 
           SEQ_CHOL_WRITE: state_q <= SEQ_CHOL_OFF;
 
           SEQ_CHOL_OFF: begin
-            if (loop_q + slv_index_t'(1) < chol_size_q) begin
+            if (chol_more) begin
               issue_start_q <= 1'b1;
               pass_q.kind   <= PASS_CHOL_OFF;
               return_q      <= SEQ_CHOL_NEXT;
@@ -316,11 +217,10 @@ module gmb_slv_seq
 
           SEQ_CHOL_NEXT: begin
             loop_q <= loop_q + slv_index_t'(1);
-            if (loop_q + slv_index_t'(1) < chol_size_q) begin
+            if (chol_more) begin
               state_q <= SEQ_CHOL_DIAG;
             end else if (chol_q == CHOL_RYY_PLAIN) begin
               chol_q  <= CHOL_RYY_LOADED;
-              delta_q <= fp_scale(ryy0_q, -shift_t'(job_q.load_exp));
               loop_q  <= '0;
               state_q <= SEQ_CHOL_DIAG;
             end else if (chol_q == CHOL_RYY_LOADED) begin
@@ -403,28 +303,15 @@ module gmb_slv_seq
           end
 
           SEQ_MD_DIV: begin
-            scalar_valid_q <= 1'b1;
-            scalar_op_q    <= SCALAR_DIV;
-            scalar_a_q     <= data_seq_dot;
-            scalar_b_q     <= fp_from_count(window);
-            return_q       <= SEQ_MD_TEST;
-            state_q        <= SEQ_WAIT_SCALAR;
+            return_q <= SEQ_MD_TEST;
+            state_q  <= SEQ_WAIT_SCALAR;
           end
 
-          SEQ_MD_TEST: begin
-            mean_diag_q <= scalar_q;
-            state_q <= (fp_is_finite(
-                scalar_q[FpWidth-2:0]
-            ) && fp_positive(
-                scalar_q
-            )) ? SEQ_SHIFT : SEQ_DELAY_FAIL;
-          end
+          SEQ_MD_TEST: state_q <= scalar_seq_mean_ok ? SEQ_SHIFT : SEQ_DELAY_FAIL;
 
           SEQ_SHIFT: begin
             chol_q      <= CHOL_RDELTA;
             chol_size_q <= window;
-            delta_q     <= fp_scale(mean_diag_q, shift_exponent);
-            sigma_q     <= fp_scale(mean_diag_q, shift_exponent);
             loop_q      <= '0;
             state_q     <= SEQ_CHOL_DIAG;
           end
@@ -456,16 +343,12 @@ module gmb_slv_seq
 
           // Back substitution, v_k = t_k r_k, then t_i -= H(k, i) v_k for i < k
           SEQ_BACK_V: begin
-            scalar_valid_q <= 1'b1;
-            scalar_op_q    <= SCALAR_MUL;
-            scalar_a_q     <= data_seq_work;
-            scalar_b_q     <= data_seq_rcp;
-            return_q       <= SEQ_BACK_WRITE;
-            state_q        <= SEQ_WAIT_SCALAR;
+            return_q <= SEQ_BACK_WRITE;
+            state_q  <= SEQ_WAIT_SCALAR;
           end
 
           SEQ_BACK_WRITE: begin
-            pass_q.broadcast <= scalar_q;
+            pass_q.broadcast <= scalar_seq_value;
             if (loop_q != '0) begin
               issue_start_q <= 1'b1;
               pass_q.kind   <= PASS_BACK;
@@ -498,32 +381,24 @@ module gmb_slv_seq
           end
 
           SEQ_NORM_SQRT: begin
-            if (!fp_is_finite(data_seq_dot[FpWidth-2:0]) || !fp_positive(data_seq_dot)) begin
+            if (!scalar_seq_norm_ok) begin
               state_q <= SEQ_DELAY_FAIL;
             end else begin
-              scalar_valid_q <= 1'b1;
-              scalar_op_q    <= SCALAR_SQRT;
-              scalar_a_q     <= data_seq_dot;
-              return_q       <= SEQ_NORM_RCP;
-              state_q        <= SEQ_WAIT_SCALAR;
+              return_q <= SEQ_NORM_RCP;
+              state_q  <= SEQ_WAIT_SCALAR;
             end
           end
 
           SEQ_NORM_RCP: begin
-            scalar_valid_q <= 1'b1;
-            scalar_op_q    <= SCALAR_DIV;
-            scalar_a_q     <= FpOne;
-            scalar_b_q     <= scalar_q;
-            return_q       <= SEQ_SCALE_B;
-            state_q        <= SEQ_WAIT_SCALAR;
+            return_q <= SEQ_SCALE_B;
+            state_q  <= SEQ_WAIT_SCALAR;
           end
 
           SEQ_SCALE_B: begin
-            rn_q             <= scalar_q;
             b_keep_q         <= 1'b1;
             issue_start_q    <= 1'b1;
             pass_q.kind      <= PASS_SCALE_B;
-            pass_q.broadcast <= scalar_q;
+            pass_q.broadcast <= scalar_seq_value;
             return_q         <= SEQ_ITER_NEXT;
             state_q          <= SEQ_WAIT_PASS;
           end
@@ -550,7 +425,6 @@ module gmb_slv_seq
           end
 
           SEQ_U: begin
-            xq_q            <= data_seq_dot;
             issue_start_q   <= 1'b1;
             pass_q.kind     <= PASS_U;
             pass_q.use_best <= 1'b0;
@@ -567,32 +441,23 @@ module gmb_slv_seq
           end
 
           SEQ_MU: begin
-            scalar_valid_q <= 1'b1;
-            scalar_op_q    <= SCALAR_ADD;
-            scalar_a_q     <= xq_q;
-            scalar_b_q     <= {~data_seq_dot[FpWidth-1], data_seq_dot[FpWidth-2:0]};
-            return_q       <= SEQ_TAU;
-            state_q        <= SEQ_WAIT_SCALAR;
+            return_q <= SEQ_TAU;
+            state_q  <= SEQ_WAIT_SCALAR;
           end
 
           SEQ_TAU: begin
-            mu_q <= scalar_q;
-            if (!fp_is_finite(scalar_q[FpWidth-2:0])) begin
+            if (!scalar_seq_mu_ok) begin
               state_q <= SEQ_DELAY_FAIL;
             end else begin
-              scalar_valid_q <= 1'b1;
-              scalar_op_q    <= SCALAR_ADD;
-              scalar_a_q     <= sigma_q;
-              scalar_b_q     <= scalar_q;
-              return_q       <= SEQ_TAU_B;
-              state_q        <= SEQ_WAIT_SCALAR;
+              return_q <= SEQ_TAU_B;
+              state_q  <= SEQ_WAIT_SCALAR;
             end
           end
 
           SEQ_TAU_B: begin
             issue_start_q    <= 1'b1;
             pass_q.kind      <= PASS_TAU_B;
-            pass_q.broadcast <= scalar_q;
+            pass_q.broadcast <= scalar_seq_value;
             return_q         <= SEQ_RESID;
             state_q          <= SEQ_WAIT_PASS;
           end
@@ -600,7 +465,7 @@ module gmb_slv_seq
           SEQ_RESID: begin
             issue_start_q    <= 1'b1;
             pass_q.kind      <= PASS_RESID;
-            pass_q.broadcast <= rn_q;
+            pass_q.broadcast <= scalar_seq_rn;
             return_q         <= SEQ_RHO_DOT;
             state_q          <= SEQ_WAIT_PASS;
           end
@@ -614,37 +479,16 @@ module gmb_slv_seq
           end
 
           SEQ_RHO_SQRT: begin
-            scalar_valid_q <= 1'b1;
-            scalar_op_q    <= SCALAR_SQRT;
-            scalar_a_q     <= data_seq_dot;
-            return_q       <= SEQ_RHO_DIV;
-            state_q        <= SEQ_WAIT_SCALAR;
+            return_q <= SEQ_RHO_DIV;
+            state_q  <= SEQ_WAIT_SCALAR;
           end
 
           SEQ_RHO_DIV: begin
-            scalar_valid_q <= 1'b1;
-            scalar_op_q    <= SCALAR_DIV;
-            scalar_a_q     <= scalar_q;
-            scalar_b_q     <= mean_diag_q;
-            return_q       <= SEQ_BEST;
-            state_q        <= SEQ_WAIT_SCALAR;
+            return_q <= SEQ_BEST;
+            state_q  <= SEQ_WAIT_SCALAR;
           end
 
-          SEQ_BEST: begin
-            if (better) begin
-              have_best_q  <= 1'b1;
-              best_delay_q <= delay_q;
-              best_mu_q    <= mu_q;
-              best_rho_q   <= scalar_q;
-              b_best_q     <= 1'b1;
-            end
-            state_q <= SEQ_DELAY_NEXT;
-          end
-
-          SEQ_DELAY_FAIL: begin
-            failed_q[delay_q] <= 1'b1;
-            state_q           <= SEQ_DELAY_NEXT;
-          end
+          SEQ_BEST, SEQ_DELAY_FAIL: state_q <= SEQ_DELAY_NEXT;
 
           SEQ_DELAY_NEXT: begin
             delay_q <= delay_q + SlvDelayIndexWidth'(1);
@@ -653,13 +497,11 @@ module gmb_slv_seq
 
           // Taps of the best delay
           SEQ_FINAL: begin
-            result_q.failed <= failed_q;
-            if (!have_best_q) begin
-              result_q.status <= SLV_ALL_FAILED;
-              state_q         <= SEQ_DONE;
+            if (!scalar_seq_have_best) begin
+              state_q <= SEQ_DONE;
             end else begin
               final_q         <= 1'b1;
-              delay_q         <= best_delay_q;
+              delay_q         <= scalar_seq_best_delay;
               loop_q          <= '0;
               pass_q.matrix_g <= 1'b1;
               state_q         <= SEQ_Z_LOAD;
@@ -678,9 +520,7 @@ module gmb_slv_seq
 
           SEQ_TAPS: begin
             if (taps_seq_cond) begin
-              result_q.status <= SLV_COND;
-              result_q.failed <= '0;
-              state_q         <= SEQ_DONE;
+              state_q <= SEQ_DONE;
             end else if (taps_seq_commit) begin
               state_q <= SEQ_IDLE;
             end
@@ -704,8 +544,7 @@ module gmb_slv_seq
 
           SEQ_WAIT_SCALAR: begin
             if (lanes_seq_scalar_valid) begin
-              scalar_q <= lanes_seq_scalar_result;
-              state_q  <= return_q;
+              state_q <= return_q;
             end
           end
 
@@ -722,37 +561,32 @@ module gmb_slv_seq
   assign seq_job = job_q;
   assign seq_issue_start = issue_start_q;
   assign seq_pass = pass_q;
-  assign seq_lanes_scalar_valid = scalar_valid_q;
-  assign seq_lanes_scalar_op = scalar_op_q;
-  assign seq_lanes_scalar_a = scalar_a_q;
-  assign seq_lanes_scalar_b = scalar_b_q;
   assign seq_cor_start = cor_start_q;
   assign seq_taps_start = taps_start_q;
   assign seq_data_b_start = b_start_q;
   assign seq_data_b_keep = b_keep_q;
-  assign seq_data_b_best = b_best_q;
+
+  assign seq_scalar_job.line = job_q.line;
+  assign seq_scalar_job.gen = job_q.gen;
+  assign seq_scalar_job.window = job_q.window;
+  assign seq_scalar_job.delay0 = job_q.delay0;
+  assign seq_scalar_job.load_exp = job_q.load_exp;
+  assign seq_scalar_job.shift_exp = job_q.shift_exp;
+  assign seq_scalar_job.pivot_exp = job_q.pivot_exp;
+  assign seq_scalar_state = state_q;
+  assign seq_scalar_chol = chol_q;
+  assign seq_scalar_loop = loop_q;
+  assign seq_scalar_chol_last = !chol_more;
+  assign seq_scalar_delay = delay_q;
+  assign seq_scalar_attempt = attempt_q;
+  assign seq_scalar_taps_done = taps_done;
 
   // Element writes of a new reciprocal, or of v_k over t_k
   assign seq_data_write_rcp = (state_q == SEQ_CHOL_WRITE);
   assign seq_data_write_work = (state_q == SEQ_BACK_WRITE);
   assign seq_data_index = loop_q[SlvElemWidth-1:0];
-  assign seq_data_value = scalar_q;
 
-  // Result
   assign slv_ctl_done = (state_q == SEQ_DONE) || taps_done;
   assign engine_queue_done = slv_ctl_done;
-
-  always_comb begin
-    slv_ctl_result = result_q;
-    if (taps_done) begin
-      slv_ctl_result.status      = SLV_OK;
-      slv_ctl_result.delay       = job_q.delay0 + SlvDelayWidth'(best_delay_q);
-      slv_ctl_result.delay_index = best_delay_q;
-      slv_ctl_result.mse         = best_mu_q;
-      slv_ctl_result.failed      = failed_q;
-      slv_ctl_result.residual    = best_rho_q;
-      slv_ctl_result.tap_scale   = taps_seq_scale;
-    end
-  end
 
 endmodule

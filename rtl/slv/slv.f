@@ -12,5 +12,6 @@ gmb_slv_issue.sv
 gmb_slv_data.sv
 gmb_slv_lanes.sv
 gmb_slv_seq.sv
+gmb_slv_scalar.sv
 gmb_slv_taps.sv
 gmb_slv.sv
