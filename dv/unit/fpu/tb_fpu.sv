@@ -25,6 +25,17 @@ module tb_fpu;
     input int          scale
   );
 
+  import "DPI-C" function int fpu_ref_cases(
+    input int          op,
+    input int unsigned a,
+    input int unsigned b
+  );
+  import "DPI-C" function int fpu_ref_from_int48_cases(input longint word);
+  import "DPI-C" function int fpu_ref_to_int18_cases(
+    input int unsigned a,
+    input int          scale
+  );
+
   localparam time ClockPeriod = 10ns;
   localparam int unsigned RandomCycles = 60000;
   localparam int unsigned ResetCycle = RandomCycles / 2;
@@ -43,12 +54,45 @@ module tb_fpu;
     UNIT_COUNT
   } unit_e;
 
+  // Special cases, as the reference classifies each operation
+  typedef enum int {
+    CASE_NAN_IN,
+    CASE_INF_IN,
+    CASE_SUBNORMAL_IN,
+    CASE_SUBNORMAL_OUT,
+    CASE_TINY_KEPT,
+    CASE_OVERFLOW,
+    CASE_DIVIDE_BY_ZERO,
+    CASE_SQRT_NEGATIVE,
+    CASE_INVALID,
+    CASE_TIE,
+    CASE_CLAMP,
+    CASE_COUNT
+  } case_e;
+
+  localparam int OpAdd = 0;
+  localparam int OpMul = 1;
+  localparam int OpDiv = 2;
+  localparam int OpSqrt = 3;
+  localparam int unsigned MinCaseHits = 4;
+
+  // Cases each unit must reach, one bit per case_e
+  localparam logic [CASE_COUNT-1:0] RequiredCases[UNIT_COUNT] = '{
+      11'b01100101111,
+      11'b01100111111,
+      11'b00101101111,
+      11'b00010000111,
+      11'b01000000000,
+      11'b11000000011
+  };
+
   typedef logic [WordWidth-1:0] check_word_t;
 
   typedef struct {
     check_word_t a;
     check_word_t b;
     check_word_t expected;
+    int          cases;
   } check_t;
 
   // Operands that every unit must get right
@@ -124,6 +168,7 @@ module tb_fpu;
 
   check_t expected_queue[UNIT_COUNT][$];
   int unsigned check_count[UNIT_COUNT];
+  int unsigned case_hits[UNIT_COUNT][CASE_COUNT];
   int unsigned error_count;
 
   // Units under test
@@ -267,7 +312,8 @@ module tb_fpu;
     add_in_a = a;
     add_in_b = b;
     expected_queue[UNIT_ADD].push_back('{a: check_word_t'(a), b: check_word_t'(b),
-                                       expected: check_word_t'(fpu_ref_add(a, b))});
+                                       expected: check_word_t'(fpu_ref_add(a, b)),
+                                       cases: fpu_ref_cases(OpAdd, a, b)});
   endtask
 
   task automatic drive_mul(input fp_t a, input fp_t b);
@@ -275,7 +321,8 @@ module tb_fpu;
     mul_in_a = a;
     mul_in_b = b;
     expected_queue[UNIT_MUL].push_back('{a: check_word_t'(a), b: check_word_t'(b),
-                                       expected: check_word_t'(fpu_ref_mul(a, b))});
+                                       expected: check_word_t'(fpu_ref_mul(a, b)),
+                                       cases: fpu_ref_cases(OpMul, a, b)});
   endtask
 
   task automatic drive_div(input fp_t a, input fp_t b);
@@ -283,14 +330,16 @@ module tb_fpu;
     div_in_a = a;
     div_in_b = b;
     expected_queue[UNIT_DIV].push_back('{a: check_word_t'(a), b: check_word_t'(b),
-                                       expected: check_word_t'(fpu_ref_div(a, b))});
+                                       expected: check_word_t'(fpu_ref_div(a, b)),
+                                       cases: fpu_ref_cases(OpDiv, a, b)});
   endtask
 
   task automatic drive_sqrt(input fp_t a);
     sqrt_in_valid = 1'b1;
     sqrt_in_a = a;
     expected_queue[UNIT_SQRT].push_back('{a: check_word_t'(a), b: '0,
-                                        expected: check_word_t'(fpu_ref_sqrt(a))});
+                                        expected: check_word_t'(fpu_ref_sqrt(a)),
+                                        cases: fpu_ref_cases(OpSqrt, a, 0)});
   endtask
 
   task automatic drive_from_int(input logic [WordWidth-1:0] word,
@@ -300,7 +349,8 @@ module tb_fpu;
     from_in_scale = scale;
     expected_queue[UNIT_FROM_INT].push_back(
         '{a: word, b: check_word_t'(scale),
-        expected: check_word_t'(fpu_ref_from_int48(longint'($signed(word)), int'(scale)))});
+        expected: check_word_t'(fpu_ref_from_int48(longint'($signed(word)), int'(scale))),
+        cases: fpu_ref_from_int48_cases(longint'($signed(word)))});
   endtask
 
   task automatic drive_to_int(input fp_t a, input logic signed [SlvTapScaleWidth-1:0] scale);
@@ -309,7 +359,8 @@ module tb_fpu;
     to_in_scale = scale;
     expected_queue[UNIT_TO_INT].push_back(
         '{a: check_word_t'(a), b: check_word_t'(unsigned'(scale)),
-        expected: check_word_t'(unsigned'(SlvTapValueWidth'(fpu_ref_to_int18(a, int'(scale)))))});
+        expected: check_word_t'(unsigned'(SlvTapValueWidth'(fpu_ref_to_int18(a, int'(scale))))),
+        cases: fpu_ref_to_int18_cases(a, int'(scale))});
   endtask
 
   task automatic idle_all();
@@ -393,6 +444,9 @@ module tb_fpu;
     end
     entry = expected_queue[unit].pop_front();
     check_count[unit]++;
+    for (int kind = 0; kind < CASE_COUNT; kind++) begin
+      if (entry.cases[kind]) case_hits[unit][kind]++;
+    end
     if (actual != entry.expected) begin
       $error("%s: a=%h b=%h got %h expected %h", unit.name(), entry.a, entry.b, actual,
              entry.expected);
@@ -446,6 +500,7 @@ module tb_fpu;
     error_count = 0;
     for (int unit = 0; unit < UNIT_COUNT; unit++) begin
       check_count[unit] = 0;
+      for (int kind = 0; kind < CASE_COUNT; kind++) case_hits[unit][kind] = 0;
     end
     idle_all();
     rst_n = 1'b0;
@@ -464,6 +519,29 @@ module tb_fpu;
         drive_to_int(CornerValues[first], SlvTapScaleWidth'(second * 9 - 128));
         drive_from_int(random_word(), SlvExpWidth'(second * 2));
       end
+    end
+
+    // Directed special cases: ties to even, a sum and a product just below
+    // 2^-126, overflow, division by zero and square roots of negatives
+    @(negedge clk);
+    idle_all();
+    for (int step = 0; step < 8; step++) begin
+      @(negedge clk);
+      idle_all();
+      drive_add(32'h3F80_0001 + step, 32'h3380_0000);
+      drive_mul(32'h3F80_0800 + (step << 12), 32'h3F80_0800 + (step << 12));
+      drive_div(32'h3F80_0000 + step, {step[0], 31'h0});
+      drive_sqrt(32'hBF80_0000 + (step << 20));
+      drive_from_int((WordWidth'(1) << (24 + step)) + (WordWidth'(1) << step), SlvExpWidth'(step));
+      drive_to_int($shortrealtobits(shortreal'(2 * step + 1)), -SlvTapScaleWidth'(1));
+      @(negedge clk);
+      idle_all();
+      drive_add(32'h0080_0001 + step, 32'h8080_0000);
+      drive_mul(32'h3F7F_FFFF - (step << 23), 32'h0080_0000 + (step << 23));
+      drive_div(32'h7F7F_FFFF - step, 32'h3F00_0000);
+      drive_sqrt(32'h0000_0001 + step);
+      drive_from_int(WordWidth'(step), SlvExpWidth'(0));
+      drive_to_int(32'h7F7F_FFFF - step, SlvTapScaleWidth'(0));
     end
 
     // Random traffic, with a reset in the middle of it
@@ -490,6 +568,21 @@ module tb_fpu;
         error_count++;
       end
       $display("%s: %0d results checked", unit_name(unit), check_count[unit]);
+    end
+
+    // Every special case of every unit was reached, counted by the reference
+    for (int unit = 0; unit < UNIT_COUNT; unit++) begin
+      for (int kind = 0; kind < CASE_COUNT; kind++) begin
+        case_e name;
+        name = case_e'(kind);
+        if (RequiredCases[unit][kind]) begin
+          $display("%s %s: %0d", unit_name(unit), name.name(), case_hits[unit][kind]);
+          if (case_hits[unit][kind] < MinCaseHits) begin
+            $error("%s: %s reached %0d times", unit_name(unit), name.name(), case_hits[unit][kind]);
+            error_count++;
+          end
+        end
+      end
     end
 
     if (error_count == 0) begin
