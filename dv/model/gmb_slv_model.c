@@ -20,8 +20,8 @@
    in double and rounded once more to 24 bits. Double has more than 2p + 2
    bits for p = 24, so this second rounding gives the correctly rounded
    binary32 result for +, -, x, / and sqrt. The rounding keeps an unbounded
-   exponent, and the flush to zero comes after it, as the specification
-   orders. */
+   exponent and then gives what gradual underflow followed by the flush
+   gives. */
 typedef struct {
   int single;
 } arith_t;
@@ -41,7 +41,9 @@ static double round24(double x) {
   bits &= ~0x1FFFFFFFull;
   memcpy(&magnitude, &bits, sizeof magnitude);
 
-  if (magnitude < 0x1p-126) magnitude = 0.0;
+  /* Gradual underflow rounds [2^-126 - 2^-150, 2^-126) up to 2^-126 on the
+     subnormal grid, where the 24-bit rounding above stays below it. */
+  if (magnitude < 0x1p-126) magnitude = fabs(x) >= 0x1p-126 - 0x1p-150 ? 0x1p-126 : 0.0;
   if (magnitude >= 0x1p128) magnitude = INFINITY;
   return sign ? -magnitude : magnitude;
 }
@@ -723,4 +725,11 @@ int gmb_slv_dpi_loop(int seed, int kind, int taps, int window, int delays, int l
                      int avg_exp, int product_shift, int snr_db, int *delay0, long long *words) {
   return gmb_slv_loop_words(seed, kind, taps, window, delays, log2n, avg_exp, product_shift,
                             (double)snr_db, delay0, words);
+}
+
+int gmb_slv_dpi_loop_real(int seed, int kind, int taps, int window, int delays, int log2n,
+                          int avg_exp, int product_shift, double snr_db, int *delay0,
+                          long long *words) {
+  return gmb_slv_loop_words(seed, kind, taps, window, delays, log2n, avg_exp, product_shift,
+                            snr_db, delay0, words);
 }

@@ -105,6 +105,9 @@ int gmb_slv_dpi_solve(int taps, int window, int delays, int delay0, int cor_exp,
                       const long long *words, int *result, int *tap_values);
 int gmb_slv_dpi_loop(int seed, int kind, int taps, int window, int delays, int log2n,
                      int avg_exp, int product_shift, int snr_db, int *delay0, long long *words);
+int gmb_slv_dpi_loop_real(int seed, int kind, int taps, int window, int delays, int log2n,
+                          int avg_exp, int product_shift, double snr_db, int *delay0,
+                          long long *words);
 
 #ifdef __cplusplus
 }
