@@ -1,4 +1,4 @@
-// Checker for the solver's queue, loop bounds and tap commits
+// Checker for the solver's queue, loop bounds, progress and tap commits
 
 module gmb_slv_chk
   import gmb_slv_pkg::*;
@@ -8,7 +8,8 @@ module gmb_slv_chk
     localparam int unsigned CountWidth    = $clog2(Depth + 1),
     localparam int unsigned JobWidth      = $bits(gmb_slv_job_t),
     localparam int unsigned EntryWidth    = JobWidth + 1,
-    localparam int unsigned TapCountWidth = $clog2(SlvTapsMax + 1)
+    localparam int unsigned TapCountWidth = $clog2(SlvTapsMax + 1),
+    localparam int unsigned AbortCycles   = 42
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,7 @@ module gmb_slv_chk
     input logic                                ctl_slv_job_valid,
     input logic                                slv_ctl_job_ready,
     input logic         [    SlvLineWidth-1:0] ctl_slv_job_line,
+    input gmb_slv_job_t                        ctl_slv_job,
     input logic                                slv_ctl_job_refused,
     input logic                                push,
     input logic                                pop,
@@ -31,6 +33,11 @@ module gmb_slv_chk
 
     // Sequencer loops
     input slv_seq_state_e                          seq_state,
+    input slv_seq_state_e                          seq_return,
+    input slv_chol_e                               seq_chol,
+    input logic           [                   1:0] seq_attempt,
+    input logic                                    seq_kill,
+    input logic                                    seq_pivot_ok,
     input gmb_slv_job_t                            seq_job,
     input slv_index_t                              seq_loop,
     input slv_index_t                              seq_chol_size,
@@ -81,6 +88,36 @@ module gmb_slv_chk
     end
     return 1'b1;
   endfunction
+
+  // Jobs in arrival order, as the queue should hold them
+  gmb_slv_job_t [Depth-1:0] order_q;
+  logic [CountWidth-1:0] order_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_q       <= '0;
+      order_count_q <= '0;
+    end else begin
+      for (int index = 0; index < Depth; index++) begin
+        if (pop && (index < Depth - 1)) begin
+          order_q[index] <= order_q[index+1];
+        end
+      end
+      if (push) begin
+        order_q[order_count_q-CountWidth'(pop)] <= ctl_slv_job;
+      end
+      order_count_q <= order_count_q + CountWidth'(push) - CountWidth'(pop);
+    end
+  end
+
+  // The step that a wait returns to
+  slv_seq_state_e seq_step;
+  logic seq_chol_step;
+
+  assign seq_step = (seq_state inside {SEQ_WAIT_PASS, SEQ_WAIT_SCALAR}) ? seq_return : seq_state;
+  assign seq_chol_step = seq_step inside {SEQ_CHOL_DIAG, SEQ_CHOL_D, SEQ_CHOL_P, SEQ_CHOL_TEST,
+                                          SEQ_CHOL_DECIDE, SEQ_CHOL_RCP, SEQ_CHOL_WRITE,
+                                          SEQ_CHOL_OFF, SEQ_CHOL_NEXT};
 
   // The running job as the queue handed it over
   gmb_slv_job_t taken_job_q;
@@ -151,6 +188,106 @@ module gmb_slv_chk
   // Arrival order, so the job behind the head moves up on a pop
   a_order_on_pop :
   assert property (pop && (count_q > CountWidth'(1)) |=> entry_jobs[0] == $past(entry_jobs[1]));
+
+  // Jobs reach the engine in arrival order, and an idle engine takes the head
+  a_order_on_take :
+  assert property (pop |-> queue_engine_job == order_q[0]);
+
+  a_idle_engine_takes :
+  assert property (queue_engine_valid && (seq_state == SEQ_IDLE) |-> pop);
+
+  a_engine_busy :
+  assert property (running_q == (seq_state != SEQ_IDLE));
+
+  // Sequencer encodings
+  a_state_kind :
+  assert property (seq_state <= SEQ_WAIT_SCALAR);
+
+  a_return_kind :
+  assert property (seq_return < SEQ_DONE
+      && (!(seq_state inside {SEQ_WAIT_PASS, SEQ_WAIT_SCALAR}) || (seq_return != SEQ_IDLE)));
+
+  a_chol_kind :
+  assert property (seq_chol inside {CHOL_RYY_PLAIN, CHOL_RYY_LOADED, CHOL_RDELTA});
+
+  a_chol_size :
+  assert property (seq_chol_step |-> seq_chol_size == ((seq_chol == CHOL_RDELTA)
+      ? slv_index_t'(seq_job.window) : slv_index_t'(seq_job.taps)));
+
+  // Progress: only the idle state, the abort drain and the waits hold, and
+  // every loop edge moves its counter one step towards its end
+  a_one_cycle_steps :
+  assert property (seq_state == $past(
+      seq_state
+  ) |-> seq_state inside {SEQ_IDLE, SEQ_ABORT, SEQ_WAIT_PASS, SEQ_WAIT_SCALAR, SEQ_CONVERT,
+                          SEQ_TAPS});
+
+  a_chol_advance :
+  assert property ($past(
+      seq_state
+  ) == SEQ_CHOL_NEXT && seq_state == SEQ_CHOL_DIAG |-> seq_loop == $past(
+      seq_loop
+  ) + 1'b1 || (seq_loop == '0 && seq_chol == CHOL_RYY_LOADED && $past(
+      seq_chol
+  ) == CHOL_RYY_PLAIN));
+
+  a_z_advance :
+  assert property ($past(
+      seq_state
+  ) == SEQ_Z_NEXT && seq_state == SEQ_Z_LOAD |-> seq_loop == $past(
+      seq_loop
+  ) + 1'b1);
+
+  a_rdelta_advance :
+  assert property ($past(
+      seq_state
+  ) == SEQ_RD_NEXT && seq_state == SEQ_RD_LOAD |-> seq_loop == $past(
+      seq_loop
+  ) + 1'b1);
+
+  a_forward_advance :
+  assert property ($past(
+      seq_state
+  ) == SEQ_FWD_NEXT && seq_state == SEQ_FWD |-> seq_loop == $past(
+      seq_loop
+  ) + 1'b1);
+
+  a_back_advance :
+  assert property ($past(
+      seq_state
+  ) == SEQ_BACK_NEXT && seq_state == SEQ_BACK_V |-> seq_loop == $past(
+      seq_loop
+  ) - 1'b1);
+
+  a_iteration_advance :
+  assert property ($past(
+      seq_state
+  ) == SEQ_ITER_NEXT && seq_state == SEQ_FWD |-> seq_iteration == $past(
+      seq_iteration
+  ) + 1'b1);
+
+  a_delay_advance :
+  assert property ($past(
+      seq_state
+  ) == SEQ_DELAY_NEXT && seq_state == SEQ_DELAY_START |-> seq_delay == $past(
+      seq_delay
+  ) + 1'b1);
+
+  a_retry_advance :
+  assert property ($past(
+      seq_state
+  ) == SEQ_CHOL_DECIDE && seq_state == SEQ_RD_LOAD |-> seq_attempt == $past(
+      seq_attempt
+  ) + 1'b1);
+
+  // An abort ends the job within the drain, and a failed Ryy pivot ends it
+  // on the next cycle with the flag
+  a_abort_drain :
+  assert property (seq_kill |-> ##[1:AbortCycles] slv_ctl_done);
+
+  a_singular_flag :
+  assert property (!seq_kill && seq_state == SEQ_CHOL_DECIDE && seq_chol != CHOL_RDELTA
+      && !seq_pivot_ok |=> slv_ctl_done && slv_ctl_result.status == SLV_COND);
 
   // Loop counters stay inside the counts that the job sets
   a_chol_column_bound :
@@ -224,6 +361,7 @@ bind gmb_slv gmb_slv_chk #(
     .ctl_slv_job_valid  (ctl_slv_job_valid),
     .slv_ctl_job_ready  (slv_ctl_job_ready),
     .ctl_slv_job_line   (ctl_slv_job.line),
+    .ctl_slv_job        (ctl_slv_job),
     .slv_ctl_job_refused(slv_ctl_job_refused),
     .push               (u_queue.push),
     .pop                (u_queue.pop),
@@ -236,6 +374,11 @@ bind gmb_slv gmb_slv_chk #(
     .count_q            (u_queue.count_q),
     .entry_bits         (u_queue.entry_q),
     .seq_state          (u_seq.state_q),
+    .seq_return         (u_seq.return_q),
+    .seq_chol           (u_seq.chol_q),
+    .seq_attempt        (u_seq.attempt_q),
+    .seq_kill           (seq_kill),
+    .seq_pivot_ok       (scalar_seq_pivot_ok),
     .seq_job            (seq_job),
     .seq_loop           (u_seq.loop_q),
     .seq_chol_size      (u_seq.chol_size_q),
