@@ -249,6 +249,22 @@ accuracy: $(MODEL_LIB)
 	python3 $(ROOT)/scripts/accuracy/gmb_slv_accuracy.py --library $(MODEL_LIB) \
 		--loops $(ACCURACY_LOOPS) | tee $(ACCURACY_DIR)/accuracy.log
 
+# The accuracy loops on the RTL solver in its unit testbench, bit-exact
+# against the model, which is how the accuracy figure is tied to the RTL
+ACCURACY_CASES := $(ROOT)/dv/tests/cases/slv_accuracy_loops.txt
+ACCURACY_RTL_TIMEOUT ?= 3600
+
+.PHONY: accuracy-rtl
+accuracy-rtl: $(MODEL_LIB)
+	@mkdir -p $(ACCURACY_DIR)/rtl
+	@cd $(ACCURACY_DIR)/rtl && timeout $(ACCURACY_RTL_TIMEOUT) \
+		$(call sim_unit_cmd,$(ROOT)/dv/unit/slv/unit.f,tb_slv,1,$(MODEL_LIB)) \
+		+ACCURACY=$$(grep -c -v '^#' $(ACCURACY_CASES)) +ACCURACY_CASES=$(ACCURACY_CASES) \
+		> sim.log 2>&1; echo $$? > sim.exit
+	@grep -h 'GMB-SLV-ACCURACY' $(ACCURACY_DIR)/rtl/sim.log || true
+	@$(call judge,$(ACCURACY_DIR)/rtl/sim.log,$(ACCURACY_DIR)/rtl/sim.exit,$(ACCURACY_DIR)/rtl/sim.result)
+	@cat $(ACCURACY_DIR)/rtl/sim.result; [[ "$$(cat $(ACCURACY_DIR)/rtl/sim.result)" == passed ]]
+
 # Deliberate RTL faults, each run on a copy
 mutants:
 	$(ROOT)/scripts/mutants/run.sh

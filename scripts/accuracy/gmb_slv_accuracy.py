@@ -188,6 +188,8 @@ def run(model, loops, verbose):
     worst_rho_double = 0.0
     close_loops = 0
     worst_tap_error = 0.0
+    eigenvectors = 0
+    worst_rho_other = 0.0
 
     for loop in loops:
         delay0 = ctypes.c_int()
@@ -294,6 +296,21 @@ def run(model, loops, verbose):
         if not rho_double <= RESIDUAL_BOUND:
             failures.append(f"FAIL {tag}: double-precision residual {rho_double:.3g}")
 
+        # Unit norm of every eigenvector the binary32 path kept, not only the chosen one
+        for t in range(job.delays):
+            if single.failed >> t & 1:
+                continue
+            b = np.array(single.delay_b[t][: job.window])
+            delay_norm = abs(np.linalg.norm(b) - 1.0)
+            worst_norm = max(worst_norm, delay_norm / (job.window * 2.0**-23))
+            if delay_norm > job.window * 2.0**-23:
+                failures.append(f"FAIL {tag} t={t}: | |b| - 1 | = {delay_norm:.3g}")
+            # The bound holds for the chosen delay only. Other delays are
+            # reported, because a badly conditioned delay may exceed it.
+            if t != best:
+                worst_rho_other = max(worst_rho_other, single.delay_residual[t])
+            eigenvectors += 1
+
         # Every eigenpair of the double path
         for t in range(job.delays):
             if double.failed >> t & 1:
@@ -325,19 +342,48 @@ def run(model, loops, verbose):
         f"GMB-ACCURACY eigenpairs={eigenpairs} worst_excess_db={worst_excess_db:.4f} "
         f"worst_norm_ratio={worst_norm:.3f} worst_rho={worst_rho:.3g} "
         f"worst_rho_double={worst_rho_double:.3g} worst_tap_error={worst_tap_error:.3g} "
-        f"close_loops={close_loops} "
+        f"close_loops={close_loops} eigenvectors={eigenvectors} "
+        f"worst_rho_other_delays={worst_rho_other:.3g} "
         f"check_failures={len(failures)}"
     )
     print(f"GMB-ACCURACY loops={len(loops)} within={within} worst_db={worst_db:.3f}")
     return not misses and not failures
 
 
+def rtl_selection(loops, per_taps, required):
+    """Loops for the RTL run: per tap count, windows spread from the smallest
+    to the largest, plus the required loops, cheapest first."""
+    chosen = {loop["index"] for loop in loops if loop["index"] in required}
+    for taps in (8, 16, 32):
+        group = sorted((loop for loop in loops if loop["taps"] == taps), key=lambda l: l["window"])
+        picks = [group[round(k * (len(group) - 1) / (per_taps - 1))] for k in range(per_taps)]
+        for loop in picks:
+            chosen.add(loop["index"])
+    selected = [loop for loop in loops if loop["index"] in chosen]
+    return sorted(selected, key=lambda l: (l["taps"] * l["window"] ** 2 * l["delays"], l["index"]))
+
+
+def write_cases(path, loops):
+    with open(path, "w") as out:
+        out.write("# Accuracy loops for the RTL solver, written by scripts/accuracy/gmb_slv_accuracy.py\n")
+        out.write("# loop seed kind taps window delays snr_db\n")
+        for loop in loops:
+            out.write(
+                "{index} {seed} {kind} {taps} {window} {delays} {snr_db!r}\n".format(**loop)
+            )
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--library", required=True, help="reference model shared library")
+    parser.add_argument("--library", help="reference model shared library")
     parser.add_argument("--loops", type=int, default=200)
     parser.add_argument("--verbose", action="store_true", help="one line per loop")
+    parser.add_argument("--rtl-cases", help="write the loops of the RTL run to this file and stop")
+    parser.add_argument("--rtl-per-taps", type=int, default=8)
     args = parser.parse_args()
+    if args.rtl_cases:
+        write_cases(args.rtl_cases, rtl_selection(loop_set(args.loops), args.rtl_per_taps, {126}))
+        return
     model = load_model(args.library)
     sys.exit(0 if run(model, loop_set(args.loops), args.verbose) else 1)
 

@@ -52,6 +52,14 @@ module tb_slv;
   localparam int LoopAvgExp = 2;
   localparam int LoopSnrDb = 50;
 
+  // Loops of the accuracy run, with its correlator settings
+  localparam string AccuracyCases = "../../../dv/tests/cases/slv_accuracy_loops.txt";
+  localparam int AccuracyLog2n = 10;
+  localparam int AccuracyAvgExp = 4;
+  localparam int AccuracyUnitCases = 2;
+  localparam fp_t ResidualBound = 32'h3C80_0000;
+  localparam longint AccuracyCycleLimit = 4_000_000_000;
+
   // Typical job exponents
   localparam int LoadExp = 12;
   localparam int ShiftExp = 16;
@@ -82,6 +90,19 @@ module tb_slv;
     input  longint words     [    CorWords],
     output int     result    [ResultFields],
     output int     tap_values[     TapsMax]
+  );
+  import "DPI-C" function int gmb_slv_dpi_loop_real(
+    input  int     seed,
+    input  int     kind,
+    input  int     taps,
+    input  int     window,
+    input  int     delays,
+    input  int     log2n,
+    input  int     avg_exp,
+    input  int     product_shift,
+    input  real    snr_db,
+    output int     delay0,
+    output longint words        [CorWords]
   );
   import "DPI-C" function int gmb_slv_dpi_loop(
     input  int     seed,
@@ -255,6 +276,7 @@ module tb_slv;
   bit last_offer_refused;
   int single_offer_count;
   longint reset_end_cycle;
+  longint cycle_limit;
 
   // Errors are printed as they come and raised once at the end, so that one
   // run lists all of them in both simulators
@@ -431,8 +453,8 @@ module tb_slv;
     logic signed [TapValueWidth-1:0] model_tap;
     cycle++;
     rst_n_last <= rst_n;
-    if (cycle > CycleLimit || cycle > wait_deadline) begin
-      fail(cycle > CycleLimit ? "cycle limit reached" : {"no end to the wait for ", wait_name});
+    if (cycle > cycle_limit || cycle > wait_deadline) begin
+      fail(cycle > cycle_limit ? "cycle limit reached" : {"no end to the wait for ", wait_name});
       finish_test();
     end
 
@@ -706,7 +728,7 @@ module tb_slv;
   endtask
 
   task automatic disarm_wait();
-    wait_deadline = CycleLimit;
+    wait_deadline = cycle_limit;
   endtask
 
   // Offers a job until it is taken, returns whether it was refused
@@ -976,6 +998,56 @@ module tb_slv;
     wait_idle();
   endtask
 
+  // Loops of the model's accuracy run, bit-exact against the model through the
+  // scoreboard, with the residual bound checked on the solver's own result
+  task automatic case_accuracy(input int count);
+    int file;
+    int fields;
+    int loop;
+    int seed;
+    int kind;
+    int taps;
+    int window;
+    int delays;
+    int delay0;
+    int saturated;
+    int ran;
+    real snr_db;
+    string line;
+    string path;
+    gmb_slv_job_t job;
+    longint words[CorWords];
+    if (!$value$plusargs("ACCURACY_CASES=%s", path)) path = AccuracyCases;
+    file = $fopen(path, "r");
+    check(file != 0, {"cannot open ", path});
+    ran = 0;
+    while (file != 0 && ran < count && !$feof(file)) begin
+      void'($fgets(line, file));
+      if (line.len() == 0 || line[0] == "#") continue;
+      fields = $sscanf(line, "%d %d %d %d %d %d %f", loop, seed, kind, taps, window, delays, snr_db);
+      check(fields == 7, {"unparsed accuracy loop: ", line});
+      if (fields != 7) break;
+      saturated = gmb_slv_dpi_loop_real(seed, kind, taps, window, delays, AccuracyLog2n,
+                                        AccuracyAvgExp, 0, snr_db, delay0, words);
+      check(saturated == 0, $sformatf("accuracy loop %0d saturated %0d accumulators", loop,
+                                      saturated));
+      cor_mem[ran%NumLines] = words;
+      job = make_job(ran % NumLines, ran % 16, taps, window, delays, delay0);
+      job.cor_exp = ExpWidth'(AccuracyAvgExp);
+      run_job(job);
+      check(last_done.job == job, $sformatf("accuracy loop %0d did not end", loop));
+      if (last_done.result.status == SLV_OK) begin
+        check(!fp_less(ResidualBound, last_done.result.residual), $sformatf(
+              "accuracy loop %0d: residual %h above 2^-6", loop, last_done.result.residual));
+      end
+      $display("GMB-SLV-ACCURACY loop=%0d taps=%0d window=%0d delays=%0d %s cycles=%0d", loop,
+               taps, window, delays, show_result(last_done.result), last_duration);
+      ran++;
+    end
+    if (file != 0) $fclose(file);
+    check(ran == count, $sformatf("%0d of %0d accuracy loops run", ran, count));
+  endtask
+
   task automatic case_budget(output longint cycles_per_delay);
     int delay0;
     longint single_delay;
@@ -995,10 +1067,12 @@ module tb_slv;
 
   initial begin
     longint cycles_per_delay;
+    int accuracy_count;
     cycle = 0;
     rst_n = 1'b0;
     rst_n_last = 1'b1;
-    wait_deadline = CycleLimit;
+    cycle_limit = CycleLimit;
+    wait_deadline = cycle_limit;
     check_count = 0;
     error_count = 0;
     done_count = 0;
@@ -1007,6 +1081,15 @@ module tb_slv;
     idle_inputs();
     @(negedge clk);
     apply_reset(4);
+
+    // The whole accuracy set runs alone, behind its own target
+    if ($value$plusargs("ACCURACY=%d", accuracy_count)) begin
+      cycle_limit = AccuracyCycleLimit;
+      disarm_wait();
+      case_accuracy(accuracy_count);
+      repeat (16) @(negedge clk);
+      finish_test();
+    end
 
     case_refusals();
     case_random_loops();
@@ -1017,6 +1100,7 @@ module tb_slv;
     case_reset();
     case_budget(cycles_per_delay);
     $display("GMB-SLV cycles_per_delay=%0d", cycles_per_delay);
+    case_accuracy(AccuracyUnitCases);
 
     repeat (16) @(negedge clk);
     check(pending.size() == 0, "jobs left in the queue");
