@@ -133,6 +133,7 @@ module tb_slv;
     int              taps_written;
     longint          last_tap_cycle;
     longint          cycle_bound;
+    int              retried;
   } job_entry_t;
 
   // Clock and reset
@@ -565,6 +566,7 @@ module tb_slv;
           gmb_slv_result_t expected;
           head = pending.pop_front();
           expected = head.result;
+          if (head.abort_cycle < 0) check_retries(head);
           if (head.abort_cycle >= 0) begin
             expected = '0;
             expected.line = head.job.line;
@@ -654,6 +656,7 @@ module tb_slv;
           entry.taps_written = 0;
           entry.last_tap_cycle = 0;
           entry.cycle_bound = HangFactor * cycle_estimate(ctl_slv_job) + HangSlack;
+          entry.retried = retried;
           pending.push_back(entry);
           line_busy[ctl_slv_job.line] = 1'b1;
         end
@@ -674,6 +677,50 @@ module tb_slv;
       end
     end
   end
+
+  // Shifted factorizations that trip the conditioning test, as the four-line
+  // sequencer takes them, per delay of the running job
+  logic [DelaysMax-1:0] rtl_tripped;
+  int rtl_trips[DelaysMax];
+  int exhausted_delays;
+  int retried_delays;
+
+  always @(posedge clk) begin
+    if (!rst_n || (u_dut.u_seq.state_q == SEQ_IDLE)) begin
+      rtl_tripped = '0;
+      foreach (rtl_trips[delay]) rtl_trips[delay] = 0;
+    end else if (u_dut.u_seq.state_q == SEQ_CHOL_DECIDE && u_dut.u_seq.chol_q == CHOL_RDELTA
+                 && !u_dut.scalar_seq_pivot_ok && !u_dut.seq_kill) begin
+      rtl_tripped[u_dut.u_seq.delay_q] = 1'b1;
+      rtl_trips[u_dut.u_seq.delay_q]++;
+    end
+  end
+
+  // Compared at a job's done: the delays that retried and passed match the
+  // model, no delay trips more than once per shift, and a delay that trips
+  // at every shift is marked failed
+  task automatic check_retries(input job_entry_t head);
+    logic [DelaysMax-1:0] passed_after_retry;
+    passed_after_retry = rtl_tripped & ~slv_ctl_result.failed;
+    check(passed_after_retry == DelaysMax'(head.retried), $sformatf(
+          "delays retried and passed %h, model %h: %s",
+          passed_after_retry,
+          head.retried,
+          describe(
+              head.job
+          )
+          ));
+    for (int delay = 0; delay < DelaysMax; delay++) begin
+      check(rtl_trips[delay] <= ShiftAttempts, $sformatf(
+            "delay %0d tripped %0d times", delay, rtl_trips[delay]));
+      if (rtl_trips[delay] == ShiftAttempts) begin
+        check(slv_ctl_result.failed[delay] || slv_ctl_result.status == SLV_COND, $sformatf(
+              "delay %0d tripped at every shift and was not marked failed", delay));
+        exhausted_delays++;
+      end
+    end
+    retried_delays += $countones(passed_after_retry);
+  endtask
 
   // Monitor of the one-line solver
   always @(posedge clk) begin
@@ -784,7 +831,13 @@ module tb_slv;
   endfunction
 
   // Lowers rxx(0) step by step until the model ends the job as asked
-  task automatic lower_rxx0(input gmb_slv_job_t job, input int step_shift, input bit want_retry,
+  typedef enum int {
+    WANT_RETRY,
+    WANT_SOME_FAILED,
+    WANT_ALL_FAILED
+  } want_e;
+
+  task automatic lower_rxx0(input gmb_slv_job_t job, input int step_shift, input want_e want,
                             output bit found);
     longint original = cor_mem[job.line][RxxBase];
     longint step = original >>> step_shift;
@@ -795,8 +848,11 @@ module tb_slv;
     for (int count = 1; count <= ScanStepsMax && !found; count++) begin
       cor_mem[job.line][RxxBase] = original - count * step;
       model_solve(job, cor_mem[job.line], result, taps, retried);
-      if (want_retry) found = result.status == SLV_OK && retried != 0;
-      else found = result.status == SLV_ALL_FAILED;
+      case (want)
+        WANT_RETRY: found = result.status == SLV_OK && retried != 0;
+        WANT_SOME_FAILED: found = result.status == SLV_OK && result.failed != '0;
+        default: found = result.status == SLV_ALL_FAILED;
+      endcase
     end
     if (!found) cor_mem[job.line][RxxBase] = original;
   endtask
@@ -858,15 +914,34 @@ module tb_slv;
     gmb_slv_job_t job;
     load_loop(0, 31, LoopShort, 8, 16, 2, delay0);
     job = make_job(0, 9, 8, 16, 2, delay0);
-    lower_rxx0(job, ShiftExp + 2, 1'b1, found);
+    lower_rxx0(job, ShiftExp + 2, WANT_RETRY, found);
     check(found, "no rxx(0) makes the model retry the shifted factorization");
     run_job(job);
 
     load_loop(1, 32, LoopShort, 8, 16, 3, delay0);
     job = make_job(1, 10, 8, 16, 3, delay0);
-    lower_rxx0(job, 8, 1'b0, found);
+    lower_rxx0(job, 8, WANT_ALL_FAILED, found);
     check(found, "no rxx(0) makes every delay fail in the model");
     run_job(job);
+
+    // Some delays fail and the job still ends with taps
+    found = 1'b0;
+    for (int seed = 33; seed < 41 && !found; seed++) begin
+      for (int step_shift = 8; step_shift <= 14 && !found; step_shift += 2) begin
+        load_loop(2, seed, LoopShort, 8, 16, 4, delay0);
+        job = make_job(2, 11, 8, 16, 4, delay0);
+        lower_rxx0(job, step_shift, WANT_SOME_FAILED, found);
+      end
+    end
+    check(found, "no rxx(0) makes some but not all delays fail in the model");
+    run_job(job);
+    check(last_done.result.status == SLV_OK && last_done.result.failed != '0,
+          "the job with failed delays did not end with taps");
+
+    $display("shift retries that passed %0d, delays failed after every shift %0d", retried_delays,
+             exhausted_delays);
+    check(retried_delays > 0, "no shifted factorization passed after a retry");
+    check(exhausted_delays > 0, "no delay tripped the conditioning test at every shift");
   endtask
 
   task automatic case_refusals();
@@ -1021,16 +1096,19 @@ module tb_slv;
     file = $fopen(path, "r");
     check(file != 0, {"cannot open ", path});
     ran = 0;
-    while (file != 0 && ran < count && !$feof(file)) begin
+    while (file != 0 && ran < count && !$feof(
+        file
+    )) begin
       void'($fgets(line, file));
       if (line.len() == 0 || line[0] == "#") continue;
-      fields = $sscanf(line, "%d %d %d %d %d %d %f", loop, seed, kind, taps, window, delays, snr_db);
+      fields =
+          $sscanf(line, "%d %d %d %d %d %d %f", loop, seed, kind, taps, window, delays, snr_db);
       check(fields == 7, {"unparsed accuracy loop: ", line});
       if (fields != 7) break;
       saturated = gmb_slv_dpi_loop_real(seed, kind, taps, window, delays, AccuracyLog2n,
                                         AccuracyAvgExp, 0, snr_db, delay0, words);
-      check(saturated == 0, $sformatf("accuracy loop %0d saturated %0d accumulators", loop,
-                                      saturated));
+      check(saturated == 0, $sformatf(
+            "accuracy loop %0d saturated %0d accumulators", loop, saturated));
       cor_mem[ran%NumLines] = words;
       job = make_job(ran % NumLines, ran % 16, taps, window, delays, delay0);
       job.cor_exp = ExpWidth'(AccuracyAvgExp);
@@ -1071,6 +1149,8 @@ module tb_slv;
     cycle = 0;
     rst_n = 1'b0;
     rst_n_last = 1'b1;
+    exhausted_delays = 0;
+    retried_delays = 0;
     cycle_limit = CycleLimit;
     wait_deadline = cycle_limit;
     check_count = 0;
