@@ -179,3 +179,130 @@ simulation, by ``a_region_no_overrun``, ``a_write_needs_open``,
 ``a_sent_was_committed`` and ``a_skipped_was_committed`` of the buffer's
 checker. The FEQ's tone framing after the match (short, long and discarded
 symbols) and its record matching are likewise left to simulation.
+
+Solver job queue and sequencer
+------------------------------
+
+The solver is far too large for a proof with its arithmetic, so the set
+``slv_queue`` proves the control around it with the arithmetic cut off. It has
+three tasks, each over the unchanged RTL:
+
+* ``queue`` takes ``gmb_slv_queue`` with four lines and an abstract engine
+  that takes the head whenever it is idle, as the sequencer does, and ends
+  each job after 1 to 3 cycles at a free time.
+* ``seq`` takes ``gmb_slv_seq`` alone at the specification's full sizes
+  (L up to 32, Nb up to 128, D up to 32, I up to 63). The outcomes of the
+  scalar tests, the scalar values and the answers of the issue unit, the
+  lanes, the conversion and the tap writer are free inputs, so every branch
+  that data can take is open to the prover.
+* ``scalar`` takes ``gmb_slv_scalar`` with the sequencer's state free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Method
+     - Result
+     - Run time
+   * - ``queue``
+     - PDR
+     - proved
+     - 27 s
+   * - ``seq``
+     - k-induction, k = 4
+     - proved
+     - 3 s
+   * - ``scalar``
+     - k-induction, k = 2
+     - proved
+     - 4 s
+
+``make formal`` runs the three tasks as one set, which passes only if all of
+them end in PASS.
+
+What is proved
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Checker assertion
+   * - ``queue``
+     - A tracked job reaches the engine unchanged exactly when every job
+       accepted before it has left, and it sits at its own place in the
+       queue while it waits.
+     - ``a_order_on_take``, ``a_order_on_pop``
+   * - ``queue``
+     - A job ends within 4 (E + 1) - 1 cycles of its acceptance when the
+       engine ends every job within E cycles. The proof runs at E = 3, where
+       the bound of 15 is tight (14 fails).
+     - ``a_idle_engine_takes``
+   * - ``queue``
+     - No line has two jobs, a refused job is not queued, and ready is high
+       exactly when an entry is free.
+     - ``a_one_job_per_line``, ``a_refused_not_queued``,
+       ``a_ready_when_room``
+   * - ``seq``
+     - Every step other than idle, the abort drain and the four waits (a
+       pass, a scalar operation, the conversion and the taps) lasts one
+       cycle.
+     - ``a_one_cycle_steps``
+   * - ``seq``
+     - Every loop counter stays inside the count that the job sets, and
+       every loop edge moves it one step towards its end: the Cholesky
+       columns, the rows of Z and R_delta, the forward and back
+       substitutions, the iterations, the delays and the shift attempts.
+     - ``a_chol_advance``, ``a_z_advance``, ``a_rdelta_advance``,
+       ``a_forward_advance``, ``a_back_advance``, ``a_iteration_advance``,
+       ``a_delay_advance``, ``a_retry_advance`` and the loop bounds
+   * - ``seq``
+     - An aborted job ends within 42 cycles of the abort.
+     - ``a_abort_drain``
+   * - ``seq`` and ``scalar``
+     - A Ryy pivot that fails ends the job on the next cycle, with
+       ``SLV_COND``. This is the path of a silent or DC-only line.
+     - ``a_singular_flag``
+
+The checker writes each of these as concurrent SVA, so they run in the unit
+testbench and in every top-level test. The checker's order property keeps its
+own copy of the queue in arrival order and compares the job at every take,
+which covers every job rather than one tracked job.
+
+The job bound
+~~~~~~~~~~~~~
+
+The proof does not bound the length of a whole job in one property. A
+bounded run with one tap, a one-sample window, one delay and one iteration
+reached only 49 cycles in 5 minutes, and PDR on the age of a job at two of
+each had not converged after 6 minutes. The
+bound follows from the proved properties instead. Let W be the longest single
+wait, which the issue unit, the lanes, the conversion and the tap writer
+bound on their own (a pass by its words, a scalar operation by the divider's
+27 cycles). Counting one cycle per step and W per wait through the state
+graph, a job ends at most
+
+  3 + 3W + 2L (12 + 8W) + D (L (3 + 2W) + 4 Nb (12 + 8W)
+  + I (Nb (5 + 3W) + 5 + 4W) + 22 + 13W)
+
+cycles after it is taken, with four shift attempts on every delay. This
+count was derived by hand from the state graph and was not run through the
+prover. In simulation the unit testbench checks every job against four times
+the specification's cycle table plus 20,000 cycles, and the top-level tests
+time out on a hang.
+
+Environment
+~~~~~~~~~~~
+
+The queue's engine takes the head whenever it is idle and ends each job
+within 3 cycles. Offers, jobs and aborts are free. The sequencer's jobs are
+free within the sizes above, its neighbours answer only while it waits for
+them and at any time after, and a tap writer that reports the conditioning
+flag does not also commit. The induction needs a few extra invariants, which
+are proved with the properties: the state and return encodings are valid, the
+factorization kind is one of three, the factorization size follows its kind,
+and the final flag is set in the final steps only.
+
+A planted fault in a copy of the RTL, a Z row loop that runs one row too far,
+was caught by ``a_z_row``.

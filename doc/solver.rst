@@ -444,6 +444,11 @@ residual norm(R_delta b - mu b) / md computed in double precision from the
 double-precision R_delta and the solver's b. The eigenvector has unit norm to
 within rounding, abs(norm(b) - 1) <= Nb x 2^-23.
 
+The residual bound applies to the chosen delay, whose eigenvector becomes the
+taps. The unit norm holds for the eigenvector of every delay that does not
+fail. A delay that is not chosen can exceed the residual bound when its
+R_delta is badly conditioned, and it still competes on its MSE.
+
 Job queue
 ---------
 
@@ -489,6 +494,17 @@ separate stages. The divider and the square root are radix-2 digit recurrences,
 one quotient bit per stage, with the sticky bit from the final remainder.
 Multiplier and adder take four cycles, the divider and the square root 27.
 The post adder and multiplier take one more, for a register in front of each.
+All five units and the conversion from 48-bit words round and pack through the
+same package functions (``fp_round``, ``fp_pack`` and ``fp_leading_zeros`` in
+``gmb_slv_pkg``), so a rounding rule lives in one place.
+
+The sequencer is split in two. ``gmb_slv_seq`` holds the state machine, the
+job and the loop counters, and it issues the passes. ``gmb_slv_scalar`` holds
+the operands of every scalar step and the values those steps keep (the
+loading, the pivot floor, the mean diagonal, sigma, rn, xq and mu), tracks the
+best delay and builds the result. It follows the sequencer's state and
+answers the tests that the sequencer branches on (the pivot, the mean
+diagonal, the norm, mu and whether any delay passed).
 
 Storage
 ~~~~~~~

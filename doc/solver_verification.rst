@@ -27,13 +27,14 @@ CHOL, the row order of FWD and the column order of BACK, the running sums of
 compiled with ``-ffp-contract=off`` and without fast-math options, so the
 compiler can neither fuse nor reorder any of these operations.
 
-Note that the Arithmetic section of the specification gives two underflow rules
-and calls them equal, but they differ in a narrow band just below 2^-126. For
-example, 0x3F7FFFFF x 0x00800000 is exactly (1 - 2^-24) x 2^-126. Rounding
-with an unbounded exponent keeps it below 2^-126 and flushes it to +0, while
-gradual underflow rounds it up to 0x00800000. The model implements the first
-rule. Solver data never comes near this band, but a unit test of the
-floating-point units can.
+Rounding with an unbounded exponent differs from gradual underflow in a narrow
+band just below 2^-126. For example, 0x3F7FFFFF x 0x00800000 is exactly
+(1 - 2^-24) x 2^-126, which the 24-bit rounding keeps below 2^-126, while
+gradual underflow rounds it up to 0x00800000 on the subnormal grid. The model
+follows the specification and returns 2^-126 for every result in
+[2^-126 - 2^-150, 2^-126), as the floating-point units do. Solver data never
+comes near this band, but the unit testbench of the floating-point units
+reaches it.
 
 Double path
 -----------
@@ -110,9 +111,10 @@ The script also checks:
   below the smallest eigenvalue and at most 0.5 dB above it, and b must lie
   within the bound of the gap theorem (|R b - mu b| over the gap) of the
   eigenvectors whose eigenvalues are closest to its Rayleigh quotient;
-* for the chosen delay of every job, | |b| - 1 | <= Nb x 2^-23, the reported
-  residual at or below 2^-6, and the double-precision residual
-  |R_delta b - mu b| / md at or below 2^-6.
+* for the chosen delay of every job, the reported residual at or below 2^-6
+  and the double-precision residual |R_delta b - mu b| / md at or below 2^-6;
+* for the eigenvector of every delay that did not fail, chosen or not,
+  | |b| - 1 | <= Nb x 2^-23.
 
 It prints each failed check and fails the target on any miss or failed check.
 The run takes about 25 seconds.
@@ -138,10 +140,12 @@ Results
      - 2,022
    * - Eigenpairs more than 0.5 dB above lambda1
      - 18, worst 0.911 dB
-   * - Largest | |b| - 1 |, as a fraction of Nb x 2^-23
-     - 0.038
-   * - Largest reported residual
+   * - Largest | |b| - 1 | over 2,022 eigenvectors, as a fraction of Nb x 2^-23
+     - 0.053
+   * - Largest reported residual of a chosen delay
      - 2.6e-5
+   * - Largest reported residual of a delay not chosen
+     - 0.028 (loop 111, delay 13 of 15)
    * - Largest double-precision residual
      - 2.6e-5
    * - Largest relative error of the 18-bit taps against w of the model's b
@@ -156,6 +160,184 @@ so it is the algorithm and not binary32 rounding. In loop 126 two candidate
 delays are both about 0.5 dB above their lambda1, and the model picks the
 other one. No loop of this set needed a raised shift, so the retry path is
 covered by the unit testbench alone.
+
+The residual of a delay that is not chosen is outside the bound in three
+delays of two loops (111 and 177). The specification bounds the chosen delay only, so these are reported and do
+not fail the run. ``make accuracy`` itself fails, because loop 126 is a miss
+and the 18 eigenpairs above are over 0.5 dB, as listed in the known issues.
+
+Accuracy on the RTL
+-------------------
+
+``make accuracy-rtl`` runs 24 loops of the same set through the RTL solver in
+its unit testbench, one job each, and the scoreboard compares the MSE, the
+chosen delay, the failed delays, the residual, the tap scale and every tap
+with the model, bit for bit. Since the model's binary32 path is the one whose
+shortening SNR the accuracy run measures, the figure holds for the RTL on
+these loops. The testbench also checks the solver's own residual against the
+2^-6 bound. The script picks the loops with ``--rtl-cases``: for each tap
+count, eight windows spread from the smallest to the largest of the set, plus
+loop 126, and writes them to ``dv/tests/cases/slv_accuracy_loops.txt``, cheapest
+first. ``make unit-slv`` runs the first two of them as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - L
+     - Nb
+     - D
+     - Chosen delay index
+     - Cycles
+   * - 75
+     - 8
+     - 16
+     - 7
+     - 1
+     - 246,818
+   * - 88
+     - 16
+     - 19
+     - 4
+     - 0
+     - 181,840
+   * - 42
+     - 8
+     - 27
+     - 13
+     - 4
+     - 819,645
+   * - 41
+     - 32
+     - 16
+     - 11
+     - 1
+     - 453,980
+   * - 91
+     - 16
+     - 47
+     - 5
+     - 0
+     - 668,738
+   * - 102
+     - 8
+     - 42
+     - 14
+     - 3
+     - 1,537,084
+   * - 137
+     - 32
+     - 30
+     - 7
+     - 0
+     - 589,838
+   * - 127
+     - 16
+     - 30
+     - 15
+     - 3
+     - 1,119,814
+   * - 60
+     - 8
+     - 85
+     - 4
+     - 0
+     - 1,220,666
+   * - 117
+     - 8
+     - 57
+     - 12
+     - 0
+     - 2,002,778
+   * - 101
+     - 32
+     - 51
+     - 4
+     - 3
+     - 669,004
+   * - 132
+     - 8
+     - 70
+     - 10
+     - 1
+     - 2,255,272
+   * - 103
+     - 16
+     - 59
+     - 9
+     - 0
+     - 1,642,939
+   * - 126
+     - 8
+     - 108
+     - 7
+     - 1
+     - 3,153,660
+   * - 109
+     - 16
+     - 77
+     - 9
+     - 0
+     - 2,442,036
+   * - 155
+     - 32
+     - 63
+     - 9
+     - 1
+     - 1,983,108
+   * - 96
+     - 8
+     - 126
+     - 14
+     - 6
+     - 8,230,800
+   * - 178
+     - 16
+     - 89
+     - 16
+     - 1
+     - 5,443,864
+   * - 104
+     - 32
+     - 76
+     - 13
+     - 3
+     - 3,764,914
+   * - 181
+     - 16
+     - 128
+     - 13
+     - 5
+     - 8,157,076
+   * - 61
+     - 16
+     - 116
+     - 16
+     - 6
+     - 8,448,426
+   * - 89
+     - 32
+     - 94
+     - 15
+     - 0
+     - 6,072,884
+   * - 47
+     - 32
+     - 109
+     - 14
+     - 0
+     - 7,238,240
+   * - 56
+     - 32
+     - 122
+     - 15
+     - 0
+     - 9,395,586
+
+All 24 jobs ended ``SLV_OK`` and matched the model in every field (7,780
+checks). Loop 126 is among them, so its miss of 0.512 dB is the RTL's as well.
+The run takes about 7 minutes in the simulator, which is why it sits outside
+CI.
 
 Unit testbench
 --------------
@@ -177,7 +359,13 @@ checks:
 * every field of the result, bit for bit, in arrival order;
 * that an aborted running job ends within 64 cycles with no write or commit
   after the abort, and that every job ends within four times the cycle count
-  of the specification's table plus 20,000 cycles.
+  of the specification's table plus 20,000 cycles;
+* the shifted factorizations that trip the conditioning test, as the
+  sequencer takes them. The delays that tripped and still passed must be the
+  delays that the model retried, no delay may trip more than four times, and
+  a delay that tripped four times must be marked failed. The run fails unless
+  at least one retry passed and one delay failed after every shift (it
+  counts 4 of each).
 
 .. list-table::
    :header-rows: 1
@@ -198,7 +386,11 @@ checks:
      - A silent and a DC-only line, which must end ``SLV_COND``.
    * - Retry and failed delays
      - rxx(0) is lowered step by step until the model raises the shift for
-       some delay and still ends ``SLV_OK``, then until every delay fails.
+       some delay and still ends ``SLV_OK``, then until every delay fails,
+       and on another loop until some delays fail and the job still ends
+       ``SLV_OK``.
+   * - Accuracy loops
+     - The first two loops of the RTL accuracy set.
    * - Queue and aborts
      - Jobs of all four lines back to back, a second job of line 1 (refused),
        an abort of line 2 in the queue and of line 0 while it runs, a new
@@ -215,3 +407,45 @@ checks:
 ``make unit-slv`` runs the testbench in the simulator from unknown values and
 in Verilator from random values. It prints ``GMB-RESULT PASS slv checks=<n>``
 only if every check passed and at least 1,000 were made.
+
+Floating-point units
+--------------------
+
+The testbench ``tb_fpu`` drives the adder, multiplier, divider, square root
+and both conversions against a C reference built on the host's float
+arithmetic, which flushes subnormal inputs and outputs as the specification
+says. Every pair of 28 corner operands, directed cases and 60,000 cycles of
+random operands are compared bit for bit, with a reset in the middle. The
+reference also classifies every operation by the special cases it reaches,
+from the operands and its own unflushed result, and the run fails if a unit
+reaches one of its cases fewer than four times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Special cases that must be reached
+   * - Adder
+     - NaN input, infinite input, subnormal input, subnormal result flushed,
+       overflow, invalid (inf - inf), tie
+   * - Multiplier
+     - the adder's cases, and an exact result just below 2^-126 that rounds
+       up to 2^-126
+   * - Divider
+     - NaN, infinite and subnormal inputs, subnormal result flushed,
+       overflow, division by zero, invalid (0 / 0, inf / inf)
+   * - Square root
+     - NaN, infinite and subnormal inputs, a negative operand
+   * - Conversion from 48 bits
+     - tie
+   * - Conversion to 18 bits
+     - NaN and infinite inputs, tie, clamp
+
+The solver cannot meet most of these cases from legal correlation words, so
+they are reached in this testbench only. The solver testbench reaches the
+failure paths of the algorithm (the conditioning test, its retries and failed
+delays) against the model.
+
+``make unit-fpu`` runs it in the simulator and in Verilator and prints
+``GMB-RESULT PASS fpu`` only if every result matched and every case was
+reached.
