@@ -175,7 +175,8 @@ chosen delay, the failed delays, the residual, the tap scale and every tap
 with the model, bit for bit. Since the model's binary32 path is the one whose
 shortening SNR the accuracy run measures, the figure holds for the RTL on
 these loops. The testbench also checks the solver's own residual against the
-2^-6 bound. The script picks the loops with ``--rtl-cases``: for each tap
+2^-6 bound, and the unit norm of the eigenvector that the solver kept for the
+taps, read from its registers, against Nb x 2^-23. The script picks the loops with ``--rtl-cases``: for each tap
 count, eight windows spread from the smallest to the largest of the set, plus
 loop 126, and writes them to ``dv/tests/cases/slv_accuracy_loops.txt``, cheapest
 first. ``make unit-slv`` runs the first two of them as well.
@@ -334,8 +335,8 @@ first. ``make unit-slv`` runs the first two of them as well.
      - 0
      - 9,395,586
 
-All 24 jobs ended ``SLV_OK`` and matched the model in every field (7,780
-checks). Loop 126 is among them, so its miss of 0.512 dB is the RTL's as well.
+All 24 jobs ended ``SLV_OK`` and matched the model in every field, with the
+residual and norm within their bounds (8,596 checks). Loop 126 is among them, so its miss of 0.512 dB is the RTL's as well.
 The run takes about 7 minutes in the simulator, which is why it sits outside
 CI.
 

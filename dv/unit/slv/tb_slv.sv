@@ -58,6 +58,7 @@ module tb_slv;
   localparam int AccuracyAvgExp = 4;
   localparam int AccuracyUnitCases = 2;
   localparam fp_t ResidualBound = 32'h3C80_0000;
+  localparam real NormUlp = 2.0 ** -23;
   localparam longint AccuracyCycleLimit = 4_000_000_000;
 
   // Typical job exponents
@@ -1073,6 +1074,18 @@ module tb_slv;
     wait_idle();
   endtask
 
+  // A normal or zero binary32 value as a real
+  function automatic real fp_to_real(input fp_t value);
+    real magnitude;
+    int  exponent;
+    if (value[FpWidth-2-:FpExpWidth] == '0) return 0.0;
+    magnitude = 1.0 + real'(value[FpFracWidth-1:0]) / real'(1 << FpFracWidth);
+    exponent  = int'(value[FpWidth-2-:FpExpWidth]) - int'(FpBias);
+    for (int step = 0; step < exponent; step++) magnitude = magnitude * 2.0;
+    for (int step = 0; step > exponent; step--) magnitude = magnitude / 2.0;
+    return value[FpWidth-1] ? -magnitude : magnitude;
+  endfunction
+
   // Loops of the model's accuracy run, bit-exact against the model through the
   // scoreboard, with the residual bound checked on the solver's own result
   task automatic case_accuracy(input int count);
@@ -1088,6 +1101,8 @@ module tb_slv;
     int saturated;
     int ran;
     real snr_db;
+    real norm_squared;
+    real element;
     string line;
     string path;
     gmb_slv_job_t job;
@@ -1117,6 +1132,17 @@ module tb_slv;
       if (last_done.result.status == SLV_OK) begin
         check(!fp_less(ResidualBound, last_done.result.residual), $sformatf(
               "accuracy loop %0d: residual %h above 2^-6", loop, last_done.result.residual));
+
+        // Unit norm of the eigenvector that the solver kept for the taps
+        norm_squared = 0.0;
+        for (int j = 0; j < window; j++) begin
+          element = fp_to_real(u_dut.u_data.b_best_q[j]);
+          norm_squared += element * element;
+        end
+        check(
+            (norm_squared ** 0.5 - 1.0) <= window * NormUlp
+              && (1.0 - norm_squared ** 0.5) <= window * NormUlp,
+            $sformatf("accuracy loop %0d: |b| = %.9f", loop, norm_squared ** 0.5));
       end
       $display("GMB-SLV-ACCURACY loop=%0d taps=%0d window=%0d delays=%0d %s cycles=%0d", loop,
                taps, window, delays, show_result(last_done.result), last_duration);
