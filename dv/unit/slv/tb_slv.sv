@@ -52,6 +52,15 @@ module tb_slv;
   localparam int LoopAvgExp = 2;
   localparam int LoopSnrDb = 50;
 
+  // Loops of the accuracy run, with its correlator settings
+  localparam string AccuracyCases = "../../../dv/tests/cases/slv_accuracy_loops.txt";
+  localparam int AccuracyLog2n = 10;
+  localparam int AccuracyAvgExp = 4;
+  localparam int AccuracyUnitCases = 2;
+  localparam fp_t ResidualBound = 32'h3C80_0000;
+  localparam real NormUlp = 2.0 ** -23;
+  localparam longint AccuracyCycleLimit = 4_000_000_000;
+
   // Typical job exponents
   localparam int LoadExp = 12;
   localparam int ShiftExp = 16;
@@ -83,6 +92,19 @@ module tb_slv;
     output int     result    [ResultFields],
     output int     tap_values[     TapsMax]
   );
+  import "DPI-C" function int gmb_slv_dpi_loop_real(
+    input  int     seed,
+    input  int     kind,
+    input  int     taps,
+    input  int     window,
+    input  int     delays,
+    input  int     log2n,
+    input  int     avg_exp,
+    input  int     product_shift,
+    input  real    snr_db,
+    output int     delay0,
+    output longint words        [CorWords]
+  );
   import "DPI-C" function int gmb_slv_dpi_loop(
     input  int     seed,
     input  int     kind,
@@ -112,6 +134,7 @@ module tb_slv;
     int              taps_written;
     longint          last_tap_cycle;
     longint          cycle_bound;
+    int              retried;
   } job_entry_t;
 
   // Clock and reset
@@ -255,6 +278,7 @@ module tb_slv;
   bit last_offer_refused;
   int single_offer_count;
   longint reset_end_cycle;
+  longint cycle_limit;
 
   // Errors are printed as they come and raised once at the end, so that one
   // run lists all of them in both simulators
@@ -431,8 +455,8 @@ module tb_slv;
     logic signed [TapValueWidth-1:0] model_tap;
     cycle++;
     rst_n_last <= rst_n;
-    if (cycle > CycleLimit || cycle > wait_deadline) begin
-      fail(cycle > CycleLimit ? "cycle limit reached" : {"no end to the wait for ", wait_name});
+    if (cycle > cycle_limit || cycle > wait_deadline) begin
+      fail(cycle > cycle_limit ? "cycle limit reached" : {"no end to the wait for ", wait_name});
       finish_test();
     end
 
@@ -543,6 +567,7 @@ module tb_slv;
           gmb_slv_result_t expected;
           head = pending.pop_front();
           expected = head.result;
+          if (head.abort_cycle < 0) check_retries(head);
           if (head.abort_cycle >= 0) begin
             expected = '0;
             expected.line = head.job.line;
@@ -632,6 +657,7 @@ module tb_slv;
           entry.taps_written = 0;
           entry.last_tap_cycle = 0;
           entry.cycle_bound = HangFactor * cycle_estimate(ctl_slv_job) + HangSlack;
+          entry.retried = retried;
           pending.push_back(entry);
           line_busy[ctl_slv_job.line] = 1'b1;
         end
@@ -652,6 +678,50 @@ module tb_slv;
       end
     end
   end
+
+  // Shifted factorizations that trip the conditioning test, as the four-line
+  // sequencer takes them, per delay of the running job
+  logic [DelaysMax-1:0] rtl_tripped;
+  int rtl_trips[DelaysMax];
+  int exhausted_delays;
+  int retried_delays;
+
+  always @(posedge clk) begin
+    if (!rst_n || (u_dut.u_seq.state_q == SEQ_IDLE)) begin
+      rtl_tripped = '0;
+      foreach (rtl_trips[delay]) rtl_trips[delay] = 0;
+    end else if (u_dut.u_seq.state_q == SEQ_CHOL_DECIDE && u_dut.u_seq.chol_q == CHOL_RDELTA
+                 && !u_dut.scalar_seq_pivot_ok && !u_dut.seq_kill) begin
+      rtl_tripped[u_dut.u_seq.delay_q] = 1'b1;
+      rtl_trips[u_dut.u_seq.delay_q]++;
+    end
+  end
+
+  // Compared at a job's done: the delays that retried and passed match the
+  // model, no delay trips more than once per shift, and a delay that trips
+  // at every shift is marked failed
+  task automatic check_retries(input job_entry_t head);
+    logic [DelaysMax-1:0] passed_after_retry;
+    passed_after_retry = rtl_tripped & ~slv_ctl_result.failed;
+    check(passed_after_retry == DelaysMax'(head.retried), $sformatf(
+          "delays retried and passed %h, model %h: %s",
+          passed_after_retry,
+          head.retried,
+          describe(
+              head.job
+          )
+          ));
+    for (int delay = 0; delay < DelaysMax; delay++) begin
+      check(rtl_trips[delay] <= ShiftAttempts, $sformatf(
+            "delay %0d tripped %0d times", delay, rtl_trips[delay]));
+      if (rtl_trips[delay] == ShiftAttempts) begin
+        check(slv_ctl_result.failed[delay] || slv_ctl_result.status == SLV_COND, $sformatf(
+              "delay %0d tripped at every shift and was not marked failed", delay));
+        exhausted_delays++;
+      end
+    end
+    retried_delays += $countones(passed_after_retry);
+  endtask
 
   // Monitor of the one-line solver
   always @(posedge clk) begin
@@ -706,7 +776,7 @@ module tb_slv;
   endtask
 
   task automatic disarm_wait();
-    wait_deadline = CycleLimit;
+    wait_deadline = cycle_limit;
   endtask
 
   // Offers a job until it is taken, returns whether it was refused
@@ -762,7 +832,13 @@ module tb_slv;
   endfunction
 
   // Lowers rxx(0) step by step until the model ends the job as asked
-  task automatic lower_rxx0(input gmb_slv_job_t job, input int step_shift, input bit want_retry,
+  typedef enum int {
+    WANT_RETRY,
+    WANT_SOME_FAILED,
+    WANT_ALL_FAILED
+  } want_e;
+
+  task automatic lower_rxx0(input gmb_slv_job_t job, input int step_shift, input want_e want,
                             output bit found);
     longint original = cor_mem[job.line][RxxBase];
     longint step = original >>> step_shift;
@@ -773,8 +849,11 @@ module tb_slv;
     for (int count = 1; count <= ScanStepsMax && !found; count++) begin
       cor_mem[job.line][RxxBase] = original - count * step;
       model_solve(job, cor_mem[job.line], result, taps, retried);
-      if (want_retry) found = result.status == SLV_OK && retried != 0;
-      else found = result.status == SLV_ALL_FAILED;
+      case (want)
+        WANT_RETRY: found = result.status == SLV_OK && retried != 0;
+        WANT_SOME_FAILED: found = result.status == SLV_OK && result.failed != '0;
+        default: found = result.status == SLV_ALL_FAILED;
+      endcase
     end
     if (!found) cor_mem[job.line][RxxBase] = original;
   endtask
@@ -836,15 +915,34 @@ module tb_slv;
     gmb_slv_job_t job;
     load_loop(0, 31, LoopShort, 8, 16, 2, delay0);
     job = make_job(0, 9, 8, 16, 2, delay0);
-    lower_rxx0(job, ShiftExp + 2, 1'b1, found);
+    lower_rxx0(job, ShiftExp + 2, WANT_RETRY, found);
     check(found, "no rxx(0) makes the model retry the shifted factorization");
     run_job(job);
 
     load_loop(1, 32, LoopShort, 8, 16, 3, delay0);
     job = make_job(1, 10, 8, 16, 3, delay0);
-    lower_rxx0(job, 8, 1'b0, found);
+    lower_rxx0(job, 8, WANT_ALL_FAILED, found);
     check(found, "no rxx(0) makes every delay fail in the model");
     run_job(job);
+
+    // Some delays fail and the job still ends with taps
+    found = 1'b0;
+    for (int seed = 33; seed < 41 && !found; seed++) begin
+      for (int step_shift = 8; step_shift <= 14 && !found; step_shift += 2) begin
+        load_loop(2, seed, LoopShort, 8, 16, 4, delay0);
+        job = make_job(2, 11, 8, 16, 4, delay0);
+        lower_rxx0(job, step_shift, WANT_SOME_FAILED, found);
+      end
+    end
+    check(found, "no rxx(0) makes some but not all delays fail in the model");
+    run_job(job);
+    check(last_done.result.status == SLV_OK && last_done.result.failed != '0,
+          "the job with failed delays did not end with taps");
+
+    $display("shift retries that passed %0d, delays failed after every shift %0d", retried_delays,
+             exhausted_delays);
+    check(retried_delays > 0, "no shifted factorization passed after a retry");
+    check(exhausted_delays > 0, "no delay tripped the conditioning test at every shift");
   endtask
 
   task automatic case_refusals();
@@ -976,6 +1074,84 @@ module tb_slv;
     wait_idle();
   endtask
 
+  // A normal or zero binary32 value as a real
+  function automatic real fp_to_real(input fp_t value);
+    real magnitude;
+    int  exponent;
+    if (value[FpWidth-2-:FpExpWidth] == '0) return 0.0;
+    magnitude = 1.0 + real'(value[FpFracWidth-1:0]) / real'(1 << FpFracWidth);
+    exponent  = int'(value[FpWidth-2-:FpExpWidth]) - int'(FpBias);
+    for (int step = 0; step < exponent; step++) magnitude = magnitude * 2.0;
+    for (int step = 0; step > exponent; step--) magnitude = magnitude / 2.0;
+    return value[FpWidth-1] ? -magnitude : magnitude;
+  endfunction
+
+  // Loops of the model's accuracy run, bit-exact against the model through the
+  // scoreboard, with the residual bound checked on the solver's own result
+  task automatic case_accuracy(input int count);
+    int file;
+    int fields;
+    int loop;
+    int seed;
+    int kind;
+    int taps;
+    int window;
+    int delays;
+    int delay0;
+    int saturated;
+    int ran;
+    real snr_db;
+    real norm_squared;
+    real element;
+    string line;
+    string path;
+    gmb_slv_job_t job;
+    longint words[CorWords];
+    if (!$value$plusargs("ACCURACY_CASES=%s", path)) path = AccuracyCases;
+    file = $fopen(path, "r");
+    check(file != 0, {"cannot open ", path});
+    ran = 0;
+    while (file != 0 && ran < count && !$feof(
+        file
+    )) begin
+      void'($fgets(line, file));
+      if (line.len() == 0 || line[0] == "#") continue;
+      fields =
+          $sscanf(line, "%d %d %d %d %d %d %f", loop, seed, kind, taps, window, delays, snr_db);
+      check(fields == 7, {"unparsed accuracy loop: ", line});
+      if (fields != 7) break;
+      saturated = gmb_slv_dpi_loop_real(seed, kind, taps, window, delays, AccuracyLog2n,
+                                        AccuracyAvgExp, 0, snr_db, delay0, words);
+      check(saturated == 0, $sformatf(
+            "accuracy loop %0d saturated %0d accumulators", loop, saturated));
+      cor_mem[ran%NumLines] = words;
+      job = make_job(ran % NumLines, ran % 16, taps, window, delays, delay0);
+      job.cor_exp = ExpWidth'(AccuracyAvgExp);
+      run_job(job);
+      check(last_done.job == job, $sformatf("accuracy loop %0d did not end", loop));
+      if (last_done.result.status == SLV_OK) begin
+        check(!fp_less(ResidualBound, last_done.result.residual), $sformatf(
+              "accuracy loop %0d: residual %h above 2^-6", loop, last_done.result.residual));
+
+        // Unit norm of the eigenvector that the solver kept for the taps
+        norm_squared = 0.0;
+        for (int j = 0; j < window; j++) begin
+          element = fp_to_real(u_dut.u_data.b_best_q[j]);
+          norm_squared += element * element;
+        end
+        check(
+            (norm_squared ** 0.5 - 1.0) <= window * NormUlp
+              && (1.0 - norm_squared ** 0.5) <= window * NormUlp,
+            $sformatf("accuracy loop %0d: |b| = %.9f", loop, norm_squared ** 0.5));
+      end
+      $display("GMB-SLV-ACCURACY loop=%0d taps=%0d window=%0d delays=%0d %s cycles=%0d", loop,
+               taps, window, delays, show_result(last_done.result), last_duration);
+      ran++;
+    end
+    if (file != 0) $fclose(file);
+    check(ran == count, $sformatf("%0d of %0d accuracy loops run", ran, count));
+  endtask
+
   task automatic case_budget(output longint cycles_per_delay);
     int delay0;
     longint single_delay;
@@ -995,10 +1171,14 @@ module tb_slv;
 
   initial begin
     longint cycles_per_delay;
+    int accuracy_count;
     cycle = 0;
     rst_n = 1'b0;
     rst_n_last = 1'b1;
-    wait_deadline = CycleLimit;
+    exhausted_delays = 0;
+    retried_delays = 0;
+    cycle_limit = CycleLimit;
+    wait_deadline = cycle_limit;
     check_count = 0;
     error_count = 0;
     done_count = 0;
@@ -1007,6 +1187,15 @@ module tb_slv;
     idle_inputs();
     @(negedge clk);
     apply_reset(4);
+
+    // The whole accuracy set runs alone, behind its own target
+    if ($value$plusargs("ACCURACY=%d", accuracy_count)) begin
+      cycle_limit = AccuracyCycleLimit;
+      disarm_wait();
+      case_accuracy(accuracy_count);
+      repeat (16) @(negedge clk);
+      finish_test();
+    end
 
     case_refusals();
     case_random_loops();
@@ -1017,6 +1206,7 @@ module tb_slv;
     case_reset();
     case_budget(cycles_per_delay);
     $display("GMB-SLV cycles_per_delay=%0d", cycles_per_delay);
+    case_accuracy(AccuracyUnitCases);
 
     repeat (16) @(negedge clk);
     check(pending.size() == 0, "jobs left in the queue");
