@@ -4,6 +4,7 @@
 
 #include "gmb_cor_model.h"
 #include "gmb_model_int.h"
+#include "gmb_train.h"
 
 typedef gmb_expect_t expect_t;
 
@@ -169,6 +170,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         if ((state->ctrl ^ old) & GMB_CTRL_ENABLE_MASK)
           gmb_framer_enable(line, (state->ctrl & GMB_CTRL_ENABLE_MASK) != 0);
         gmb_track_ctrl(line, old, state->ctrl);
+        gmb_train_ctrl(line, old, state->ctrl);
         if ((state->ctrl ^ old) & GMB_CTRL_ADAPT_MASK && !gmb_m.quiescent) {
           /* a symbol starting around the write may or may not adapt */
           memset(state->coef_known, 0, sizeof state->coef_known);
@@ -550,8 +552,11 @@ static void line_table(int line, uint32_t offset, int write, uint32_t wdata, int
     int error;
     uint32_t data;
     uint32_t known;
-    gmb_track_access(line, (int)((offset - GMB_TRK) / 4), write, wdata, &error, &data, &known);
+    int word = (int)((offset - GMB_TRK) / 4);
+    gmb_track_access(line, word, write, wdata, &error, &data, &known);
     expect->error = error;
+    if (write && !error && (offset == GMB_TRK_PILOT0 || offset == GMB_TRK_PILOT1))
+      gmb_train_pilot_write(line);
     if (!write && !error) {
       expect->data = data;
       expect->known = known;

@@ -9,6 +9,11 @@
 
 #include "gmb_cor_model.h"
 #include "gmb_model_int.h"
+#include "gmb_train.h"
+
+/* The tracker model's tag flag for an applied frame change */
+#define FRAME_EVENT (1 << 9)
+#define RESTARTS_MAX 255
 
 enum { JOB_NONE, JOB_FLIGHT };
 
@@ -44,6 +49,12 @@ typedef struct {
   int tseq_failed;
   int tseq_step;
   int tseq_restarts;
+
+  /* control's lock flag, and the tracker's lock and loss counts it has taken in */
+  int lock_flag;
+  int counted_locked;
+  int locks_taken;
+  int losses_taken;
 } train_line_t;
 
 static train_line_t train[GMB_M_LINES_MAX];
@@ -56,6 +67,7 @@ void gmb_train_reset(void) {
     train[line].cfg1 = GMB_SLV_CFG1_RESET;
     train[line].exp1 = GMB_SLV_EXP1_RESET;
     train[line].result_known = 1;
+    train[line].counted_locked = 1;
   }
 }
 
@@ -185,11 +197,83 @@ static void job_end(int line, int aborted) {
   }
 }
 
+/* Lock as the sequencer sees it */
+static int counts_locked(int line) {
+  return !(gmb_m.line[line].ctrl & GMB_CTRL_TRACK_MASK) || train[line].lock_flag;
+}
+
+static void correlate(int line) {
+  gmb_line_t *regs = &gmb_m.line[line];
+  train[line].tseq_step = GMB_TSEQ_STEP_CORRELATE;
+  gmb_cor_start(line, regs->cor_cfg0, regs->cor_cfg1);
+}
+
+/* LOCK ends once the line counts as locked, and CORRELATE starts its job
+   again on every cycle in which the line stops counting as locked */
+static void lock_changed(int line) {
+  train_line_t *state = &train[line];
+  int locked = counts_locked(line);
+
+  if (state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_LOCK && locked) {
+    correlate(line);
+  } else if (state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_CORRELATE &&
+             state->counted_locked && !locked) {
+    correlate(line);
+    if (state->tseq_restarts < RESTARTS_MAX) state->tseq_restarts++;
+  }
+  state->counted_locked = locked;
+}
+
+/* Lock pulses the tracker model made since the last look. The block's pulse
+   leaves the tracker well after the symbol's last kept sample, and so after
+   the next sample of the line has reached the correlator. The model takes
+   it in at that next sample, or at an APB write made with the line held. */
+static int lock_pending(int line) {
+  int updates;
+  int requests;
+  int locks;
+  int losses;
+  gmb_track_counts(line, &updates, &requests, &locks, &losses);
+  return locks != train[line].locks_taken || losses != train[line].losses_taken;
+}
+
+static void take_lock_events(int line) {
+  train_line_t *state = &train[line];
+  int updates;
+  int requests;
+  int locks;
+  int losses;
+
+  gmb_track_counts(line, &updates, &requests, &locks, &losses);
+  if (locks != state->locks_taken) state->lock_flag = 1;
+  if (losses != state->losses_taken) state->lock_flag = 0;
+  state->locks_taken = locks;
+  state->losses_taken = losses;
+  lock_changed(line);
+}
+
+static void lock_clear(int line) {
+  take_lock_events(line);
+  train[line].lock_flag = 0;
+  lock_changed(line);
+}
+
+/* A change of ENABLE and TRACK both set clears the flag */
+void gmb_train_ctrl(int line, uint32_t old_ctrl, uint32_t new_ctrl) {
+  uint32_t both = GMB_CTRL_ENABLE_MASK | GMB_CTRL_TRACK_MASK;
+  take_lock_events(line);
+  if (((old_ctrl & both) == both) != ((new_ctrl & both) == both)) train[line].lock_flag = 0;
+  lock_changed(line);
+}
+
+void gmb_train_pilot_write(int line) { lock_clear(line); }
+
 /* Abort: the job and the sequence end without an event */
 void gmb_train_soft_reset(int line) {
   train_line_t *state = &train[line];
   if (state->job == JOB_FLIGHT) state->abort_unsure = 1;
   state->tseq_busy = 0;
+  lock_clear(line);
 }
 
 /* Called after every sample of the line: the sequencer's correlation and switch steps */
@@ -198,6 +282,8 @@ void gmb_train_sample(int line, int period_start) {
   gmb_line_t *regs = &gmb_m.line[line];
   uint32_t known;
 
+  take_lock_events(line);
+  if (period_start && (regs->period_events & FRAME_EVENT)) lock_clear(line);
   if (!state->tseq_busy) return;
 
   if (state->tseq_step == GMB_TSEQ_STEP_CORRELATE && gmb_cor_busy(line) != 1) {
@@ -331,8 +417,9 @@ int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int
       state->tseq_done = 0;
       state->tseq_failed = 0;
       state->tseq_restarts = 0;
-      state->tseq_step = GMB_TSEQ_STEP_CORRELATE;
-      gmb_cor_start(line, regs->cor_cfg0, regs->cor_cfg1);
+      state->tseq_step = GMB_TSEQ_STEP_LOCK;
+      take_lock_events(line);
+      lock_changed(line);
       return 1;
     }
 
@@ -416,6 +503,13 @@ int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int
         expect->known &= ~(GMB_TSEQ_STATUS_BUSY_MASK | GMB_TSEQ_STATUS_DONE_MASK);
       if (!gmb_m.quiescent && state->tseq_busy && step == GMB_TSEQ_STEP_CORRELATE)
         expect->known &= ~GMB_TSEQ_STATUS_STEP_MASK;
+      if (state->tseq_busy && step == GMB_TSEQ_STEP_LOCK && lock_pending(line))
+        expect->known &= ~GMB_TSEQ_STATUS_STEP_MASK;
+
+      /* a tracker pulse reaches the block's count later than the model's */
+      if (!gmb_m.quiescent && state->tseq_busy && step == GMB_TSEQ_STEP_CORRELATE &&
+          (regs->ctrl & GMB_CTRL_TRACK_MASK))
+        expect->known &= ~GMB_TSEQ_STATUS_RESTARTS_MASK;
       if (expect->known != 0xFFFFFFFFu) gmb_model_skip(GMB_SKIP_SLV_UNKNOWN);
       return 1;
     }
