@@ -13,6 +13,7 @@ module tb_top;
   import gmb_tb_track_tests_pkg::*;
   import gmb_tb_noise_tests_pkg::*;
   import gmb_tb_lines_tests_pkg::*;
+  import gmb_tb_tseq_tests_pkg::*;
 
 `ifdef GMB_BUILD_LC
   localparam bit LineCard = 1'b1;
@@ -113,6 +114,7 @@ module tb_top;
     if (test == null) test = make_track_test(test_name, env);
     if (test == null) test = make_noise_test(test_name, env);
     if (test == null) test = make_lines_test(test_name, env);
+    if (test == null) test = make_tseq_test(test_name, env);
     if (test == null) env.report($sformatf("no test named %s", test_name), 0);
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3_000_000;
     build_name = LineCard ? "line card" : "CPE";

@@ -72,3 +72,8 @@ TESTS_LINES := \
 TESTS_CPE += $(TESTS_LINES)
 TESTS_LC += $(TESTS_LINES)
 TB_PLUSARGS_random_config := +MAX_CYCLES=4000000
+
+# Training sequencer: bring-up of every line through the job queue, the lock step and its restarts
+TESTS_TSEQ := tseq_lock:1
+TESTS_CPE += $(TESTS_TSEQ)
+TESTS_LC += $(TESTS_TSEQ) bringup:1
