@@ -219,6 +219,21 @@ test-summary:
 	echo "$$passed passed, $$failed failed" $(if $(SUMMARY),| tee $(SUMMARY)); \
 	[[ $$failed == 0 ]]
 
+# Power-up training of the four line-card lines at the largest job the
+# interface allows, outside CI. It prints the time from the release of reset
+# to the end of the last line's sequence.
+BRINGUP_DIR := $(TEST_DIR)/bringup
+BRINGUP_ARGS := +TEST=bringup +BRINGUP_LOG2N=13 +BRINGUP_TAPS=32 +BRINGUP_WINDOW=128 \
+	+BRINGUP_DELAYS=32 +MAX_CYCLES=400000000
+.PHONY: bringup
+bringup: $(MODEL_LIB)
+	@mkdir -p $(BRINGUP_DIR) && rm -f $(BRINGUP_DIR)/bringup-1.result
+	@cd $(BRINGUP_DIR) && timeout 7200 $(call sim_top_cmd,lc,1,$(BRINGUP_ARGS)) \
+		> bringup-1.log 2>&1; echo $$? > bringup-1.exit
+	@$(call judge,$(BRINGUP_DIR)/bringup-1.log,$(BRINGUP_DIR)/bringup-1.exit,$(BRINGUP_DIR)/bringup-1.result)
+	@grep -h 'GMB-BRINGUP' $(BRINGUP_DIR)/bringup-1.log || echo "no bring-up figure in the log"
+	@[[ "$$(cat $(BRINGUP_DIR)/bringup-1.result)" == passed ]]
+
 # Implementation noise per FFT size, with loaded coefficients and with
 # coefficients the FEQ trained, held and adapting
 .PHONY: noise
