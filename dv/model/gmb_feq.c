@@ -5,6 +5,7 @@
 #include <string.h>
 
 #include "gmb_model_int.h"
+#include "gmb_train.h"
 
 #define DESC_RING 64
 #define NOISE_SIZES (GMB_M_LOG2N_MAX - GMB_M_LOG2N_MIN + 1)
@@ -519,6 +520,7 @@ static void finish_symbol(void) {
     if (state->train_symbols >= needed) {
       state->train_averaged = 1;
       state->train_unsure = unsure;
+      gmb_train_feq_averaged(feq.line);
     }
   }
   if (feq.train_ref) {
@@ -526,6 +528,7 @@ static void finish_symbol(void) {
     state->train_averaged = 0;
     state->train_unsure = unsure;
     gmb_irq_event(&state->irq[GMB_IRQ_TRAIN_DONE], state->irq[GMB_IRQ_TRAIN_DONE].clears);
+    gmb_train_feq_trained(feq.line);
   }
   feq.epower = 0;
   feq.epower_last = 0;
@@ -568,6 +571,7 @@ static void start_symbol(int line, int tag) {
   gmb_line_t *state;
   int gen = (tag >> 16) & GMB_GEN_MASK;
   int seq = tag & GMB_SEQ_MASK;
+  int swapped = 0;
 
   for (index = 0; index < feq.desc_count; index++)
     if (desc_at(index)->line == line && desc_at(index)->tag == tag) {
@@ -620,10 +624,12 @@ static void start_symbol(int line, int tag) {
   if (state->load_armed && ((seq - state->load_target) & GMB_SEQ_MASK) < 0x8000) {
     state->load_bank ^= 1;
     state->load_armed = 0;
+    swapped = 1;
     gmb_irq_event(&state->irq[GMB_IRQ_LOAD_SWAPPED], state->irq[GMB_IRQ_LOAD_SWAPPED].clears);
   }
   take_record(line, gen, seq);
   symbol_duties(state, epoch);
+  if (swapped) gmb_train_feq_swapped(line);
 }
 
 static void tone_of_symbol(int re, int im, int flag, int last) {

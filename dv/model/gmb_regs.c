@@ -135,7 +135,7 @@ static int accepted(expect_t *expect, int outcome, int pslverr_seen) {
 
 static int line_enabled(int line) { return (gmb_m.line[line].ctrl & GMB_CTRL_ENABLE_MASK) != 0; }
 
-static void feq_start(int line, int train, int epower) {
+void gmb_regs_feq_start(int line, int train, int epower) {
   gmb_line_t *state = &gmb_m.line[line];
 
   if (train) {
@@ -220,6 +220,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
           if (hold > 0) refuse = 1;
           if (hold < 0) unsure = 1;
         }
+        if ((train || epower || ref) && gmb_tseq_holds_feq(line)) refuse = 1;
         if (train || epower) {
           int busy = state->train_busy || state->epower_busy;
           if (busy || (train && epower)) refuse = 1;
@@ -234,7 +235,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         if (stuff) state->stuff_pending = 1;
         if (bank) state->bank_pending = 1;
         if (ref) gmb_framer_ref_send(line);
-        feq_start(line, train, epower);
+        gmb_regs_feq_start(line, train, epower);
       }
       return;
 
@@ -247,6 +248,10 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
       if (GMB_FIELD_GET(value, GMB_FRAME_LOG2N) < GMB_FRAME_LOG2N_MIN ||
           GMB_FIELD_GET(value, GMB_FRAME_LOG2N) > (uint32_t)gmb_m.log2n_max ||
           GMB_FIELD_GET(value, GMB_FRAME_CE) > GMB_FRAME_CE_MAX) {
+        expect->error = 1;
+        return;
+      }
+      if (gmb_tseq_holds_feq(line)) {
         expect->error = 1;
         return;
       }
@@ -298,7 +303,7 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
         gmb_expect_value(expect, state->load_swap);
         return;
       }
-      if (!full || state->load_armed) {
+      if (!full || state->load_armed || gmb_tseq_holds_feq(line)) {
         expect->error = 1;
         return;
       }
@@ -443,6 +448,10 @@ static void line_register(int line, uint32_t offset, int write, uint32_t wdata, 
                             : (GMB_FEQ_SCALE_MANTISSA_MASK | GMB_FEQ_SCALE_EXPONENT_MASK);
       if (!write) {
         gmb_expect_value(expect, *reg);
+        return;
+      }
+      if (offset == GMB_FEQ_TRAIN && gmb_tseq_holds_feq(line)) {
+        expect->error = 1;
         return;
       }
       if (!accepted(expect, refusal(state->train_busy, state->train_unsure), pslverr_seen)) return;
@@ -795,10 +804,13 @@ static void global_register(uint32_t offset, int write, uint32_t wdata, int strb
       gmb_expect_value(expect, 0);
       for (line = 0; line < gmb_m.num_lines; line++) {
         uint32_t enable = gmb_m.line[line].irq_enable;
+        uint32_t tseq_set;
+        uint32_t tseq_unknown;
         line_irq_read(line, &value, &known);
-        if ((value & enable) != 0)
+        gmb_train_irq_lines(line, &tseq_set, &tseq_unknown);
+        if ((value & enable) != 0 || tseq_set != 0)
           expect->data |= 1u << line;
-        else if ((known & enable) != enable)
+        else if ((known & enable) != enable || tseq_unknown != 0)
           expect->known &= ~(1u << line);
       }
       /* a global bit does not show in IRQ_LINES */

@@ -14,6 +14,12 @@
 /* The tracker model's tag flag for an applied frame change */
 #define FRAME_EVENT (1 << 9)
 #define RESTARTS_MAX 255
+#define TSEQ_IRQ_BITS 16
+
+/* Samples of a line within which a period start may come before or after the
+   block's own FRAME write of the DATA step, which lags the model's by the
+   FEQ's 36 cycles and the input FIFO */
+#define DATA_FRAME_GUARD 8
 
 enum { JOB_NONE, JOB_FLIGHT };
 
@@ -49,6 +55,16 @@ typedef struct {
   int tseq_failed;
   int tseq_step;
   int tseq_restarts;
+  int tseq_first;
+  int tseq_last;
+  uint32_t tseq_data;
+  uint32_t tseq_irq_enable;
+  gmb_irq_bit_t tseq_irq[TSEQ_IRQ_BITS];
+
+  /* DATA: waiting for the new frame (0) or for the loading swap (1), and the
+     line's samples since the sequencer wrote FRAME */
+  int data_stage;
+  int data_samples;
 
   /* control's lock flag, and the tracker's lock and loss counts it has taken in */
   int lock_flag;
@@ -68,6 +84,7 @@ void gmb_train_reset(void) {
     train[line].exp1 = GMB_SLV_EXP1_RESET;
     train[line].result_known = 1;
     train[line].counted_locked = 1;
+    train[line].tseq_data = GMB_FIELD_PUT(gmb_m.log2n_max, GMB_TSEQ_DATA_LOG2N);
   }
 }
 
@@ -133,6 +150,41 @@ static uint32_t status_word(int busy, int done, int result) {
          GMB_FIELD_PUT(result, GMB_SLV_STATUS_RESULT);
 }
 
+/* Sequencer steps */
+static void step_begin(int line, int step);
+
+static void tseq_irq_event(int line, int bit) {
+  gmb_irq_bit_t *irq = &train[line].tseq_irq[bit];
+  gmb_irq_event(irq, irq->clears);
+}
+
+static void line_irq_event(int line, int bit) {
+  gmb_irq_bit_t *irq = &gmb_m.line[line].irq[bit];
+  gmb_irq_event(irq, irq->clears);
+}
+
+static void step_fail(int line) {
+  train_line_t *state = &train[line];
+  state->tseq_busy = 0;
+  state->tseq_failed = 1;
+  state->tseq_done = 1;
+  tseq_irq_event(line, 8 + state->tseq_step - 1);
+  line_irq_event(line, GMB_IRQ_TSEQ_FAILED);
+}
+
+/* Step s + 1 issues its command in the cycle after step s ends */
+static void step_end(int line) {
+  train_line_t *state = &train[line];
+  tseq_irq_event(line, state->tseq_step - 1);
+  if (state->tseq_step == state->tseq_last) {
+    state->tseq_busy = 0;
+    state->tseq_done = 1;
+    line_irq_event(line, GMB_IRQ_TSEQ_DONE);
+    return;
+  }
+  step_begin(line, state->tseq_step + 1);
+}
+
 /* Job end as the block reports it. Taps go to the bank that is inactive now,
    since a switch is refused while the job is in flight. */
 static void job_end(int line, int aborted) {
@@ -181,19 +233,10 @@ static void job_end(int line, int aborted) {
 
   /* the sequencer moves on in the same cycle */
   if (state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_SOLVE) {
-    if (outcome->status != GMB_SLV_OK) {
-      state->tseq_busy = 0;
-      state->tseq_failed = 1;
-      state->tseq_done = 1;
-      gmb_irq_event(&regs->irq[GMB_IRQ_TSEQ_FAILED], regs->irq[GMB_IRQ_TSEQ_FAILED].clears);
-      return;
-    }
-    state->tseq_step = GMB_TSEQ_STEP_SWITCH;
-    regs->bank_pending = 1;
-    regs->offset_pending = 1;
-    regs->offset_value =
-        (int)((GMB_FIELD_GET(state->reg_delay, GMB_SLV_DELAY_DELAY) + state->tseq_cfg) &
-              GMB_TSEQ_CFG_ADJUST_MASK);
+    if (outcome->status != GMB_SLV_OK)
+      step_fail(line);
+    else
+      step_end(line);
   }
 }
 
@@ -202,26 +245,22 @@ static int counts_locked(int line) {
   return !(gmb_m.line[line].ctrl & GMB_CTRL_TRACK_MASK) || train[line].lock_flag;
 }
 
-static void correlate(int line) {
-  gmb_line_t *regs = &gmb_m.line[line];
-  train[line].tseq_step = GMB_TSEQ_STEP_CORRELATE;
-  gmb_cor_start(line, regs->cor_cfg0, regs->cor_cfg1);
-}
-
 /* LOCK ends once the line counts as locked, and CORRELATE starts its job
    again on every cycle in which the line stops counting as locked */
 static void lock_changed(int line) {
   train_line_t *state = &train[line];
+  gmb_line_t *regs = &gmb_m.line[line];
   int locked = counts_locked(line);
+  int was_locked = state->counted_locked;
 
-  if (state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_LOCK && locked) {
-    correlate(line);
-  } else if (state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_CORRELATE &&
-             state->counted_locked && !locked) {
-    correlate(line);
+  state->counted_locked = locked;
+  if (!state->tseq_busy) return;
+  if (state->tseq_step == GMB_TSEQ_STEP_LOCK && locked) {
+    step_end(line);
+  } else if (state->tseq_step == GMB_TSEQ_STEP_CORRELATE && was_locked && !locked) {
+    gmb_cor_start(line, regs->cor_cfg0, regs->cor_cfg1);
     if (state->tseq_restarts < RESTARTS_MAX) state->tseq_restarts++;
   }
-  state->counted_locked = locked;
 }
 
 /* Lock pulses the tracker model made since the last look. The block's pulse
@@ -258,12 +297,86 @@ static void lock_clear(int line) {
   lock_changed(line);
 }
 
-/* A change of ENABLE and TRACK both set clears the flag */
+static void step_begin(int line, int step) {
+  train_line_t *state = &train[line];
+  gmb_line_t *regs = &gmb_m.line[line];
+
+  state->tseq_step = step;
+  switch (step) {
+    case GMB_TSEQ_STEP_LOCK:
+      take_lock_events(line);
+      if (state->tseq_step == GMB_TSEQ_STEP_LOCK && counts_locked(line)) step_end(line);
+      return;
+    case GMB_TSEQ_STEP_CORRELATE:
+      gmb_cor_start(line, regs->cor_cfg0, regs->cor_cfg1);
+      return;
+    case GMB_TSEQ_STEP_SOLVE:
+      job_start(line);
+      return;
+    case GMB_TSEQ_STEP_SWITCH:
+      regs->bank_pending = 1;
+      regs->offset_pending = 1;
+      regs->offset_value =
+          (int)((GMB_FIELD_GET(state->reg_delay, GMB_SLV_DELAY_DELAY) + state->tseq_cfg) &
+                GMB_TSEQ_CFG_ADJUST_MASK);
+      return;
+    case GMB_TSEQ_STEP_AVERAGE:
+      regs->feq_train = (regs->feq_train & ~GMB_FEQ_TRAIN_EPOCH_MASK) |
+                        GMB_FIELD_PUT(regs->epoch, GMB_FEQ_TRAIN_EPOCH);
+      gmb_regs_feq_start(line, 1, 0);
+      return;
+    case GMB_TSEQ_STEP_REFERENCE:
+      /* The block sends it about 36 cycles after the model, so data symbols
+         committed in between may still go out ahead of it */
+      gmb_framer_ref_send(line);
+      regs->tail->strict = 0;
+      return;
+    default:
+      regs->frame = GMB_FIELD_PUT(GMB_FIELD_GET(state->tseq_data, GMB_TSEQ_DATA_LOG2N),
+                                  GMB_FRAME_LOG2N) |
+                    GMB_FIELD_PUT(GMB_FIELD_GET(state->tseq_data, GMB_TSEQ_DATA_CE), GMB_FRAME_CE);
+      state->data_stage = 0;
+      state->data_samples = 0;
+      return;
+  }
+}
+
+static void set_adapt(int line) {
+  gmb_line_t *regs = &gmb_m.line[line];
+  if (!(train[line].tseq_data & GMB_TSEQ_DATA_ADAPT_MASK)) return;
+  regs->ctrl |= GMB_CTRL_ADAPT_MASK;
+  regs->adapt_recent = 1;
+}
+
+/* FEQ events of the line, from the FEQ model */
+void gmb_train_feq_averaged(int line) {
+  train_line_t *state = &train[line];
+  if (state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_AVERAGE) step_end(line);
+}
+
+void gmb_train_feq_trained(int line) {
+  train_line_t *state = &train[line];
+  if (state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_REFERENCE) step_end(line);
+}
+
+void gmb_train_feq_swapped(int line) {
+  train_line_t *state = &train[line];
+  if (!state->tseq_busy || state->tseq_step != GMB_TSEQ_STEP_DATA || state->data_stage != 1)
+    return;
+  set_adapt(line);
+  step_end(line);
+}
+
+/* A change of ENABLE and TRACK both set clears the flag, and a cleared
+   ENABLE fails the running step on the next edge */
 void gmb_train_ctrl(int line, uint32_t old_ctrl, uint32_t new_ctrl) {
   uint32_t both = GMB_CTRL_ENABLE_MASK | GMB_CTRL_TRACK_MASK;
   take_lock_events(line);
   if (((old_ctrl & both) == both) != ((new_ctrl & both) == both)) train[line].lock_flag = 0;
   lock_changed(line);
+  if (train[line].tseq_busy && (old_ctrl & GMB_CTRL_ENABLE_MASK) &&
+      !(new_ctrl & GMB_CTRL_ENABLE_MASK))
+    step_fail(line);
 }
 
 void gmb_train_pilot_write(int line) { lock_clear(line); }
@@ -276,45 +389,110 @@ void gmb_train_soft_reset(int line) {
   lock_clear(line);
 }
 
-/* Called after every sample of the line: the sequencer's correlation and switch steps */
+/* Called after every sample of the line: lock events, and the steps that end on the line's samples */
 void gmb_train_sample(int line, int period_start) {
   train_line_t *state = &train[line];
   gmb_line_t *regs = &gmb_m.line[line];
+  int frame_applied = period_start && (regs->period_events & FRAME_EVENT);
   uint32_t known;
 
   take_lock_events(line);
-  if (period_start && (regs->period_events & FRAME_EVENT)) lock_clear(line);
+  if (frame_applied) lock_clear(line);
   if (!state->tseq_busy) return;
 
-  if (state->tseq_step == GMB_TSEQ_STEP_CORRELATE && gmb_cor_busy(line) != 1) {
-    if (gmb_cor_status(line, &known) & GMB_COR_STATUS_SATURATED_MASK) {
-      state->tseq_busy = 0;
-      state->tseq_failed = 1;
-      state->tseq_done = 1;
-      gmb_irq_event(&regs->irq[GMB_IRQ_TSEQ_FAILED], regs->irq[GMB_IRQ_TSEQ_FAILED].clears);
+  switch (state->tseq_step) {
+    case GMB_TSEQ_STEP_CORRELATE:
+      if (gmb_cor_busy(line) == 1) return;
+      if (gmb_cor_status(line, &known) & GMB_COR_STATUS_SATURATED_MASK)
+        step_fail(line);
+      else
+        step_end(line);
       return;
-    }
-    state->tseq_step = GMB_TSEQ_STEP_SOLVE;
-    job_start(line);
-    return;
-  }
 
-  if (state->tseq_step == GMB_TSEQ_STEP_SOLVE && state->job == JOB_FLIGHT && period_start &&
-      (!state->outcome_known || state->outcome.status == GMB_SLV_OK)) {
-    gmb_model_error("line %d: a period started while the sequencer's solver job was in flight "
-                    "and its end unseen, so the switch period is unknown",
-                    line);
-    return;
-  }
+    case GMB_TSEQ_STEP_SOLVE:
+      if (state->job == JOB_FLIGHT && period_start &&
+          (!state->outcome_known || state->outcome.status == GMB_SLV_OK))
+        gmb_model_error("line %d: a period started while the sequencer's solver job was in flight "
+                        "and its end unseen, so the switch period is unknown",
+                        line);
+      return;
 
-  if (state->tseq_step == GMB_TSEQ_STEP_SWITCH && !regs->bank_pending && !regs->offset_pending) {
-    state->tseq_busy = 0;
-    state->tseq_done = 1;
-    gmb_irq_event(&regs->irq[GMB_IRQ_TSEQ_DONE], regs->irq[GMB_IRQ_TSEQ_DONE].clears);
+    case GMB_TSEQ_STEP_SWITCH:
+      if (!regs->bank_pending && !regs->offset_pending) step_end(line);
+      return;
+
+    case GMB_TSEQ_STEP_DATA:
+      if (state->data_stage != 0) return;
+      state->data_samples++;
+      if (!frame_applied) return;
+      if (state->data_samples <= DATA_FRAME_GUARD)
+        gmb_model_error("line %d: the DATA step's frame applied %d samples after the model's "
+                        "FRAME write, so the block may apply it a period later",
+                        line, state->data_samples);
+      if (state->tseq_data & GMB_TSEQ_DATA_SWAP_MASK) {
+        regs->load_swap = (uint32_t)regs->seq;
+        regs->load_armed = 1;
+        regs->load_target = regs->seq;
+        state->data_stage = 1;
+        return;
+      }
+      set_adapt(line);
+      step_end(line);
+      return;
+
+    default:
+      return;
   }
 }
 
-/* Registers from 0x080 to 0x0B8. Returns 0 for an offset outside them. */
+/* Interrupt status of the sequencer for IRQ_LINES: the enabled bits that are set or unknown */
+void gmb_train_irq_lines(int line, uint32_t *set, uint32_t *unknown) {
+  train_line_t *state = &train[line];
+  int bit;
+  *set = 0;
+  *unknown = 0;
+  for (bit = 0; bit < TSEQ_IRQ_BITS; bit++) {
+    if (!(state->tseq_irq_enable & (1u << bit))) continue;
+    if (state->tseq_irq[bit].state == GMB_BIT_SET) *set |= 1u << bit;
+    if (state->tseq_irq[bit].state == GMB_BIT_UNKNOWN) *unknown |= 1u << bit;
+  }
+}
+
+/* Sequencer start: FIRST and LAST after the zero rule, and the refusals of each range */
+static int tseq_refusal(int line, int first, int last, int *unsure) {
+  train_line_t *state = &train[line];
+  gmb_line_t *regs = &gmb_m.line[line];
+  int cor = gmb_cor_busy(line);
+  uint32_t frame_in_use = GMB_FIELD_PUT(regs->log2n, GMB_FRAME_LOG2N) |
+                          GMB_FIELD_PUT(regs->ce, GMB_FRAME_CE);
+  uint32_t data_frame = GMB_FIELD_PUT(GMB_FIELD_GET(state->tseq_data, GMB_TSEQ_DATA_LOG2N),
+                                      GMB_FRAME_LOG2N) |
+                        GMB_FIELD_PUT(GMB_FIELD_GET(state->tseq_data, GMB_TSEQ_DATA_CE),
+                                      GMB_FRAME_CE);
+  int average = first <= (int)GMB_TSEQ_STEP_AVERAGE && last >= (int)GMB_TSEQ_STEP_AVERAGE;
+  int reference = first <= (int)GMB_TSEQ_STEP_REFERENCE && last >= (int)GMB_TSEQ_STEP_REFERENCE;
+  int data = last >= (int)GMB_TSEQ_STEP_DATA;
+
+  *unsure = 0;
+  if (state->tseq_busy || state->job == JOB_FLIGHT || regs->bank_pending ||
+      regs->offset_pending || cor > 0 || !(regs->ctrl & GMB_CTRL_ENABLE_MASK) || first > last)
+    return 1;
+  if (average && (regs->train_busy || regs->epower_busy)) return 1;
+  if (reference && regs->ref_pending && !regs->ref_pending_unsure) return 1;
+  if (first == (int)GMB_TSEQ_STEP_REFERENCE && !regs->train_averaged && !regs->train_unsure)
+    return 1;
+  if (last >= (int)GMB_TSEQ_STEP_AVERAGE && regs->frame != frame_in_use) return 1;
+  if (data && (state->tseq_data & GMB_TSEQ_DATA_SWAP_MASK) && regs->load_armed) return 1;
+  if (data && data_frame == regs->frame) return 1;
+
+  if (cor < 0 || regs->bank_settle > 0) *unsure = 1;
+  if (average && (regs->train_unsure || regs->epower_unsure)) *unsure = 1;
+  if (reference && regs->ref_pending_unsure) *unsure = 1;
+  if (first == (int)GMB_TSEQ_STEP_REFERENCE && regs->train_unsure) *unsure = 1;
+  return 0;
+}
+
+/* Registers from 0x080 to 0x0C4. Returns 0 for an offset outside them. */
 int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int strb,
                        uint32_t seen, int pslverr_seen, gmb_expect_t *expect) {
   train_line_t *state = &train[line];
@@ -323,7 +501,11 @@ int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int
   uint32_t *reg = NULL;
   uint32_t fields = 0;
   uint32_t value;
-  int cor = gmb_cor_busy(line);
+  int busy = state->job == JOB_FLIGHT || state->tseq_busy;
+
+  /* at a quiescent point the DATA step's own FRAME write has long been made */
+  if (gmb_m.quiescent && state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_DATA)
+    state->data_samples = DATA_FRAME_GUARD + 1;
 
   switch (offset) {
     case GMB_SLV_CFG0:
@@ -346,6 +528,12 @@ int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int
       reg = &state->tseq_cfg;
       fields = GMB_TSEQ_CFG_ADJUST_MASK;
       break;
+    case GMB_TSEQ_DATA:
+      reg = &state->tseq_data;
+      fields = GMB_TSEQ_DATA_LOG2N_MASK | GMB_TSEQ_DATA_CE_MASK | GMB_TSEQ_DATA_SWAP_MASK |
+               GMB_TSEQ_DATA_ADAPT_MASK;
+      busy = state->tseq_busy;
+      break;
     default:
       break;
   }
@@ -365,7 +553,14 @@ int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int
       expect->error = 1;
       return 1;
     }
-    if (state->job == JOB_FLIGHT || state->tseq_busy) {
+    if (offset == GMB_TSEQ_DATA &&
+        (GMB_FIELD_GET(value, GMB_TSEQ_DATA_LOG2N) < GMB_FRAME_LOG2N_MIN ||
+         GMB_FIELD_GET(value, GMB_TSEQ_DATA_LOG2N) > (uint32_t)gmb_m.log2n_max ||
+         GMB_FIELD_GET(value, GMB_TSEQ_DATA_CE) > GMB_FRAME_CE_MAX)) {
+      expect->error = 1;
+      return 1;
+    }
+    if (busy) {
       expect->error = 1;
       return 1;
     }
@@ -374,31 +569,46 @@ int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int
   }
 
   switch (offset) {
-    case GMB_SLV_CMD:
-    case GMB_TSEQ_CMD: {
-      int tseq = offset == GMB_TSEQ_CMD;
-      int refuse;
-      int unsure = 0;
+    case GMB_SLV_CMD: {
+      int cor = gmb_cor_busy(line);
       if (!write) {
         gmb_expect_value(expect, 0);
         return 1;
       }
-
-      /* the specification does not list these as command registers, so a
-         partial strobe may be refused or honoured byte by byte */
       if (!full) {
-        expect->error = -1;
-        gmb_model_skip(GMB_SKIP_REFUSAL_RACE);
-        if (pslverr_seen || !(strb & 1)) return 1;
-      }
-      if (!(wdata & 1)) {
-        if (full) expect->error = 0;
+        expect->error = 1;
         return 1;
       }
-      refuse = state->job == JOB_FLIGHT || state->tseq_busy || regs->bank_pending || cor > 0;
-      if (tseq) refuse = refuse || regs->offset_pending || !(regs->ctrl & GMB_CTRL_ENABLE_MASK);
-      if (!refuse && (cor < 0 || regs->bank_settle > 0)) unsure = 1;
-      if (refuse) {
+      if (!(wdata & GMB_SLV_CMD_START_MASK)) return 1;
+      if (busy || regs->bank_pending || cor > 0) {
+        expect->error = 1;
+        return 1;
+      }
+      if (cor < 0 || regs->bank_settle > 0) {
+        gmb_model_skip(GMB_SKIP_REFUSAL_RACE);
+        expect->error = -1;
+        if (pslverr_seen) return 1;
+      }
+      job_start(line);
+      return 1;
+    }
+
+    case GMB_TSEQ_CMD: {
+      int first = (int)GMB_FIELD_GET(wdata, GMB_TSEQ_CMD_FIRST);
+      int last = (int)GMB_FIELD_GET(wdata, GMB_TSEQ_CMD_LAST);
+      int unsure;
+      if (!write) {
+        gmb_expect_value(expect, 0);
+        return 1;
+      }
+      if (!full) {
+        expect->error = 1;
+        return 1;
+      }
+      if (!(wdata & GMB_TSEQ_CMD_START_MASK)) return 1;
+      if (first == 0) first = GMB_TSEQ_FIRST_DEFAULT;
+      if (last == 0) last = GMB_TSEQ_LAST_DEFAULT;
+      if (tseq_refusal(line, first, last, &unsure)) {
         expect->error = 1;
         return 1;
       }
@@ -406,20 +616,18 @@ int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int
         gmb_model_skip(GMB_SKIP_REFUSAL_RACE);
         expect->error = -1;
         if (pslverr_seen) return 1;
-      } else if (full) {
-        expect->error = 0;
-      }
-      if (!tseq) {
-        job_start(line);
-        return 1;
       }
       state->tseq_busy = 1;
       state->tseq_done = 0;
       state->tseq_failed = 0;
       state->tseq_restarts = 0;
-      state->tseq_step = GMB_TSEQ_STEP_LOCK;
-      take_lock_events(line);
-      lock_changed(line);
+      state->tseq_first = first;
+      state->tseq_last = last;
+      step_begin(line, first);
+
+      /* DATA run alone writes FRAME with this write, like firmware would */
+      if (state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_DATA)
+        state->data_samples = DATA_FRAME_GUARD + 1;
       return 1;
     }
 
@@ -483,9 +691,9 @@ int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int
         return 1;
       }
 
-      /* the block may have ended the job first: its sequencer then shows SWITCH */
+      /* the block may have ended the job first: its sequencer then shows a later step */
       if (state->tseq_busy && step == GMB_TSEQ_STEP_SOLVE && state->job == JOB_FLIGHT &&
-          (GMB_FIELD_GET(seen, GMB_TSEQ_STATUS_STEP) == GMB_TSEQ_STEP_SWITCH ||
+          (GMB_FIELD_GET(seen, GMB_TSEQ_STATUS_STEP) > GMB_TSEQ_STEP_SOLVE ||
            !(seen & GMB_TSEQ_STATUS_BUSY_MASK))) {
         job_end(line, 0);
         step = state->tseq_step;
@@ -496,15 +704,21 @@ int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int
                                    GMB_FIELD_PUT(step, GMB_TSEQ_STATUS_STEP) |
                                    GMB_FIELD_PUT(state->tseq_restarts, GMB_TSEQ_STATUS_RESTARTS));
 
-      /* the block's correlation and its switch end after the model's */
+      /* Steps that end on the correlator, the TEQ, the FEQ or the timing stage
+         end in the block some cycles after the model. Only LOCK without a
+         pending pulse and SOLVE, which the reads themselves pace, are exact
+         while traffic runs. */
+      if (!gmb_m.quiescent && !(state->tseq_busy && step == GMB_TSEQ_STEP_SOLVE) &&
+          !(state->tseq_busy && step == GMB_TSEQ_STEP_LOCK))
+        expect->known &= ~(GMB_TSEQ_STATUS_STEP_MASK | GMB_TSEQ_STATUS_BUSY_MASK |
+                           GMB_TSEQ_STATUS_DONE_MASK | GMB_TSEQ_STATUS_FAILED_MASK);
       if (state->tseq_busy && step == GMB_TSEQ_STEP_SOLVE && gmb_cor_busy(line) < 0)
-        expect->known &= ~GMB_TSEQ_STATUS_STEP_MASK;
-      if ((state->tseq_busy && step == GMB_TSEQ_STEP_SWITCH) || regs->bank_settle > 0)
-        expect->known &= ~(GMB_TSEQ_STATUS_BUSY_MASK | GMB_TSEQ_STATUS_DONE_MASK);
-      if (!gmb_m.quiescent && state->tseq_busy && step == GMB_TSEQ_STEP_CORRELATE)
         expect->known &= ~GMB_TSEQ_STATUS_STEP_MASK;
       if (state->tseq_busy && step == GMB_TSEQ_STEP_LOCK && lock_pending(line))
         expect->known &= ~GMB_TSEQ_STATUS_STEP_MASK;
+      if (regs->bank_settle > 0)
+        expect->known &= ~(GMB_TSEQ_STATUS_STEP_MASK | GMB_TSEQ_STATUS_BUSY_MASK |
+                           GMB_TSEQ_STATUS_DONE_MASK);
 
       /* a tracker pulse reaches the block's count later than the model's */
       if (!gmb_m.quiescent && state->tseq_busy && step == GMB_TSEQ_STEP_CORRELATE &&
@@ -514,7 +728,43 @@ int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int
       return 1;
     }
 
+    case GMB_TSEQ_IRQ_STATUS: {
+      int bit;
+      if (write) {
+        for (bit = 0; bit < TSEQ_IRQ_BITS; bit++)
+          if (wdata & gmb_strobe_mask(strb) & GMB_TSEQ_IRQ_ALL_MASK & (1u << bit))
+            gmb_irq_clear(&state->tseq_irq[bit]);
+        return 1;
+      }
+      gmb_expect_value(expect, 0);
+      expect->known = ~GMB_TSEQ_IRQ_ALL_MASK;
+      for (bit = 0; bit < TSEQ_IRQ_BITS; bit++) {
+        if (state->tseq_irq[bit].state == GMB_BIT_UNKNOWN) continue;
+        expect->known |= 1u << bit;
+        if (state->tseq_irq[bit].state == GMB_BIT_SET) expect->data |= 1u << bit;
+      }
+      if (!gmb_m.quiescent) {
+        expect->known = 0;
+        gmb_model_skip(GMB_SKIP_TIMED_READ);
+      }
+      return 1;
+    }
+
+    case GMB_TSEQ_IRQ_ENABLE:
+      if (write)
+        state->tseq_irq_enable =
+            ((state->tseq_irq_enable & ~gmb_strobe_mask(strb)) | (wdata & gmb_strobe_mask(strb))) &
+            GMB_TSEQ_IRQ_ALL_MASK;
+      else
+        gmb_expect_value(expect, state->tseq_irq_enable);
+      return 1;
+
     default:
       return 0;
   }
+}
+
+/* A sequence that goes on to FEQ training owns the line's frame, loading swap and FEQ training */
+int gmb_tseq_holds_feq(int line) {
+  return train[line].tseq_busy && train[line].tseq_last >= (int)GMB_TSEQ_STEP_AVERAGE;
 }
