@@ -97,6 +97,87 @@ package gmb_tb_tseq_tests_pkg;
       expect_field({what, ": FAILED"}, field(value, "TSEQ_STATUS_FAILED"), 0);
     endtask
 
+    function int start_word(int first, int last);
+      return hdr("TSEQ_CMD_START_MASK") | (first << hdr("TSEQ_CMD_FIRST_SHIFT")) |
+          (last << hdr("TSEQ_CMD_LAST_SHIFT"));
+    endfunction
+
+    function int data_word(int line_log2n, int line_ce, bit swap, bit adapt);
+      return line_log2n | (line_ce << hdr("TSEQ_DATA_CE_SHIFT")) |
+          (swap ? hdr("TSEQ_DATA_SWAP_MASK") : 0) | (adapt ? hdr("TSEQ_DATA_ADAPT_MASK") : 0);
+    endfunction
+
+    // Start with the line held, so the period of whatever the first step requests is known
+    task start_steps(int line, int first, int last, bit refused = 0, string what = "sequence start");
+      env.held_write(line, hdr("TSEQ_CMD"), start_word(first, last), refused, what);
+    endtask
+
+    task wait_end(int line, string what, int limit = 3_000_000);
+      wait_bits(env.regs.line_addr(line, hdr("TSEQ_STATUS")), hdr("TSEQ_STATUS_BUSY_MASK"), 0,
+                {what, ": end of the sequence"}, limit);
+    endtask
+
+    // A quiescent point, where the model knows every sequencer field, then the line runs on
+    task settle(int line);
+      env.drain();
+      read_status_all(line);
+      env.afe.start(line, 0);
+    endtask
+
+    task read_status_all(int line);
+      int value;
+      read_sequence(line, value);
+      env.line_rd(line, hdr("TSEQ_IRQ_STATUS"), value);
+      env.line_rd(line, env.regs.line_irq_status, value);
+      env.line_rd(line, env.regs.status, value);
+      env.line_rd(line, env.regs.ctrl, value);
+      env.line_rd(line, env.regs.frame, value);
+    endtask
+
+    task expect_sequence(int line, int busy, int done, int failed, int step, string what);
+      int value;
+      read_sequence(line, value);
+      expect_field({what, ": BUSY"}, field(value, "TSEQ_STATUS_BUSY"), busy);
+      expect_field({what, ": DONE"}, field(value, "TSEQ_STATUS_DONE"), done);
+      expect_field({what, ": FAILED"}, field(value, "TSEQ_STATUS_FAILED"), failed);
+      expect_field({what, ": STEP"}, field(value, "TSEQ_STATUS_STEP"), step);
+    endtask
+
+    // Step interrupts as the specification lists them, then cleared
+    task expect_step_irqs(int line, int wanted, string what);
+      int value;
+      env.line_rd(line, hdr("TSEQ_IRQ_STATUS"), value);
+      expect_field({what, ": TSEQ_IRQ_STATUS"}, value, wanted);
+      env.line_wr(line, hdr("TSEQ_IRQ_STATUS"), hdr("TSEQ_IRQ_ALL_MASK"));
+      env.line_wr(line, env.regs.line_irq_status, -1);
+    endtask
+
+    function int steps_done(int first, int last);
+      int bits = 0;
+      for (int step = first; step <= last; step++) bits |= 1 << (step - 1);
+      return bits;
+    endfunction
+
+    function int step_failed(int step);
+      return 1 << (step + 7);
+    endfunction
+
+    // Training line ready for every step: pass-through bank, job and FEQ training registers, and
+    // a second loading bank for data mode
+    task full_setup(int line, int data_ce, bit swap, bit adapt);
+      gmb_tseq_size_t size = small_size();
+      int half = 1 << (size.log2n - 1);
+      training_line(line, size.log2n, 0, 2, 40.0);
+      sequence_setup(line, size);
+      write_training(line, 2, 0);
+      for (int tone = 0; tone < half; tone++)
+        env.bits[line][1][tone] = (tone >= 1 && tone <= half - 2) ? 2 : 0;
+      env.write_loading(line, 1, size.log2n);
+      expect_accepted(line, env.regs.feq_adapt, 3, "FEQ_ADAPT");
+      expect_accepted(line, hdr("TSEQ_DATA"), data_word(size.log2n, data_ce, swap, adapt),
+                      "TSEQ_DATA");
+    endtask
+
     // Pilots at N/8 and N/4 with the tracker document's gains for this frame
     task track_setup(int line, int line_log2n, int line_ce);
       int size = 1 << line_log2n;
@@ -310,9 +391,316 @@ package gmb_tb_tseq_tests_pkg;
     endtask
   endclass
 
+  // Whole sequence on one line with tracking on: TEQ training, switch with the offset, FEQ
+  // average, reference symbol and data mode with a new CE, the other loading bank and LMS
+  class gmb_test_tseq_full extends gmb_tseq_test;
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 20 * 256;
+    endfunction
+
+    task body();
+      int line = env.build.line_card ? 2 : 0;
+      int value;
+      int status;
+      longint cycles;
+      longint start;
+
+      full_setup(line, 16, 1, 1);
+      track_setup(line, 9, 0);
+      env.line_wr(line, env.regs.line_irq_enable,
+                  hdr("LINE_IRQ_TSEQ_DONE_MASK") | hdr("LINE_IRQ_TSEQ_FAILED_MASK"));
+      env.line_wr(line, hdr("TSEQ_IRQ_ENABLE"), hdr("TSEQ_IRQ_ALL_MASK"));
+      env.enable_line(line, env.regs.ctrl_track);
+      env.wait_fft_symbols(line, 1);
+      start = env.state.cycle;
+      start_steps(line, hdr("TSEQ_STEP_LOCK"), hdr("TSEQ_STEP_DATA"));
+      expect_refused(line, env.regs.frame, 9 | (64 << env.regs.frame_ce_shift),
+                     "FRAME while the sequence owns the frame");
+      expect_refused(line, env.regs.load_swap, 100, "LOAD_SWAP while the sequence runs");
+      expect_refused(line, env.regs.feq_train, 2, "FEQ_TRAIN while the sequence runs");
+      expect_refused(line, env.regs.cmd, env.regs.cmd_ref_send, "REF_SEND while the sequence runs");
+      expect_refused(line, hdr("TSEQ_DATA"), data_word(9, 32, 1, 1), "TSEQ_DATA while running");
+
+      // Lock, correlation, then the job with the line held
+      wait_step(line, hdr("TSEQ_STEP_CORRELATE"), "CORRELATE after lock");
+      gmb_tb_log::note($sformatf("line %0d locked %0d cycles after the start", line,
+                                 env.state.cycle - start));
+      wait_step(line, hdr("TSEQ_STEP_SOLVE"), "SOLVE");
+      env.hold_line(line, 0);
+      wait_job(line, "sequencer job", status, cycles);
+      expect_field("RESULT", field(status, "SLV_STATUS_RESULT"), hdr("SLV_RESULT_OK"));
+      read_results(line);
+      read_banks(line);
+      env.afe.start(line, 0);
+
+      // Average over the new epoch, then hold every line until the reference symbol has set the
+      // coefficients and DATA has written the frame
+      wait_step(line, hdr("TSEQ_STEP_REFERENCE"), "REFERENCE");
+      env.drain();
+      expect_sequence(line, 1, 0, 0, hdr("TSEQ_STEP_DATA"), "before the frame change");
+      expect_step_irqs(line, steps_done(1, 6), "before the frame change");
+      env.line_rd(line, env.regs.status, value);
+      expect_field("FRAME_PENDING in DATA", (value & env.regs.status_frame_pending) != 0, 1);
+      env.line_rd(line, env.regs.feq_train, value);
+      env.line_rd(line, env.regs.feq_train_status, value);
+      read_coefficients(line, 9);
+      read_banks(line);
+
+      // Data mode: the new frame, the swap at its first symbol, then adaptation
+      gmb_trn_data(line, 1);
+      env.afe.start(line, 0);
+      wait_end(line, "data mode");
+      env.wait_dmp_symbols(line, 8);
+      env.drain();
+      gmb_tb_log::note($sformatf("sequence took %0d cycles", env.state.cycle - start));
+      expect_sequence(line, 0, 1, 0, hdr("TSEQ_STEP_DATA"), "after data mode");
+      env.global_rd(env.regs.irq_lines, value);
+      expect_step_irqs(line, steps_done(1, 7), "after data mode");
+      env.line_wr(line, hdr("TSEQ_IRQ_ENABLE"), 0);
+      read_status_all(line);
+      env.line_rd(line, env.regs.load_swap, value);
+      env.line_rd(line, env.regs.seq, value);
+      read_coefficients(line, 9);
+      gmb_tb_cover::hit("tseq_full_sequence");
+    endtask
+  endclass
+
+  // Each step alone, FIRST = LAST, with the refusals of the ranges
+  class gmb_test_tseq_steps extends gmb_tseq_test;
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 3000;
+    endfunction
+
+    task one_step(int line, int step, string what);
+      env.afe.start(line, 0);
+      start_steps(line, step, step, 0, what);
+      wait_end(line, what);
+      env.drain();
+      expect_sequence(line, 0, 1, 0, step, what);
+      expect_step_irqs(line, steps_done(step, step), what);
+      read_status_all(line);
+    endtask
+
+    task body();
+      int line = env.build.line_card ? 3 : 0;
+      int status;
+      int value;
+      longint cycles;
+
+      full_setup(line, 64, 1, 0);
+      env.line_wr(line, env.regs.line_irq_enable, hdr("LINE_IRQ_TSEQ_DONE_MASK"));
+      env.enable_line(line);
+      env.wait_fft_symbols(line, 1);
+
+      // Ranges the start refuses
+      start_steps(line, hdr("TSEQ_STEP_SOLVE"), hdr("TSEQ_STEP_CORRELATE"), 1, "FIRST after LAST");
+      start_steps(line, hdr("TSEQ_STEP_REFERENCE"), hdr("TSEQ_STEP_REFERENCE"), 1,
+                  "REFERENCE alone without an average");
+      expect_accepted(line, hdr("TSEQ_DATA"), data_word(9, 0, 1, 0), "TSEQ_DATA equal to FRAME");
+      start_steps(line, hdr("TSEQ_STEP_DATA"), hdr("TSEQ_STEP_DATA"), 1,
+                  "DATA with no frame change");
+      expect_accepted(line, hdr("TSEQ_DATA"), data_word(9, 64, 1, 0), "TSEQ_DATA");
+      expect_refused(line, hdr("TSEQ_DATA"), data_word(8, 64, 1, 0), "TSEQ_DATA with LOG2N of 8");
+      expect_refused(line, hdr("TSEQ_DATA"), data_word(9, 1281, 1, 0), "TSEQ_DATA with CE 1,281");
+      env.held_write(line, hdr("TSEQ_CMD"), start_word(1, 7) & ~hdr("TSEQ_CMD_START_MASK"), 0,
+                     "TSEQ_CMD without START");
+      read_sequence(line, value);
+      expect_field("BUSY after a write without START", field(value, "TSEQ_STATUS_BUSY"), 0);
+
+      one_step(line, hdr("TSEQ_STEP_LOCK"), "LOCK alone");
+      one_step(line, hdr("TSEQ_STEP_CORRELATE"), "CORRELATE alone");
+      for (int entry = 0; entry < 12; entry++) begin
+        env.line_rd(line, hdr("COR_TABLE") + 8 * entry, value);
+        env.line_rd(line, hdr("COR_TABLE") + 8 * entry + 4, value);
+      end
+      env.afe.start(line, 0);
+
+      // SOLVE alone: its taps wait in the inactive bank
+      start_steps(line, hdr("TSEQ_STEP_SOLVE"), hdr("TSEQ_STEP_SOLVE"), 0, "SOLVE alone");
+      wait_job(line, "SOLVE alone", status, cycles);
+      expect_field("RESULT of SOLVE alone", field(status, "SLV_STATUS_RESULT"),
+                   hdr("SLV_RESULT_OK"));
+      read_results(line);
+      read_banks(line);
+      wait_end(line, "SOLVE alone");
+      env.drain();
+      expect_sequence(line, 0, 1, 0, hdr("TSEQ_STEP_SOLVE"), "SOLVE alone");
+      expect_step_irqs(line, steps_done(3, 3), "SOLVE alone");
+
+      one_step(line, hdr("TSEQ_STEP_SWITCH"), "SWITCH alone");
+      one_step(line, hdr("TSEQ_STEP_AVERAGE"), "AVERAGE alone");
+      env.line_rd(line, env.regs.feq_train, value);
+      one_step(line, hdr("TSEQ_STEP_REFERENCE"), "REFERENCE alone");
+      read_coefficients(line, 9);
+      gmb_trn_data(line, 1);
+      one_step(line, hdr("TSEQ_STEP_DATA"), "DATA alone");
+      env.line_rd(line, env.regs.load_swap, value);
+      env.afe.start(line, 0);
+      env.wait_dmp_symbols(line, 3);
+      gmb_tb_cover::hit("tseq_each_step_alone");
+    endtask
+  endclass
+
+  // A failed SOLVE on a silent line, then a disable in AVERAGE
+  class gmb_test_tseq_fail extends gmb_tseq_test;
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 1000;
+    endfunction
+
+    task body();
+      int line = env.build.line_card ? 1 : 0;
+      int value;
+
+      // Silent line: the job ends in COND and SOLVE fails
+      full_setup(line, 16, 1, 1);
+      gmb_trn_constant(line, 9, 0);
+      env.line_wr(line, env.regs.line_irq_enable, hdr("LINE_IRQ_TSEQ_FAILED_MASK"));
+      env.enable_line(line);
+      env.wait_fft_symbols(line, 1);
+      start_steps(line, hdr("TSEQ_STEP_LOCK"), hdr("TSEQ_STEP_DATA"));
+      wait_end(line, "silent line");
+      env.drain();
+      expect_sequence(line, 0, 1, 1, hdr("TSEQ_STEP_SOLVE"), "silent line");
+      expect_step_irqs(line, steps_done(1, 2) | step_failed(hdr("TSEQ_STEP_SOLVE")),
+                       "silent line");
+      read_results(line);
+      read_status_all(line);
+      gmb_tb_cover::hit("tseq_failed_solve");
+
+      // Disable in AVERAGE: the step fails, and the training it started carries on
+      env.held_write(line, env.regs.cmd, env.regs.cmd_soft_reset, 0, "soft reset");
+      env.held_write(line, env.regs.ctrl, 0, 0, "disable");
+      full_setup(line, 16, 1, 1);
+      env.enable_line(line);
+      env.wait_fft_symbols(line, 1);
+      start_steps(line, hdr("TSEQ_STEP_LOCK"), hdr("TSEQ_STEP_DATA"));
+      wait_step(line, hdr("TSEQ_STEP_SOLVE"), "SOLVE");
+      env.hold_line(line, 0);
+      wait_step(line, hdr("TSEQ_STEP_SWITCH"), "SWITCH");
+      read_results(line);
+      env.afe.start(line, 0);
+      wait_step(line, hdr("TSEQ_STEP_AVERAGE"), "AVERAGE");
+      env.wait_fft_symbols(line, 1);
+      env.held_write(line, env.regs.ctrl, 0, 0, "disable in AVERAGE");
+      env.drain();
+      expect_sequence(line, 0, 1, 1, hdr("TSEQ_STEP_AVERAGE"), "disabled in AVERAGE");
+      expect_step_irqs(line, steps_done(1, 4) | step_failed(hdr("TSEQ_STEP_AVERAGE")),
+                       "disabled in AVERAGE");
+      env.line_rd(line, env.regs.status, value);
+      expect_field("TRAIN_BUSY after the failed AVERAGE", (value & env.regs.status_train_busy) != 0,
+                   1);
+      read_status_all(line);
+      gmb_tb_cover::hit("tseq_failed_on_disable");
+    endtask
+  endclass
+
+  // A soft reset in each step ends the sequence without an event
+  class gmb_test_tseq_soft_reset extends gmb_tseq_test;
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 2000;
+    endfunction
+
+    task reset_in(int line, int step, string what);
+      int value;
+      env.held_write(line, env.regs.cmd, env.regs.cmd_soft_reset, 0, {"soft reset in ", what});
+      env.drain();
+      expect_sequence(line, 0, 0, 0, step, {"soft reset in ", what});
+      expect_step_irqs(line, 0, {"soft reset in ", what});
+      read_status_all(line);
+      env.line_rd(line, env.regs.cor_status, value);
+      env.line_rd(line, hdr("SLV_STATUS"), value);
+      env.afe.start(line, 0);
+    endtask
+
+    task body();
+      int line = 0;
+      int status;
+      int value;
+      longint cycles;
+
+      full_setup(line, 16, 1, 1);
+      track_setup(line, 9, 0);
+      env.enable_line(line, env.regs.ctrl_track);
+      env.wait_fft_symbols(line, 1);
+
+      // LOCK: tracking on and not yet locked
+      start_steps(line, hdr("TSEQ_STEP_LOCK"), hdr("TSEQ_STEP_DATA"));
+      read_sequence(line, value);
+      expect_field("step while unlocked", field(value, "TSEQ_STATUS_STEP"), hdr("TSEQ_STEP_LOCK"));
+      reset_in(line, hdr("TSEQ_STEP_LOCK"), "LOCK");
+      env.held_write(line, env.regs.ctrl, env.regs.ctrl_enable, 0, "tracking off");
+
+      // CORRELATE: the job ends without COR_DONE
+      start_steps(line, hdr("TSEQ_STEP_CORRELATE"), hdr("TSEQ_STEP_DATA"));
+      env.wait_fft_symbols(line, 2);
+      reset_in(line, hdr("TSEQ_STEP_CORRELATE"), "CORRELATE");
+
+      // SOLVE, after a correlation of its own: the job ends ABORTED
+      one_correlation(line);
+      env.hold_line(line);
+      env.line_wr(line, hdr("TSEQ_CMD"), start_word(3, 7));
+      reset_in(line, hdr("TSEQ_STEP_SOLVE"), "SOLVE");
+      env.line_rd(line, hdr("SLV_STATUS"), status);
+      expect_field("RESULT after a soft reset in SOLVE", field(status, "SLV_STATUS_RESULT"),
+                   hdr("SLV_RESULT_ABORTED"));
+
+      // SWITCH: a switch and offset not yet applied are dropped
+      env.hold_line(line);
+      env.line_wr(line, hdr("TSEQ_CMD"), start_word(4, 7));
+      reset_in(line, hdr("TSEQ_STEP_SWITCH"), "SWITCH");
+      env.line_rd(line, env.regs.status, value);
+      expect_field("BANK_PENDING after a soft reset in SWITCH",
+                   (value & env.regs.status_bank_pending) != 0, 0);
+
+      // AVERAGE: training ends without TRAIN_DONE
+      start_steps(line, hdr("TSEQ_STEP_AVERAGE"), hdr("TSEQ_STEP_DATA"));
+      env.wait_dmp_symbols(line, 2);
+      reset_in(line, hdr("TSEQ_STEP_AVERAGE"), "AVERAGE");
+
+      // REFERENCE: an average of its own first, then the reset with the reference requested
+      start_steps(line, hdr("TSEQ_STEP_AVERAGE"), hdr("TSEQ_STEP_AVERAGE"));
+      wait_end(line, "AVERAGE before REFERENCE");
+      env.drain();
+      env.line_rd(line, env.regs.status, value);
+      env.line_wr(line, hdr("TSEQ_IRQ_STATUS"), hdr("TSEQ_IRQ_ALL_MASK"));
+      env.hold_line(line);
+      env.line_wr(line, hdr("TSEQ_CMD"), start_word(6, 7));
+      reset_in(line, hdr("TSEQ_STEP_REFERENCE"), "REFERENCE");
+
+      // DATA: the new FRAME stays and applies, nothing is armed and ADAPT stays clear
+      env.hold_line(line);
+      env.line_wr(line, hdr("TSEQ_CMD"), start_word(7, 7));
+      reset_in(line, hdr("TSEQ_STEP_DATA"), "DATA");
+      env.wait_fft_symbols(line, 2);
+      env.drain();
+      env.line_rd(line, env.regs.status, value);
+      expect_field("LOAD_ARMED after a soft reset in DATA",
+                   (value & env.regs.status_load_armed) != 0, 0);
+      expect_line_reg(line, env.regs.ctrl, env.regs.ctrl_enable, "CTRL after a soft reset in DATA");
+      read_status_all(line);
+      gmb_tb_cover::hit("tseq_soft_reset_each_step");
+    endtask
+
+    task one_correlation(int line);
+      start_steps(line, hdr("TSEQ_STEP_CORRELATE"), hdr("TSEQ_STEP_CORRELATE"));
+      wait_end(line, "correlation before SOLVE");
+      env.drain();
+      read_status_all(line);
+      env.afe.start(line, 0);
+    endtask
+  endclass
+
   function automatic gmb_tb_test make_tseq_test(string name, gmb_tb_env env);
     gmb_test_bringup bringup;
     gmb_test_tseq_lock tseq_lock;
+    gmb_test_tseq_full tseq_full;
+    gmb_test_tseq_steps tseq_steps;
+    gmb_test_tseq_fail tseq_fail;
+    gmb_test_tseq_soft_reset tseq_soft_reset;
     case (name)
       "bringup": begin
         bringup = new(env);
@@ -321,6 +709,22 @@ package gmb_tb_tseq_tests_pkg;
       "tseq_lock": begin
         tseq_lock = new(env);
         return tseq_lock;
+      end
+      "tseq_full": begin
+        tseq_full = new(env);
+        return tseq_full;
+      end
+      "tseq_steps": begin
+        tseq_steps = new(env);
+        return tseq_steps;
+      end
+      "tseq_fail": begin
+        tseq_fail = new(env);
+        return tseq_fail;
+      end
+      "tseq_soft_reset": begin
+        tseq_soft_reset = new(env);
+        return tseq_soft_reset;
       end
       default: return null;
     endcase

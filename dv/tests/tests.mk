@@ -68,12 +68,18 @@ TESTS_LINES := \
 	table_meet:1 \
 	random_config:1 \
 	random_config:2 \
-	random_config:3
+	random_config:3 \
+	teq_disable_write:1
 TESTS_CPE += $(TESTS_LINES)
 TESTS_LC += $(TESTS_LINES)
 TB_PLUSARGS_random_config := +MAX_CYCLES=4000000
 
 # Training sequencer: bring-up of every line through the job queue, the lock step and its restarts
-TESTS_TSEQ := tseq_lock:1
+TESTS_TSEQ := \
+	tseq_lock:1 \
+	tseq_full:1 \
+	tseq_steps:1 \
+	tseq_fail:1 \
+	tseq_soft_reset:1
 TESTS_CPE += $(TESTS_TSEQ)
 TESTS_LC += $(TESTS_TSEQ) bringup:1
