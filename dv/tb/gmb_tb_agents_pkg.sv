@@ -47,6 +47,7 @@ package gmb_tb_agents_pkg;
     gmb_tb_state state;
     gmb_tb_regs  regs;
     bit          busy;
+    int          table_cycles_max;
 
     function new(gmb_vif_t vif, gmb_tb_rng rng, gmb_tb_state state, gmb_tb_regs regs);
       this.vif = vif;
@@ -54,6 +55,7 @@ package gmb_tb_agents_pkg;
       this.state = state;
       this.regs = regs;
       busy = 0;
+      table_cycles_max = 20;
     endfunction
 
     function void idle();
@@ -102,7 +104,7 @@ package gmb_tb_agents_pkg;
         if (!regs.is_table(addr) && waits != 0)
           gmb_tb_log::error($sformatf(
                             "APB register access to 0x%06x took %0d wait cycles", addr, waits));
-        if (regs.is_table(addr) && waits + 1 > 20)
+        if (regs.is_table(addr) && waits + 1 > table_cycles_max)
           gmb_tb_log::error($sformatf("APB table access to 0x%06x took %0d wait cycles", addr, waits
                             ));
       end

@@ -777,8 +777,95 @@ package gmb_tb_lines_tests_pkg;
     endtask
   endclass
 
+  // TEQ bank writes in the first cycle after a disable, with the line's last samples still
+  // behind the timing stage: the write waits for them, and the symbol they finish goes out
+  // filtered with the old taps
+  class gmb_test_teq_disable_write extends gmb_lines_test;
+    localparam int Log2n = 9;
+    localparam int Ce = 16;
+    localparam int Symbols = 3;
+
+    // A sample accepted within this many cycles before the disable may or may not be taken
+    localparam int FifoCycles = 33;
+    localparam int HeldCyclesMax = 40;
+
+    int gap;
+
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 2 * (Symbols + 2) * 256;
+      gap = FifoCycles;
+      void'($value$plusargs("DISABLE_GAP=%d", gap));
+    endfunction
+
+    task one(int line, int bank, int tap, int value, string what);
+      int period_beats = ((1 << Log2n) + Ce) / env.build.samples_per_beat;
+      int base;
+      int rdata;
+      bit slverr;
+      longint start;
+      longint took;
+      int active;
+
+      env.line_rd(line, env.regs.status, active);
+      active &= 1;
+      env.write_teq(line, active, taps_pass(), 16);
+      base = env.mon.afe_beats[line];
+      env.line_wr(line, env.regs.ctrl, env.regs.ctrl_enable);
+      env.afe.start(line);
+      env.wait_fft_symbols(line, 1);
+      base = env.mon.afe_beats[line] - (env.mon.afe_beats[line] - base) % period_beats;
+
+      // Stop the line at the last kept sample of a symbol, then disable it once the timing stage
+      // has taken every sample, and write the bank straight after
+      while (env.mon.afe_beats[line] < base + Symbols * period_beats) @(negedge env.vif.clk);
+      env.afe.stop(line);
+      if (env.mon.afe_beats[line] != base + Symbols * period_beats)
+        gmb_tb_log::error($sformatf("%s: line stopped %0d beats late", what,
+                                    env.mon.afe_beats[line] - base - Symbols * period_beats));
+      repeat (gap - 2) @(negedge env.vif.clk);
+      env.apb.transfer(1, env.regs.line_addr(line, env.regs.ctrl), 0, 4'b1111, rdata, slverr, 1);
+      if (slverr) gmb_tb_log::error({what, ": disable refused"});
+      env.apb.table_cycles_max = HeldCyclesMax;
+      start = env.state.cycle;
+      env.apb.transfer(1, env.regs.line_addr(line, (bank == 0 ? env.regs.teq_bank0 :
+                                                    env.regs.teq_bank1) + 4 * tap), value,
+                       4'b1111, rdata, slverr, 1);
+      took = env.state.cycle - start;
+      env.apb.table_cycles_max = 20;
+      if (slverr) gmb_tb_log::error({what, ": bank write after the disable refused"});
+      gmb_tb_log::note($sformatf("%s: bank write completed %0d cycles after its setup phase",
+                                 what, took));
+      if (took > HeldCyclesMax)
+        gmb_tb_log::error($sformatf("%s: bank write took %0d cycles, at most %0d allowed", what,
+                                    took, HeldCyclesMax));
+      env.teq_taps[line][tap] = value;
+
+      // The symbol finished before the disable, then the new tap in a fresh run
+      env.wait_fft_symbols(line, 1);
+      env.drain();
+      env.line_rd(line, env.regs.teq_bank0 + 4 * tap, rdata);
+      env.line_rd(line, env.regs.teq_bank1 + 4 * tap, rdata);
+      env.enable_line(line);
+      env.wait_fft_symbols(line, 2);
+      env.held_write(line, env.regs.ctrl, 0, 0, {what, ": disable"});
+      env.drain();
+    endtask
+
+    task body();
+      int line = env.build.line_card ? 1 : 0;
+      plain_line(line, Log2n, Ce);
+      bystanders(line);
+      one(line, 0, 0, 0, "active bank, tap 0");
+      one(line, 0, 1, 40000, "active bank, tap 1");
+      one(line, 1, 0, 12345, "inactive bank");
+      gmb_tb_cover::hit("teq_write_after_disable");
+    endtask
+  endclass
+
   function automatic gmb_tb_test make_lines_test(string name, gmb_tb_env env);
     gmb_test_retrain_512 retrain_512;
+    gmb_test_teq_disable_write teq_disable_write;
     gmb_test_soft_reset_each soft_reset_each;
     gmb_test_global_reset_busy global_reset_busy;
     gmb_test_table_meet table_meet;
@@ -803,6 +890,10 @@ package gmb_tb_lines_tests_pkg;
       "random_config": begin
         random_config = new(env);
         return random_config;
+      end
+      "teq_disable_write": begin
+        teq_disable_write = new(env);
+        return teq_disable_write;
       end
       default: return null;
     endcase
