@@ -411,6 +411,7 @@ void gmb_train_sample(int line, int period_start) {
 
     case GMB_TSEQ_STEP_SOLVE:
       if (state->job == JOB_FLIGHT && period_start &&
+          state->tseq_last > (int)GMB_TSEQ_STEP_SOLVE &&
           (!state->outcome_known || state->outcome.status == GMB_SLV_OK))
         gmb_model_error("line %d: a period started while the sequencer's solver job was in flight "
                         "and its end unseen, so the switch period is unknown",

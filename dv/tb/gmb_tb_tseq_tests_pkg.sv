@@ -456,7 +456,7 @@ package gmb_tb_tseq_tests_pkg;
       gmb_tb_log::note($sformatf("sequence took %0d cycles", env.state.cycle - start));
       expect_sequence(line, 0, 1, 0, hdr("TSEQ_STEP_DATA"), "after data mode");
       env.global_rd(env.regs.irq_lines, value);
-      expect_step_irqs(line, steps_done(1, 7), "after data mode");
+      expect_step_irqs(line, steps_done(7, 7), "after data mode");
       env.line_wr(line, hdr("TSEQ_IRQ_ENABLE"), 0);
       read_status_all(line);
       env.line_rd(line, env.regs.load_swap, value);
@@ -689,6 +689,7 @@ package gmb_tb_tseq_tests_pkg;
       start_steps(line, hdr("TSEQ_STEP_CORRELATE"), hdr("TSEQ_STEP_CORRELATE"));
       wait_end(line, "correlation before SOLVE");
       env.drain();
+      expect_step_irqs(line, steps_done(2, 2), "correlation before SOLVE");
       read_status_all(line);
       env.afe.start(line, 0);
     endtask
