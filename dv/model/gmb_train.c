@@ -367,6 +367,14 @@ void gmb_train_feq_swapped(int line) {
   step_end(line);
 }
 
+/* The testbench has held the line's samples since before the DATA step
+   began, so the block's FRAME write came before the line's next sample */
+void gmb_train_line_held(int line) {
+  train_line_t *state = &train[line];
+  if (state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_DATA && state->data_stage == 0)
+    state->data_samples = DATA_FRAME_GUARD + 1;
+}
+
 /* A change of ENABLE and TRACK both set clears the flag, and a cleared
    ENABLE fails the running step on the next edge */
 void gmb_train_ctrl(int line, uint32_t old_ctrl, uint32_t new_ctrl) {

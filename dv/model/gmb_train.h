@@ -21,6 +21,9 @@ void gmb_train_feq_swapped(int line);
 void gmb_train_irq_lines(int line, uint32_t *set, uint32_t *unknown);
 int gmb_tseq_holds_feq(int line);
 
+/* The testbench's word that a line was held across the DATA step's FRAME write */
+void gmb_train_line_held(int line);
+
 /* FEQ training or error power start, as CMD starts them */
 void gmb_regs_feq_start(int line, int train, int epower);
 

@@ -11,6 +11,8 @@ package gmb_tb_tseq_tests_pkg;
   import gmb_tb_train_tests_pkg::*;
   import gmb_tb_slv_tests_pkg::*;
 
+  import "DPI-C" function void gmb_train_line_held(input int line);
+
   localparam real ClockMhz = 388.608;
   localparam int SequenceIterations = 24;
   localparam int SequenceProductShift = 6;
@@ -192,9 +194,11 @@ package gmb_tb_tseq_tests_pkg;
     endtask
   endclass
 
-  // Every line of the line card trained at once from power-up through the solver's job queue.
-  // The figure runs from the release of reset to the end of the last line's sequence.
+  // Every line of the line card trained at once from power-up through the solver's job queue,
+  // then its FEQ and data mode. The figures run from the release of reset to the last line's
+  // bank switch and to the last line's data mode.
   class gmb_test_bringup extends gmb_tseq_test;
+    localparam int DataCe = 64;
     gmb_tseq_size_t size;
 
     function new(gmb_tb_env env);
@@ -205,21 +209,26 @@ package gmb_tb_tseq_tests_pkg;
       void'($value$plusargs("BRINGUP_WINDOW=%d", size.window));
       void'($value$plusargs("BRINGUP_DELAYS=%d", size.delays));
       void'($value$plusargs("BRINGUP_PERIODS_LOG2=%d", size.periods_log2));
-      min_checks = 4 * (2 * 32 + 10);
+      min_checks = 4 * (2 * 32 + 10) + 4 * (1 << size.log2n);
+    endfunction
+
+    function string figure(longint cycles);
+      return $sformatf("cycles=%0d ms=%0.3f", cycles, real'(cycles) / (ClockMhz * 1000.0));
     endfunction
 
     task body();
       int lines = env.build.num_lines;
+      int half = 1 << (size.log2n - 1);
       int stage[4];
       int value;
       int status;
       int in_flight;
       int most_in_flight = 0;
       int finished = 0;
-      longint job_end[4];
-      longint done_cycle[4];
-      longint last_done = 0;
-      longint total;
+      longint switched[4];
+      longint data_mode[4];
+      longint last_switched = 0;
+      longint last_data_mode = 0;
       longint released = env.state.release_cycle;
 
       if (!env.build.line_card) begin
@@ -230,28 +239,40 @@ package gmb_tb_tseq_tests_pkg;
                                  1 << size.log2n, size.taps, size.window, size.delays,
                                  size.periods_log2));
 
-      // Firmware's part: training symbol, pass-through bank, job registers
+      // Firmware's part: training symbol, pass-through bank, job and FEQ registers, data loading
       for (int line = 0; line < lines; line++) begin
         training_line(line, size.log2n, 0, line + 1, 40.0);
         sequence_setup(line, size);
+        write_training(line, 2, 0);
+        for (int tone = 0; tone < half; tone++)
+          env.bits[line][1][tone] = (tone >= 1 && tone <= half - 2) ? 2 : 0;
+        env.write_loading(line, 1, size.log2n);
+        env.line_wr(line, env.regs.feq_adapt, 3);
+        env.line_wr(line, hdr("TSEQ_DATA"), data_word(size.log2n, DataCe, 1, 1));
         env.line_wr(line, env.regs.line_irq_enable,
                     hdr("LINE_IRQ_TSEQ_DONE_MASK") | hdr("LINE_IRQ_TSEQ_FAILED_MASK"));
       end
       for (int line = 0; line < lines; line++) env.enable_line(line);
       for (int line = 0; line < lines; line++) begin
-        expect_accepted(line, hdr("TSEQ_CMD"), 1, "sequence start");
+        expect_accepted(line, hdr("TSEQ_CMD"), start_word(1, 7), "sequence start");
         stage[line] = 0;
       end
 
-      // 0 correlating, 1 held while its job waits or runs, 2 switching, 3 done
+      // 0 correlating, 1 held while its job waits or runs, 2 switching, 3 averaging,
+      // 4 held for the reference symbol, 5 data mode, 6 done
       while (finished < lines) begin
         in_flight = 0;
         for (int line = 0; line < lines; line++) begin
+          int step;
+          bit busy;
+          if (stage[line] != 1 && stage[line] != 6) begin
+            read_sequence(line, value);
+            step = field(value, "TSEQ_STATUS_STEP");
+            busy = field(value, "TSEQ_STATUS_BUSY");
+          end
           case (stage[line])
             0: begin
-              read_sequence(line, value);
-              if (field(value, "TSEQ_STATUS_STEP") >= hdr("TSEQ_STEP_SOLVE") ||
-                  !(value & hdr("TSEQ_STATUS_BUSY_MASK"))) begin
+              if (step >= hdr("TSEQ_STEP_SOLVE") || !busy) begin
                 env.hold_line(line, 0);
                 stage[line] = 1;
               end
@@ -260,7 +281,6 @@ package gmb_tb_tseq_tests_pkg;
               env.line_rd(line, hdr("SLV_STATUS"), status);
               if (status & hdr("SLV_STATUS_BUSY_MASK")) in_flight++;
               else begin
-                job_end[line] = env.state.cycle;
                 expect_field($sformatf("line %0d RESULT", line),
                              field(status, "SLV_STATUS_RESULT"), hdr("SLV_RESULT_OK"));
                 read_results(line);
@@ -270,16 +290,35 @@ package gmb_tb_tseq_tests_pkg;
               end
             end
             2: begin
-              read_sequence(line, value);
-              if (!(value & hdr("TSEQ_STATUS_BUSY_MASK"))) begin
-                done_cycle[line] = env.state.cycle;
-                if (done_cycle[line] > last_done) last_done = done_cycle[line];
+              if (step >= hdr("TSEQ_STEP_AVERAGE") || !busy) begin
+                switched[line] = env.state.cycle;
+                if (switched[line] > last_switched) last_switched = switched[line];
+                stage[line] = 3;
+              end
+            end
+            3: begin
+              if (step >= hdr("TSEQ_STEP_REFERENCE") || !busy) begin
+                env.hold_line(line, 0);
+                stage[line] = 4;
+              end
+            end
+            4: begin
+              if (step >= hdr("TSEQ_STEP_DATA") || !busy) begin
+                gmb_train_line_held(line);
+                gmb_trn_data(line, 1);
+                env.afe.start(line, 0);
+                stage[line] = 5;
+              end
+            end
+            5: begin
+              if (!busy) begin
+                data_mode[line] = env.state.cycle;
+                if (data_mode[line] > last_data_mode) last_data_mode = data_mode[line];
                 expect_field($sformatf("line %0d DONE", line), field(value, "TSEQ_STATUS_DONE"),
                              1);
                 expect_field($sformatf("line %0d FAILED", line),
                              field(value, "TSEQ_STATUS_FAILED"), 0);
-                gmb_trn_data(line, 1);
-                stage[line] = 3;
+                stage[line] = 6;
                 finished++;
               end
             end
@@ -296,25 +335,28 @@ package gmb_tb_tseq_tests_pkg;
 
       for (int line = 0; line < lines; line++)
         gmb_tb_log::note($sformatf(
-                         "line %0d: job ended at cycle %0d, sequence done at cycle %0d after reset",
+                         "line %0d: bank switched at cycle %0d, data mode at cycle %0d after reset",
                          line,
-                         job_end[line] - released,
-                         done_cycle[line] - released
+                         switched[line] - released,
+                         data_mode[line] - released
                          ));
       if (most_in_flight < 2) gmb_tb_log::error("the job queue never held two jobs");
-      total = last_done - released;
-      $display("GMB-BRINGUP N=%0d taps=%0d window=%0d delays=%0d cycles=%0d ms=%0.3f",
-               1 << size.log2n, size.taps, size.window, size.delays, total,
-               real'(total) / (ClockMhz * 1000.0));
+      $display("GMB-BRINGUP N=%0d taps=%0d window=%0d delays=%0d TEQ trained %s", 1 << size.log2n,
+               size.taps, size.window, size.delays, figure(last_switched - released));
+      $display("GMB-BRINGUP N=%0d taps=%0d window=%0d delays=%0d data mode %s", 1 << size.log2n,
+               size.taps, size.window, size.delays, figure(last_data_mode - released));
 
-      // Data through every new bank, then both banks and the interrupts read back
-      for (int line = 0; line < lines; line++) env.wait_fft_symbols(line, 2);
+      // Data through every new bank, frame and loading, then the lines read back
+      for (int line = 0; line < lines; line++) env.wait_dmp_symbols(line, 3);
       env.drain();
       for (int line = 0; line < lines; line++) begin
         env.line_rd(line, env.regs.line_irq_status, value);
+        env.line_rd(line, hdr("TSEQ_IRQ_STATUS"), value);
         read_sequence(line, value);
         read_results(line);
         read_banks(line);
+        read_coefficients(line, size.log2n);
+        read_status_all(line);
       end
       env.check_irq_pin();
     endtask
