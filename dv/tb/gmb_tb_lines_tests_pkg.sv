@@ -785,20 +785,21 @@ package gmb_tb_lines_tests_pkg;
     localparam int Ce = 16;
     localparam int Symbols = 3;
 
-    // A sample accepted within this many cycles before the disable may or may not be taken
-    localparam int FifoCycles = 33;
+    // A sample accepted within 32 cycles before the disable may or may not be taken, so 33 is
+    // the first gap whose outcome the specification fixes. By then the line's samples have left
+    // the TEQ, and the write is not held. A gap of 3 leaves samples in the TEQ and makes the hold
+    // work. It relies on the input FIFO being empty, as its checker reports, so the last sample
+    // is taken. Were it not, the model would report the lost symbol.
+    localparam int SafeGap = 33;
+    localparam int ShortGap = 3;
     localparam int HeldCyclesMax = 40;
-
-    int gap;
 
     function new(gmb_tb_env env);
       super.new(env);
-      min_checks = 2 * (Symbols + 2) * 256;
-      gap = FifoCycles;
-      void'($value$plusargs("DISABLE_GAP=%d", gap));
+      min_checks = 4 * (Symbols + 2) * 256;
     endfunction
 
-    task one(int line, int bank, int tap, int value, string what);
+    task one(int line, int bank, int tap, int value, int gap, string what);
       int period_beats = ((1 << Log2n) + Ce) / env.build.samples_per_beat;
       int base;
       int rdata;
@@ -856,9 +857,13 @@ package gmb_tb_lines_tests_pkg;
       int line = env.build.line_card ? 1 : 0;
       plain_line(line, Log2n, Ce);
       bystanders(line);
-      one(line, 0, 0, 0, "active bank, tap 0");
-      one(line, 0, 1, 40000, "active bank, tap 1");
-      one(line, 1, 0, 12345, "inactive bank");
+      for (int index = 0; index < 2; index++) begin
+        int gap = index == 0 ? SafeGap : ShortGap;
+        string after = $sformatf(" %0d cycles after the last sample", gap);
+        one(line, 0, 0, 0, gap, {"active bank, tap 0,", after});
+        one(line, 0, 1, 40000 + index, gap, {"active bank, tap 1,", after});
+        one(line, 1, 0, 12345 + index, gap, {"inactive bank,", after});
+      end
       gmb_tb_cover::hit("teq_write_after_disable");
     endtask
   endclass
