@@ -445,6 +445,11 @@ void gmb_train_sample(int line, int period_start) {
         state->data_stage = 1;
         return;
       }
+      /* the first symbol the FEQ starts after this edge may begin on either side of it */
+      if ((state->tseq_data & GMB_TSEQ_DATA_ADAPT_MASK) && !gmb_m.quiescent) {
+        memset(regs->coef_known, 0, sizeof regs->coef_known);
+        gmb_model_skip(GMB_SKIP_FEQ_RACE);
+      }
       set_adapt(line);
       step_end(line);
       return;

@@ -1,4 +1,4 @@
-// Top-level tests of the training sequencer: bring-up of every line, the lock step and restarts
+// Top-level tests of the training sequencer
 
 package gmb_tb_tseq_tests_pkg;
 
@@ -42,7 +42,7 @@ package gmb_tb_tseq_tests_pkg;
       return size;
     endfunction
 
-    // Correlator and job registers for one size, normalised for its averaging length
+    // Correlator and job registers for one size, normalized for its averaging length
     task sequence_setup(int line, gmb_tseq_size_t size);
       int cfg0 = size.taps | (size.window << hdr("SLV_CFG0_WINDOW_SHIFT")) |
           (size.delays << hdr("SLV_CFG0_DELAYS_SHIFT"));
@@ -579,6 +579,10 @@ package gmb_tb_tseq_tests_pkg;
       gmb_trn_data(line, 1);
       one_step(line, hdr("TSEQ_STEP_DATA"), "DATA alone");
       env.line_rd(line, env.regs.load_swap, value);
+
+      // Without SWAP, DATA ends when the frame applies
+      expect_accepted(line, hdr("TSEQ_DATA"), data_word(9, 16, 0, 0), "TSEQ_DATA without SWAP");
+      one_step(line, hdr("TSEQ_STEP_DATA"), "DATA alone without SWAP");
       env.afe.start(line, 0);
       env.wait_dmp_symbols(line, 3);
       gmb_tb_cover::hit("tseq_each_step_alone");
