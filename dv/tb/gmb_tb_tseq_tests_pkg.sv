@@ -529,6 +529,7 @@ package gmb_tb_tseq_tests_pkg;
       int line = env.build.line_card ? 3 : 0;
       int status;
       int value;
+      bit slverr;
       longint cycles;
 
       full_setup(line, 64, 1, 0);
@@ -548,6 +549,13 @@ package gmb_tb_tseq_tests_pkg;
       expect_refused(line, hdr("TSEQ_DATA"), data_word(9, 1281, 1, 0), "TSEQ_DATA with CE 1,281");
       env.held_write(line, hdr("TSEQ_CMD"), start_word(1, 7) & ~hdr("TSEQ_CMD_START_MASK"), 0,
                      "TSEQ_CMD without START");
+      env.hold_line(line);
+      env.apb.transfer(1, env.regs.line_addr(line, hdr("TSEQ_CMD")), start_word(1, 1), 4'b0001,
+                       value, slverr);
+      if (!slverr) gmb_tb_log::error("TSEQ_CMD with PSTRB 0001 accepted");
+      env.apb.transfer(1, env.regs.line_addr(line, hdr("SLV_CMD")), 1, 4'b0001, value, slverr);
+      if (!slverr) gmb_tb_log::error("SLV_CMD with PSTRB 0001 accepted");
+      env.afe.start(line, 0);
       read_sequence(line, value);
       expect_field("BUSY after a write without START", field(value, "TSEQ_STATUS_BUSY"), 0);
 
