@@ -497,6 +497,74 @@ on 8 cores.
        watchdog of 4,000,000 cycles.
      - ``random_*_accepted``, ``random_*_refused``
      - configuration sequences under traffic
+   * - ``teq_disable_write``
+     - A line at N = 512 and CE = 16 is stopped at the last kept sample of
+       its third symbol and disabled 33 cycles later, just outside the input
+       FIFO's window. A TEQ bank write starts in the next cycle, three times:
+       tap 0 and tap 1 of the bank in use and tap 0 of the other bank. Each
+       write must be accepted within 40 cycles, and the symbol that ended
+       before the disable must leave bit for bit as the old taps give it. The
+       line then runs two symbols on the new taps.
+     - ``teq_write_after_disable``
+     - "Meeting requests" (bank write after a disable)
+   * - ``tseq_lock``
+     - One line at N = 512 with tracking on, pilots at N/8 and N/4. The
+       sequence is started before lock and must show LOCK until the tracker
+       declares it. In CORRELATE, ``LOSS_THRESH`` is set to 0, so the tracker
+       drops lock after four symbols, which must restart the job once. A
+       second run starts with TRACK clear, sets TRACK in CORRELATE (one
+       restart) and writes a pilot while unlocked (no restart). Both runs end
+       with RESTARTS = 1, and the model follows the job from its last
+       restart, so every correlation, result and tap is checked bit for bit.
+     - ``tseq_lock_waited``, ``tseq_restart_on_lock_lost``,
+       ``tseq_restart_on_track``
+     - training sequencer, DR-17
+   * - ``tseq_full``
+     - One line runs every step from LOCK to DATA with tracking on: lock,
+       correlation, the job with its bank switch and offset, an average of
+       four symbols of the new epoch, the reference symbol, and data mode
+       with CE = 16, the other loading bank and ADAPT. Every line is held
+       from REFERENCE until DATA has written the frame, so the period of the
+       frame change is known. The taps, the initial and adapted coefficients,
+       every equalized tone and ``TSEQ_IRQ_STATUS`` (0x3F before the frame
+       change, then DATA's bit) are checked bit for bit. ``FRAME``,
+       ``LOAD_SWAP``, ``FEQ_TRAIN``, REF_SEND and ``TSEQ_DATA`` must be
+       refused while it runs.
+     - ``tseq_full_sequence``
+     - training sequencer end to end
+   * - ``tseq_steps``
+     - Each step runs alone (FIRST = LAST) in order, each ending with DONE,
+       its own STEP_DONE bit and ``TSEQ_DONE``. Before that the start must be
+       refused for FIRST after LAST, for REFERENCE without an average and for
+       DATA without a frame change, and ``TSEQ_DATA`` must refuse LOG2N = 8
+       and CE = 1,281.
+     - ``tseq_each_step_alone``
+     - step ranges
+   * - ``tseq_fail``
+     - A silent line fails in SOLVE (``TSEQ_IRQ_STATUS`` = 0x0403, FAILED,
+       ``TSEQ_FAILED``). A second run is disabled in AVERAGE and must fail
+       there (0x100F) with its FEQ training still busy.
+     - ``tseq_failed_solve``, ``tseq_failed_on_disable``
+     - failed steps
+   * - ``tseq_soft_reset``
+     - A soft reset in each step in turn ends the sequence with no event:
+       BUSY and DONE clear, STEP kept, no step bit. In SOLVE the job ends
+       ABORTED, in SWITCH nothing stays pending, and in DATA the new frame
+       still applies with no swap armed and ADAPT clear.
+     - ``tseq_soft_reset_each_step``
+     - soft reset in each step
+   * - ``bringup``
+     - Line card only. All four lines are set up from power-up and start
+       the whole sequence together without tracking. Each line is held while
+       its job waits or runs and again from REFERENCE until DATA has written
+       the frame. Every job must end OK with its results and taps bit for
+       bit, at least two jobs must be in flight together, and the
+       coefficients of every line are read back after three data symbols.
+       The test prints the cycles from the release of reset to the last
+       bank switch and to the last line's data mode. CI runs it at N = 512
+       with L = 8, Nb = 16 and D = 4.
+     - none
+     - bring-up of every line through the job queue
 
 Training times
 --------------
@@ -544,6 +612,40 @@ In ``train_lines`` the four jobs share the one solver and run in the order in
 which their correlations ended, so the lines at N = 512 come first and each
 later line waits for the jobs ahead of it. The lines finish 150,000 to 162,000
 cycles apart, which is one job each.
+
+Bring-up of the line card
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make bringup`` runs ``bringup`` at the largest job the interface allows on
+every line of the line card: N = 8,192, L = 32, Nb = 128, D = 32, 24
+iterations and K = 1. Times count from the release of reset, so they include
+firmware's own set-up (training symbols and tables over APB) and the wait for
+the first periods. The held samples shift each line's switch by less than one
+period (0.23 ms at N = 8,192). Seed 1 gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Last bank switch
+     - Last line in data mode
+     - Make target
+   * - CI form, N = 512, L = 8, Nb = 16, D = 4
+     - 714,627 cycles (1.839 ms)
+     - 750,553 cycles (1.931 ms)
+     - ``make test``
+   * - Full size
+     - 107,032,769 cycles (275.4 ms)
+     - 107,595,995 cycles (276.9 ms)
+     - ``make bringup``
+
+The four jobs run one after another on the one solver, and at full size each
+takes about 26 million cycles (32 delays), so the lines switch their banks
+26.6 million cycles apart and the last one about four jobs after reset. FEQ
+averaging, the reference symbol and the frame change then add about 560,000
+cycles (six periods) per line. The full run took about 30 minutes in the
+simulator. Both runs end with the control checker's failure listed under
+known failures, after every model check has passed.
 
 Access after a reset
 --------------------
@@ -682,20 +784,16 @@ these runs, and the model declared lock at the same symbol as the block.
 Planned tests
 -------------
 
-These review cases need units that are not yet at the top level, so the
-tests are written down here ahead of them.
-
 .. list-table::
    :header-rows: 1
 
    * - Test
      - What it will show
    * - ``train_lock``
-     - DR-17. Training at a 100 ppm offset. The sequencer must not start
-       correlation before pilot lock, no slip or stuff may apply while the
-       correlator accumulates, and a loss of lock during correlation must
-       restart it from zero. The correlations read back afterwards must match
-       the model for samples taken after the last restart only.
+     - DR-17 at a 100 ppm offset. ``tseq_lock`` already shows the lock step,
+       the held timing and the restart on a loss of lock at 0 ppm. What is
+       left is the same sequence with the VCXO pulled, where the tracker
+       slips before lock and its requests must be dropped while the job runs.
 
 The pilot tracker keeps its own slip or stuff request pending until a tag
 shows it applied or refused, and asks nothing new meanwhile. That rule is
@@ -707,14 +805,16 @@ requests are checked in ``track`` and refused stuffs by command in
 Not yet covered
 ---------------
 
-DR-17 has no top-level test yet (``train_lock`` above). The training tests
-run with ``CTRL.TRACK`` clear, where the sequencer's LOCK step ends in its
-first cycle, and the tracking tests run no sequence. The shortening SNR target,
-DR-11 and the solver budget are measured by the model's accuracy run and the
-solver's unit testbench, not at the top level. The parts of DR-2, DR-4 and DR-7
-that need a retrained line under tracking are open as well. A partial-strobe
-write to ``SLV_CMD`` or ``TSEQ_CMD`` is not driven, because the specification
-does not say whether these are command registers.
+DR-17 is covered at 0 ppm only, by ``tseq_lock`` and ``tseq_full``. The
+control unit's guard against a lock event from before a soft reset or frame
+change is not driven, because the block's tracker would have to declare lock
+within a few cycles of the reset. The shortening SNR target, DR-11 and the
+solver budget are measured by the model's accuracy run and the solver's unit
+testbench, not at the top level. The parts of DR-2, DR-4 and DR-7 that need a
+retrained line under tracking are open as well. DATA with ADAPT but without
+SWAP is not run, because the first symbol that adapts depends on cycle timing
+the model does not know. Partial-strobe writes to ``SLV_CMD`` and
+``TSEQ_CMD`` are driven once each, in ``tseq_steps``.
 
 An error power sum reaching 2^48 - 1 needs about 2^17 symbols and is left to
 the unit's own checks. The outcome of a status event and a W1C write meeting
