@@ -21,6 +21,9 @@
    FEQ's 36 cycles and the input FIFO */
 #define DATA_FRAME_GUARD 8
 
+/* Periods that REFERENCE waits for TRAIN_DONE */
+#define REFERENCE_PERIODS 16
+
 enum { JOB_NONE, JOB_FLIGHT };
 
 typedef struct {
@@ -65,6 +68,13 @@ typedef struct {
      line's samples since the sequencer wrote FRAME */
   int data_stage;
   int data_samples;
+
+  /* REFERENCE: SEQ when the request left, the line's samples since then, and
+     whether a period started so soon after it that the block may count from
+     the next SEQ */
+  int reference_seq;
+  int reference_samples;
+  int reference_unsure;
 
   /* control's lock flag, and the tracker's lock and loss counts it has taken in */
   int lock_flag;
@@ -330,6 +340,9 @@ static void step_begin(int line, int step) {
          committed in between may still go out ahead of it */
       gmb_framer_ref_send(line);
       regs->tail->strict = 0;
+      state->reference_seq = regs->seq;
+      state->reference_samples = 0;
+      state->reference_unsure = 0;
       return;
     default:
       regs->frame = GMB_FIELD_PUT(GMB_FIELD_GET(state->tseq_data, GMB_TSEQ_DATA_LOG2N),
@@ -430,6 +443,21 @@ void gmb_train_sample(int line, int period_start) {
       if (!regs->bank_pending && !regs->offset_pending) step_end(line);
       return;
 
+    /* The block's request lags the model's by the FEQ's 36 cycles, so a period
+       start just after the model's may come before the block's and move its
+       deadline a period on */
+    case GMB_TSEQ_STEP_REFERENCE:
+      state->reference_samples++;
+      if (!period_start) return;
+      if (state->reference_samples <= DATA_FRAME_GUARD) state->reference_unsure = 1;
+      if (((regs->seq - state->reference_seq) & GMB_SEQ_MASK) < REFERENCE_PERIODS) return;
+      if (state->reference_unsure)
+        gmb_model_error("line %d: a period started within %d samples of the model's reference "
+                        "request, so the block may end REFERENCE a period later",
+                        line, DATA_FRAME_GUARD);
+      step_fail(line);
+      return;
+
     case GMB_TSEQ_STEP_DATA:
       if (state->data_stage != 0) return;
       state->data_samples++;
@@ -520,6 +548,8 @@ int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int
   /* at a quiescent point the DATA step's own FRAME write has long been made */
   if (gmb_m.quiescent && state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_DATA)
     state->data_samples = DATA_FRAME_GUARD + 1;
+  if (gmb_m.quiescent && state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_REFERENCE)
+    state->reference_samples = DATA_FRAME_GUARD + 1;
 
   switch (offset) {
     case GMB_SLV_CFG0:
@@ -639,9 +669,12 @@ int gmb_train_register(int line, uint32_t offset, int write, uint32_t wdata, int
       state->tseq_last = last;
       step_begin(line, first);
 
-      /* DATA run alone writes FRAME with this write, like firmware would */
+      /* DATA run alone writes FRAME with this write, like firmware would, and
+         REFERENCE alone requests its symbol in the next cycle */
       if (state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_DATA)
         state->data_samples = DATA_FRAME_GUARD + 1;
+      if (state->tseq_busy && state->tseq_step == GMB_TSEQ_STEP_REFERENCE)
+        state->reference_samples = DATA_FRAME_GUARD + 1;
       return 1;
     }
 
