@@ -11,4 +11,5 @@ gmb_tb_track_tests_pkg.sv
 gmb_tb_noise_tests_pkg.sv
 gmb_tb_lines_tests_pkg.sv
 gmb_tb_tseq_tests_pkg.sv
+gmb_tb_seqfault_tests_pkg.sv
 tb_top.sv

@@ -83,3 +83,11 @@ TESTS_TSEQ := \
 	tseq_soft_reset:1
 TESTS_CPE += $(TESTS_TSEQ)
 TESTS_LC += $(TESTS_TSEQ) bringup:1
+
+# Sequencer: the reference symbol lost or discarded after the framer, so REFERENCE times out
+TESTS_SEQFAULT := \
+	tseq_ref_lost:1 \
+	tseq_ref_tag:1 \
+	tseq_ref_lost_full:1
+TESTS_CPE += $(TESTS_SEQFAULT)
+TESTS_LC += $(TESTS_SEQFAULT)
