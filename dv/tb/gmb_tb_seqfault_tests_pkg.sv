@@ -111,7 +111,7 @@ package gmb_tb_seqfault_tests_pkg;
 
     // The line runs on after the failure, every demapper beat checked against the model
     task run_on(string what);
-      env.afe.start(line, 0);
+      resume();
       env.wait_dmp_symbols(line, 20);
       env.drain();
       read_status_all(line);
@@ -122,7 +122,7 @@ package gmb_tb_seqfault_tests_pkg;
     // REFERENCE alone on the average still waiting, which must now succeed
     task reference_again(string what);
       int value;
-      env.afe.start(line, 0);
+      resume();
       start_steps(line, hdr("TSEQ_STEP_REFERENCE"), hdr("TSEQ_STEP_REFERENCE"), 0, what);
       wait_end(line, what);
       env.drain();
@@ -138,7 +138,7 @@ package gmb_tb_seqfault_tests_pkg;
     endtask
 
     task average_alone(string what);
-      env.afe.start(line, 0);
+      resume();
       start_steps(line, hdr("TSEQ_STEP_AVERAGE"), hdr("TSEQ_STEP_AVERAGE"), 0, what);
       wait_end(line, what);
       env.drain();
@@ -146,6 +146,13 @@ package gmb_tb_seqfault_tests_pkg;
       expect_step_irqs(line, steps_done(hdr("TSEQ_STEP_AVERAGE"), hdr("TSEQ_STEP_AVERAGE")),
                        what);
       read_status_all(line);
+    endtask
+
+    // Our line and the bystanders run again after a drain
+    task resume();
+      env.afe.start(line, 0);
+      for (int other = 0; other < env.build.num_lines; other++)
+        if (other != line && other != 3 && !env.afe.running[other]) env.afe.start(other, 0);
     endtask
 
     task setup();
@@ -186,7 +193,7 @@ package gmb_tb_seqfault_tests_pkg;
       join_none
       start_steps(line, hdr("TSEQ_STEP_REFERENCE"), hdr("TSEQ_STEP_REFERENCE"), 0,
                   "REFERENCE with a faulted symbol");
-      env.afe.start(line, 0);
+      resume();
       wait (fault_planned);
 
       // Still waiting one period before the deadline, failed in the period that reaches it
@@ -194,14 +201,14 @@ package gmb_tb_seqfault_tests_pkg;
       env.drain();
       expect_sequence(line, 1, 0, 0, hdr("TSEQ_STEP_REFERENCE"), "period before the deadline");
       read_status_all(line);
-      env.afe.start(line, 0);
+      resume();
       wait_seq(line_seq(base) + ReferencePeriods, "period of the deadline");
       expect_reference_failed("REFERENCE with a faulted symbol");
       gmb_tb_cover::hit($sformatf("tseq_reference_timeout_%s", fault.name()));
 
       run_on("REFERENCE failed");
       reference_again("REFERENCE after the failure");
-      env.afe.start(line, 0);
+      resume();
       env.wait_dmp_symbols(line, 4);
     endtask
   endclass
@@ -230,7 +237,7 @@ package gmb_tb_seqfault_tests_pkg;
       expect_field("RESULT", field(status, "SLV_STATUS_RESULT"), hdr("SLV_RESULT_OK"));
       read_results(line);
       read_banks(line);
-      env.afe.start(line, 0);
+      resume();
 
       // Switch, average, then the faulted reference
       wait (fault_planned);
@@ -242,7 +249,7 @@ package gmb_tb_seqfault_tests_pkg;
 
       // Second sequence from REFERENCE to data mode
       gmb_trn_data(line, 1);
-      env.afe.start(line, 0);
+      resume();
       start_steps(line, hdr("TSEQ_STEP_REFERENCE"), hdr("TSEQ_STEP_DATA"), 0,
                   "REFERENCE to DATA after the failure");
       wait_end(line, "REFERENCE to DATA after the failure");
