@@ -553,6 +553,30 @@ on 8 cores.
        still applies with no swap armed and ADAPT clear.
      - ``tseq_soft_reset_each_step``
      - soft reset in each step
+   * - ``tseq_ref_lost``, ``tseq_ref_tag``
+     - One line at N = 512 runs AVERAGE alone and then REFERENCE alone,
+       which must succeed with ``TRAIN_DONE``. After a second average,
+       REFERENCE is started with the line held, so its SEQ is known, and the
+       testbench's FFT engine loses the reference symbol (``tseq_ref_lost``)
+       or returns it with bit 15 of its tag flipped, so the FEQ discards it
+       (``tseq_ref_tag``). The line is drained when SEQ is 15 past the
+       request, where the step must still wait, and again at 16, where it
+       must have failed: ``TSEQ_IRQ_STATUS`` = 0x2000, DONE, FAILED, STEP =
+       REFERENCE, ``TSEQ_FAILED``, no ``TRAIN_DONE``, one skipped descriptor
+       and, with the wrong tag, one unmatched symbol. The line then runs 20
+       data symbols, and REFERENCE alone run again must succeed. On the line
+       card two bystander lines run beside it.
+     - ``tseq_reference_plain``,
+       ``tseq_reference_timeout_FaultLostSymbol``,
+       ``tseq_reference_timeout_FaultWrongTag``
+     - REFERENCE time-out
+   * - ``tseq_ref_lost_full``
+     - The whole sequence from LOCK to DATA with the reference symbol lost.
+       It must fail in REFERENCE (0x201F) as above, the line runs 20 data
+       symbols, and a second sequence from REFERENCE to DATA must reach data
+       mode (0x0060).
+     - ``tseq_full_reference_timeout_FaultLostSymbol``
+     - REFERENCE time-out in a whole sequence
    * - ``bringup``
      - Line card only. All four lines are set up from power-up and start
        the whole sequence together without tracking. Each line is held while
