@@ -12,7 +12,7 @@ package gmb_tb_seqfault_tests_pkg;
   import gmb_tb_slv_tests_pkg::*;
   import gmb_tb_tseq_tests_pkg::*;
 
-  localparam int RefSymBit = 20;
+  localparam int ReferenceTagBit = 20;
   localparam int ReferencePeriods = 16;
   localparam int SeqMask = 16'hFFFF;
   localparam int WatchLimit = 3_000_000;
@@ -39,7 +39,7 @@ package gmb_tb_seqfault_tests_pkg;
         @(negedge env.vif.clk);
         foreach (env.fft.waiting[index]) begin
           gmb_fft_item item = env.fft.waiting[index];
-          if (item.line == line && ((item.tag >> RefSymBit) & 1)) begin
+          if (item.line == line && ((item.tag >> ReferenceTagBit) & 1)) begin
             env.fft.fault_plan[env.fft.returned+index] = fault;
             gmb_tb_log::note($sformatf("line %0d: %s planned for reference tag 0x%06x", line,
                                        fault.name(), item.tag));
