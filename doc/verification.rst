@@ -153,6 +153,11 @@ away from the moments where the outcome would depend on it:
   soft-resets it, or that changes its ``TEQ.SHIFT`` or ``SLOPE``,
 * no ``LOAD_SWAP`` write or soft reset while the FEQ is starting a symbol of
   that line.
+* no period start of a line within 8 samples after its sequence moves from
+  AVERAGE to REFERENCE, if that REFERENCE can time out. The block requests
+  the reference symbol about 36 cycles after the model does, so we would not
+  know which SEQ it counts the 16 periods from. The model reports an error
+  when such a REFERENCE times out.
 
 A W1C write made away from a quiescent point is still applied, but a bit
 whose event came before it becomes unknown to the model, because the block
