@@ -777,8 +777,100 @@ package gmb_tb_lines_tests_pkg;
     endtask
   endclass
 
+  // TEQ bank writes in the first cycle after a disable, with the line's last samples still
+  // behind the timing stage: the write waits for them, and the symbol they finish goes out
+  // filtered with the old taps
+  class gmb_test_teq_disable_write extends gmb_lines_test;
+    localparam int Log2n = 9;
+    localparam int Ce = 16;
+    localparam int Symbols = 3;
+
+    // A sample accepted within 32 cycles before the disable may or may not be taken, so 33 is
+    // the first gap whose outcome the specification fixes. By then the line's samples have left
+    // the TEQ, and the write is not held. A gap of 3 leaves samples in the TEQ and makes the hold
+    // work. It relies on the input FIFO being empty, as its checker reports, so the last sample
+    // is taken. Were it not, the model would report the lost symbol.
+    localparam int SafeGap = 33;
+    localparam int ShortGap = 3;
+    localparam int HeldCyclesMax = 40;
+
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 4 * (Symbols + 2) * 256;
+    endfunction
+
+    task one(int line, int bank, int tap, int value, int gap, string what);
+      int period_beats = ((1 << Log2n) + Ce) / env.build.samples_per_beat;
+      int base;
+      int rdata;
+      bit slverr;
+      longint start;
+      longint took;
+      int active;
+
+      env.line_rd(line, env.regs.status, active);
+      active &= 1;
+      env.write_teq(line, active, taps_pass(), 16);
+      base = env.mon.afe_beats[line];
+      env.line_wr(line, env.regs.ctrl, env.regs.ctrl_enable);
+      env.afe.start(line);
+      env.wait_fft_symbols(line, 1);
+      base = env.mon.afe_beats[line] - (env.mon.afe_beats[line] - base) % period_beats;
+
+      // Stop the line at the last kept sample of a symbol, then disable it once the timing stage
+      // has taken every sample, and write the bank straight after
+      while (env.mon.afe_beats[line] < base + Symbols * period_beats) @(negedge env.vif.clk);
+      env.afe.stop(line);
+      if (env.mon.afe_beats[line] != base + Symbols * period_beats)
+        gmb_tb_log::error($sformatf("%s: line stopped %0d beats late", what,
+                                    env.mon.afe_beats[line] - base - Symbols * period_beats));
+      repeat (gap - 2) @(negedge env.vif.clk);
+      env.apb.transfer(1, env.regs.line_addr(line, env.regs.ctrl), 0, 4'b1111, rdata, slverr, 1);
+      if (slverr) gmb_tb_log::error({what, ": disable refused"});
+      env.apb.table_cycles_max = HeldCyclesMax;
+      start = env.state.cycle;
+      env.apb.transfer(1, env.regs.line_addr(line, (bank == 0 ? env.regs.teq_bank0 :
+                                                    env.regs.teq_bank1) + 4 * tap), value,
+                       4'b1111, rdata, slverr, 1);
+      took = env.state.cycle - start;
+      env.apb.table_cycles_max = 20;
+      if (slverr) gmb_tb_log::error({what, ": bank write after the disable refused"});
+      gmb_tb_log::note($sformatf("%s: bank write completed %0d cycles after its setup phase",
+                                 what, took));
+      if (took > HeldCyclesMax)
+        gmb_tb_log::error($sformatf("%s: bank write took %0d cycles, at most %0d allowed", what,
+                                    took, HeldCyclesMax));
+      env.teq_taps[line][tap] = value;
+
+      // The symbol finished before the disable, then the new tap in a fresh run
+      env.wait_fft_symbols(line, 1);
+      env.drain();
+      env.line_rd(line, env.regs.teq_bank0 + 4 * tap, rdata);
+      env.line_rd(line, env.regs.teq_bank1 + 4 * tap, rdata);
+      env.enable_line(line);
+      env.wait_fft_symbols(line, 2);
+      env.held_write(line, env.regs.ctrl, 0, 0, {what, ": disable"});
+      env.drain();
+    endtask
+
+    task body();
+      int line = env.build.line_card ? 1 : 0;
+      plain_line(line, Log2n, Ce);
+      bystanders(line);
+      for (int index = 0; index < 2; index++) begin
+        int gap = index == 0 ? SafeGap : ShortGap;
+        string after = $sformatf(" %0d cycles after the last sample", gap);
+        one(line, 0, 0, 0, gap, {"active bank, tap 0,", after});
+        one(line, 0, 1, 40000 + index, gap, {"active bank, tap 1,", after});
+        one(line, 1, 0, 12345 + index, gap, {"inactive bank,", after});
+      end
+      gmb_tb_cover::hit("teq_write_after_disable");
+    endtask
+  endclass
+
   function automatic gmb_tb_test make_lines_test(string name, gmb_tb_env env);
     gmb_test_retrain_512 retrain_512;
+    gmb_test_teq_disable_write teq_disable_write;
     gmb_test_soft_reset_each soft_reset_each;
     gmb_test_global_reset_busy global_reset_busy;
     gmb_test_table_meet table_meet;
@@ -803,6 +895,10 @@ package gmb_tb_lines_tests_pkg;
       "random_config": begin
         random_config = new(env);
         return random_config;
+      end
+      "teq_disable_write": begin
+        teq_disable_write = new(env);
+        return teq_disable_write;
       end
       default: return null;
     endcase

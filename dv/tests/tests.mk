@@ -68,7 +68,26 @@ TESTS_LINES := \
 	table_meet:1 \
 	random_config:1 \
 	random_config:2 \
-	random_config:3
+	random_config:3 \
+	teq_disable_write:1
 TESTS_CPE += $(TESTS_LINES)
 TESTS_LC += $(TESTS_LINES)
 TB_PLUSARGS_random_config := +MAX_CYCLES=4000000
+
+# Training sequencer: bring-up of every line through the job queue, the lock step and its restarts
+TESTS_TSEQ := \
+	tseq_lock:1 \
+	tseq_full:1 \
+	tseq_steps:1 \
+	tseq_fail:1 \
+	tseq_soft_reset:1
+TESTS_CPE += $(TESTS_TSEQ)
+TESTS_LC += $(TESTS_TSEQ) bringup:1
+
+# Sequencer: the reference symbol lost or discarded after the framer, so REFERENCE times out
+TESTS_SEQFAULT := \
+	tseq_ref_lost:1 \
+	tseq_ref_tag:1 \
+	tseq_ref_lost_full:1
+TESTS_CPE += $(TESTS_SEQFAULT)
+TESTS_LC += $(TESTS_SEQFAULT)
