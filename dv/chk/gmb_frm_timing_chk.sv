@@ -4,13 +4,16 @@ module gmb_frm_timing_chk
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_LINES        = 1,
+    parameter int unsigned LOG2N_MAX        = 14,
     parameter int unsigned SAMPLES_PER_BEAT = 2
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic afe_tim_valid,
-    input logic tim_afe_ready,
+    input logic                                             afe_tim_valid,
+    input logic                                             tim_afe_ready,
+    input logic [        LineWidth-1:0]                     afe_tim_line,
+    input logic [SamplesPerBeatMax-1:0][AfeSampleWidth-1:0] afe_tim_sample,
 
     input gmb_line_cfg_t [NUM_LINES-1:0] ctl_line_cfg,
     input gmb_line_cmd_t [NUM_LINES-1:0] ctl_line_cmd,
@@ -211,6 +214,160 @@ module gmb_frm_timing_chk
     end
   end
 
+  // Requests and discard length
+  // A beat's tag shows a cycle late what the request flops held when the
+  // beat went in, so the model takes the commands of the previous cycle and
+  // the events that the beat reports.
+  typedef struct packed {
+    logic                   slip;
+    logic                   stuff;
+    logic                   offset;
+    logic                   bank;
+    logic [OffsetWidth-1:0] offset_value;
+  } request_t;
+
+  request_t      [        NUM_LINES-1:0]                     request_q;
+  request_t      [        NUM_LINES-1:0]                     request_now;
+  gmb_line_cmd_t [        NUM_LINES-1:0]                     cmd_q;
+  gmb_line_cfg_t [        NUM_LINES-1:0]                     cfg_q;
+  logic          [        NUM_LINES-1:0][      PosWidth-1:0] discard_q;
+  logic          [        NUM_LINES-1:0][      PosWidth-1:0] discard_next;
+  logic          [        NUM_LINES-1:0][    Log2nWidth-1:0] frame_log2n_q;
+  logic          [        NUM_LINES-1:0][    Log2nWidth-1:0] frame_log2n_next;
+  logic          [        NUM_LINES-1:0][       CeWidth-1:0] frame_ce_q;
+  logic          [        NUM_LINES-1:0][       CeWidth-1:0] frame_ce_next;
+  logic                                                      forward_q;
+  logic          [        LineWidth-1:0]                     forward_line_q;
+  logic          [SamplesPerBeatMax-1:0][AfeSampleWidth-1:0] forward_sample_q;
+  logic                                                      head_enabled;
+  logic                                                      error_requests;
+  logic                                                      error_discard;
+
+  always_comb begin
+    head_enabled = 1'b0;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (32'(afe_tim_line) == l) begin
+        head_enabled = ctl_line_cfg[l].enable;
+      end
+    end
+  end
+
+  always_comb begin
+    request_t                       request;
+    gmb_sample_tag_t                sample_tag;
+    logic                           applied_slip;
+    logic                           applied_stuff;
+    logic                           applied_offset;
+    logic                           applied_bank;
+    logic            [PosWidth-1:0] base;
+
+    request_now      = request_q;
+    discard_next     = discard_q;
+    frame_log2n_next = frame_log2n_q;
+    frame_ce_next    = frame_ce_q;
+    error_requests   = 1'b0;
+    error_discard    = 1'b0;
+    request          = '0;
+    sample_tag       = '0;
+    applied_slip     = 1'b0;
+    applied_stuff    = 1'b0;
+    applied_offset   = 1'b0;
+    applied_bank     = 1'b0;
+    base             = '0;
+
+    for (int l = 0; l < NUM_LINES; l++) begin
+      request = request_q[l];
+      if (tim_teq_valid && beat_line_present && 32'(beat_index) == l) begin
+        for (int s = 0; s < SAMPLES_PER_BEAT; s++) begin
+          sample_tag = tim_teq_beat.tag[s];
+          if (sample_tag.period_start) begin
+            applied_offset = request.offset && !cmd_q[l].soft_reset;
+            applied_slip = request.slip && !cmd_q[l].soft_reset;
+            applied_stuff = request.stuff && !cmd_q[l].soft_reset && !applied_slip;
+            applied_bank = request.bank && !cmd_q[l].soft_reset;
+            base = PosWidth'(cfg_q[l].ce) +
+                (applied_offset ? PosWidth'(request.offset_value) : PosWidth'(0));
+            if (applied_slip) begin
+              discard_next[l] = base + 1'b1;
+            end else if (applied_stuff && base != '0) begin
+              discard_next[l] = base - 1'b1;
+            end else begin
+              discard_next[l] = base;
+            end
+            if (sample_tag.ev_offset != applied_offset || sample_tag.ev_slip != applied_slip ||
+                sample_tag.ev_stuff != (applied_stuff && base != '0) ||
+                sample_tag.ev_stuff_refused != (applied_stuff && base == '0) ||
+                sample_tag.ev_bank != applied_bank || sample_tag.log2n != cfg_q[l].log2n ||
+                sample_tag.ev_frame != (cfg_q[l].log2n != frame_log2n_next[l] ||
+                                        cfg_q[l].ce != frame_ce_next[l])) begin
+              error_requests = 1'b1;
+            end
+            frame_log2n_next[l] = cfg_q[l].log2n;
+            frame_ce_next[l]    = cfg_q[l].ce;
+            if (applied_slip) begin
+              request.slip = 1'b0;
+            end
+            if (applied_stuff) begin
+              request.stuff = 1'b0;
+            end
+            if (applied_offset) begin
+              request.offset = 1'b0;
+            end
+            if (applied_bank) begin
+              request.bank = 1'b0;
+            end
+          end
+          if (sample_tag.keep != (sample_tag.pos >= discard_next[l]) ||
+              sample_tag.first_kept != (sample_tag.pos == discard_next[l])) begin
+            error_discard = 1'b1;
+          end
+        end
+      end
+
+      if (cmd_q[l].soft_reset) begin
+        request.slip   = 1'b0;
+        request.stuff  = 1'b0;
+        request.offset = 1'b0;
+        request.bank   = 1'b0;
+      end else begin
+        request.slip  = request.slip || cmd_q[l].slip;
+        request.stuff = request.stuff || cmd_q[l].stuff;
+        request.bank  = request.bank || cmd_q[l].bank_switch;
+        if (cmd_q[l].offset_load) begin
+          request.offset       = 1'b1;
+          request.offset_value = cmd_q[l].offset;
+        end
+      end
+      request_now[l] = request;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q  <= '0;
+      cmd_q      <= '0;
+      forward_q  <= 1'b0;
+      discard_q  <= '0;
+      frame_ce_q <= '0;
+      for (int l = 0; l < NUM_LINES; l++) begin
+        frame_log2n_q[l] <= Log2nWidth'(LOG2N_MAX);
+      end
+    end else begin
+      request_q     <= request_now;
+      cmd_q         <= ctl_line_cmd;
+      forward_q     <= afe_tim_valid && tim_afe_ready && head_enabled;
+      discard_q     <= discard_next;
+      frame_log2n_q <= frame_log2n_next;
+      frame_ce_q    <= frame_ce_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cfg_q            <= ctl_line_cfg;
+    forward_line_q   <= afe_tim_line;
+    forward_sample_q <= afe_tim_sample;
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -228,6 +385,33 @@ module gmb_frm_timing_chk
 
   a_beat_of_enabled_line :
   assert property (tim_teq_valid |-> beat_line_present && enable_q[beat_index]);
+
+  // Each popped beat of an enabled line leaves once, with its own samples
+  a_one_beat_per_pop :
+  assert property (tim_teq_valid == forward_q);
+
+  a_beat_samples :
+  assert property (tim_teq_valid |->
+      tim_teq_beat.sample[SAMPLES_PER_BEAT-1:0] == forward_sample_q[SAMPLES_PER_BEAT-1:0] &&
+      tim_teq_beat.tag[0].line == forward_line_q);
+
+  a_drop_disabled :
+  assert property (afe_tim_valid && !head_enabled |-> tim_afe_ready);
+
+  // Requests take effect at the next period start, once
+  a_requests_applied :
+  assert property (!error_requests);
+
+  a_keep_from_discard :
+  assert property (!error_discard);
+
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_requests
+    a_requests_match :
+    assert property (tim_ctl_status[l].slip_pending == request_now[l].slip &&
+        tim_ctl_status[l].stuff_pending == request_now[l].stuff &&
+        tim_ctl_status[l].offset_pending == request_now[l].offset &&
+        tim_ctl_status[l].bank_pending == request_now[l].bank);
+  end
 
   // Framer invariants
   a_tags_one_line :
@@ -301,12 +485,15 @@ endmodule
 
 bind gmb_frm_timing gmb_frm_timing_chk #(
     .NUM_LINES       (NUM_LINES),
+    .LOG2N_MAX       (LOG2N_MAX),
     .SAMPLES_PER_BEAT(SAMPLES_PER_BEAT)
 ) u_gmb_frm_timing_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .afe_tim_valid (afe_tim_valid),
     .tim_afe_ready (tim_afe_ready),
+    .afe_tim_line  (afe_tim_line),
+    .afe_tim_sample(afe_tim_sample),
     .ctl_line_cfg  (ctl_line_cfg),
     .ctl_line_cmd  (ctl_line_cmd),
     .tim_teq_valid (tim_teq_valid),
