@@ -3,10 +3,12 @@
 module gmb_teq_chk
   import gmb_pkg::*;
 #(
-    parameter int unsigned NUM_LINES        = 1,
+    parameter int unsigned NUM_LINES = 1,
     parameter int unsigned SAMPLES_PER_BEAT = 2,
-    parameter int unsigned STEPS            = 8,
-    parameter int unsigned LATENCY          = 18
+    parameter int unsigned STEPS = 8,
+    parameter int unsigned LATENCY = 18,
+    localparam int unsigned LineIndexWidth = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1,
+    localparam int unsigned SampleIndexWidth = (SAMPLES_PER_BEAT > 1) ? $clog2(SAMPLES_PER_BEAT) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,10 +27,18 @@ module gmb_teq_chk
 
     input logic tag_push_ready,
     input logic tag_head_valid,
-    input logic beat_done
+    input logic beat_done,
+
+    input logic                        issue_active,
+    input logic [SampleIndexWidth-1:0] issue_sample,
+    input logic                        issue_first,
+    input logic                        issue_bank,
+    input logic [  LineIndexWidth-1:0] job_line,
+    input logic                        commit_take,
+    input logic [       LineWidth-1:0] commit_line,
+    input logic                        commit_bank
 );
 
-  localparam int unsigned LineIndexWidth = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1;
   localparam int unsigned CoefSignBits = ApbDataWidth - TeqCoefWidth + 1;
 
   localparam int unsigned SettleWidth = $clog2(LATENCY + 1);
@@ -85,6 +95,54 @@ module gmb_teq_chk
     end
   end
 
+  // Tags of the beat in work and the bank each line read last
+  gmb_sample_tag_t [SAMPLES_PER_BEAT-1:0] job_tag_q;
+  gmb_sample_tag_t                        issue_tag;
+  logic            [       NUM_LINES-1:0] used_q;
+  logic            [       NUM_LINES-1:0] used_bank_q;
+  logic                                   commit_clash;
+
+  always_ff @(posedge clk) begin
+    if (tim_teq_valid) begin
+      job_tag_q <= tim_teq_tag[SAMPLES_PER_BEAT-1:0];
+    end
+  end
+
+  always_comb begin
+    issue_tag = '0;
+    for (int s = 0; s < SAMPLES_PER_BEAT; s++) begin
+      if (issue_sample == SampleIndexWidth'(s)) begin
+        issue_tag = job_tag_q[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q      <= '0;
+      used_bank_q <= '0;
+    end else if (issue_active && issue_first) begin
+      used_q[job_line]      <= 1'b1;
+      used_bank_q[job_line] <= issue_bank;
+    end
+  end
+
+  // A commit must not write a bank that a sample of its line in the TEQ
+  // still has to read
+  always_comb begin
+    commit_clash = 1'b0;
+    for (int s = 0; s < SAMPLES_PER_BEAT; s++) begin
+      if (issue_active && 32'(issue_sample) <= s && job_tag_q[s].line == commit_line &&
+          job_tag_q[s].bank == commit_bank) begin
+        commit_clash = 1'b1;
+      end
+      if (tim_teq_valid && tim_teq_tag[s].line == commit_line &&
+          tim_teq_tag[s].bank == commit_bank) begin
+        commit_clash = 1'b1;
+      end
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -118,6 +176,18 @@ module gmb_teq_chk
 
   a_bank_done :
   assert property (settled |-> teq_ctl_bank_done == delay_bank_done_q[LATENCY-1]);
+
+  // Bank in use
+  a_step_bank :
+  assert property (issue_active |->
+      issue_bank == issue_tag.bank && 32'(job_line) == 32'(issue_tag.line));
+
+  a_bank_changes_at_period_start :
+  assert property (issue_active && issue_first && used_q[job_line] &&
+      issue_bank != used_bank_q[job_line] |-> issue_tag.period_start);
+
+  a_commit_bank_idle :
+  assert property (commit_take |-> !commit_clash);
 
   // Table port
   a_ack_bounded :
@@ -161,5 +231,13 @@ bind gmb_teq gmb_teq_chk #(
     .teq_ctl_tbl_rsp  (teq_ctl_tbl_rsp),
     .tag_push_ready   (tag_push_ready),
     .tag_head_valid   (tag_head_valid),
-    .beat_done        (beat_done)
+    .beat_done        (beat_done),
+    .issue_active     (issue_active_q),
+    .issue_sample     (issue_sample),
+    .issue_first      (issue_group == '0),
+    .issue_bank       (issue_bank),
+    .job_line         (job_line_q),
+    .commit_take      (commit_take),
+    .commit_line      (slv_teq_commit_line),
+    .commit_bank      (commit_bank)
 );
