@@ -53,7 +53,22 @@ module gmb_frm_buffer_chk
     input logic [QueueFillWidth-1:0]                     queue_fill,
     input logic [     NUM_LINES-1:0][CommittedWidth-1:0] queue_count,
     input logic [     NUM_LINES-1:0]                     queue_ref_push,
-    input logic                                          queue_head_valid
+    input logic                                          queue_head_valid,
+
+    // Write side, at its line stage
+    input logic                                             stage_valid,
+    input logic             [   LineWidth-1:0]              stage_line,
+    input logic                                             stage_first,
+    input logic                                             stage_last,
+    input logic             [  Log2nWidth-1:0]              stage_log2n,
+    input logic             [ TeqOutWidth-1:0]              stage_value,
+    input logic                                             wr_ram_write_s1,
+    input logic             [BufAddrWidth-1:0]              wr_ram_addr_s1,
+    input logic             [BufWordWidth-1:0]              wr_ram_data_s1,
+    input logic             [   NUM_LINES-1:0]              que_wr_full,
+    input gmb_buf_release_t                                 rd_buf_sent,
+    input logic             [   NUM_LINES-1:0]              wr_ctl_drop,
+    input logic             [   NUM_LINES-1:0][LOG2N_MAX:0] free_words
 );
 
   localparam int unsigned PtrWidth = LOG2N_MAX;
@@ -68,6 +83,124 @@ module gmb_frm_buffer_chk
   function automatic logic [WordsWidth-1:0] symbol_words(input logic [Log2nWidth-1:0] log2n);
     return WordsWidth'(1) << (log2n - Log2nWidth'(1));
   endfunction
+
+  // Write-side model
+  // A first kept sample opens its symbol if the region has room for it and
+  // the queue has room. Its words then go to consecutive addresses from
+  // where the line's last committed symbol ended, it commits at its last
+  // sample, and every refused or abandoned symbol owes one drop pulse.
+  typedef struct packed {
+    logic                   open;
+    logic [PosWidth-1:0]    count;
+    logic [PtrWidth-1:0]    base;
+    logic [PtrWidth-1:0]    commit_end;
+    logic [WordsWidth-1:0]  committed;
+    logic [TeqOutWidth-1:0] even;
+    logic [2:0]             drops;
+  } write_model_t;
+
+  write_model_t [   NUM_LINES-1:0]      write_model_q;
+  write_model_t [   NUM_LINES-1:0]      write_model_next;
+  logic         [   NUM_LINES-1:0][2:0] drop_pulses_q;
+  logic                                 expect_write;
+  logic         [BufAddrWidth-1:0]      expect_addr;
+  logic         [BufWordWidth-1:0]      expect_data;
+  logic                                 expect_commit;
+  logic         [  Log2nWidth-1:0]      released_log2n   [NUM_LINES][$];
+
+  always_comb begin
+    write_model_t model;
+    logic         admit;
+
+    write_model_next = write_model_q;
+    expect_write     = 1'b0;
+    expect_addr      = '0;
+    expect_data      = '0;
+    expect_commit    = 1'b0;
+    model            = '0;
+    admit            = 1'b0;
+
+    for (int l = 0; l < NUM_LINES; l++) begin
+      model = write_model_q[l];
+      if (stage_valid && 32'(stage_line) == l) begin
+        if (stage_first) begin
+          admit = ((WordsWidth'(1) << LOG2N_MAX) - model.committed >= symbol_words(stage_log2n)) &&
+              !que_wr_full[l];
+          model.drops = model.drops + 3'(model.open) + 3'(!admit);
+          model.open = admit;
+          model.count = PosWidth'(1);
+          model.base = model.commit_end;
+          model.even = stage_value;
+        end else if (model.open) begin
+          model.count = model.count + 1'b1;
+          if (!model.count[0]) begin
+            expect_write = 1'b1;
+            expect_addr = BufAddrWidth'({
+              stage_line, PtrWidth'(model.base + PtrWidth'(model.count >> 1) - 1'b1)
+            });
+            expect_data = {stage_value, model.even};
+          end else begin
+            model.even = stage_value;
+          end
+          if (stage_last) begin
+            expect_commit    = 1'b1;
+            model.open       = 1'b0;
+            model.commit_end = model.commit_end + PtrWidth'(symbol_words(stage_log2n));
+            model.committed  = model.committed + symbol_words(stage_log2n);
+          end
+        end
+      end
+      if (ctl_line_cmd[l].soft_reset) begin
+        model.drops = model.drops + 3'(model.open);
+        model.open  = 1'b0;
+      end
+      if (rd_buf_sent.valid && !rd_buf_sent.ref_sym && 32'(rd_buf_sent.line) == l) begin
+        model.committed = model.committed - symbol_words(rd_buf_sent.log2n);
+      end
+      if (rd_buf_skipped.valid && !rd_buf_skipped.ref_sym && 32'(rd_buf_skipped.line) == l) begin
+        model.committed = model.committed - symbol_words(rd_buf_skipped.log2n);
+      end
+      write_model_next[l] = model;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_model_q <= '0;
+      drop_pulses_q <= '0;
+      for (int l = 0; l < NUM_LINES; l++) begin
+        released_log2n[l].delete();
+      end
+    end else begin
+      write_model_q <= write_model_next;
+      for (int l = 0; l < NUM_LINES; l++) begin
+        drop_pulses_q[l] <= drop_pulses_q[l] + 3'(wr_ctl_drop[l]);
+      end
+
+      // Space comes back in commit order and only for committed symbols
+      for (int l = 0; l < NUM_LINES; l++) begin
+        if (rd_buf_sent.valid && !rd_buf_sent.ref_sym && 32'(rd_buf_sent.line) == l) begin
+          a_sent_in_order :
+          assert (released_log2n[l].size() != 0 && released_log2n[l][0] == rd_buf_sent.log2n)
+          else $error("line %0d releases a symbol it did not commit next", l);
+          if (released_log2n[l].size() != 0) begin
+            void'(released_log2n[l].pop_front());
+          end
+        end
+        if (rd_buf_skipped.valid && !rd_buf_skipped.ref_sym && 32'(rd_buf_skipped.line) == l) begin
+          a_skipped_in_order :
+          assert (released_log2n[l].size() != 0 && released_log2n[l][0] == rd_buf_skipped.log2n)
+          else $error("line %0d skips a symbol it did not commit next", l);
+          if (released_log2n[l].size() != 0) begin
+            void'(released_log2n[l].pop_front());
+          end
+        end
+        if (expect_commit && 32'(stage_line) == l) begin
+          released_log2n[l].push_back(stage_log2n);
+        end
+      end
+    end
+  end
 
   default clocking @(posedge clk);
   endclocking
@@ -396,6 +529,34 @@ module gmb_frm_buffer_chk
   c_skipped :
   cover property (rd_buf_skipped.valid);
 
+  // Write side: every word of an admitted symbol is written once where it
+  // belongs, nothing else is written, and whole symbols commit or drop
+  a_write_expected :
+  assert property (wr_ram_write_s1 == expect_write);
+
+  a_write_word :
+  assert property (expect_write |-> wr_ram_addr_s1 == expect_addr && wr_ram_data_s1 == expect_data);
+
+  a_commit_expected :
+  assert property (wr_que_commit_valid == expect_commit);
+
+  a_commit_line :
+  assert property (expect_commit |->
+      wr_que_commit_desc.line == stage_line && wr_que_commit_desc.log2n == stage_log2n &&
+      !wr_que_commit_desc.tag.ref_sym);
+
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_write_line
+    a_drops_counted :
+    assert property (3'(write_model_q[l].drops - drop_pulses_q[l] - 3'(wr_ctl_drop[l])) ==
+        3'(drop_owed[l]));
+
+    a_open_follows :
+    assert property (wr_que_open[l] == write_model_q[l].open);
+
+    a_free_words :
+    assert property (32'(free_words[l]) == (1 << LOG2N_MAX) - 32'(write_model_q[l].committed));
+  end
+
 endmodule
 
 bind gmb_frm_buffer gmb_frm_buffer_chk #(
@@ -439,5 +600,18 @@ bind gmb_frm_buffer gmb_frm_buffer_chk #(
     .queue_fill         (u_queue.queue_fill),
     .queue_count        (u_queue.count_q),
     .queue_ref_push     (u_queue.ref_push),
-    .queue_head_valid   (que_rd_head_valid)
+    .queue_head_valid   (que_rd_head_valid),
+    .stage_valid        (u_write.sample_valid_s1),
+    .stage_line         (u_write.sample_s1.line),
+    .stage_first        (u_write.sample_s1.first),
+    .stage_last         (u_write.sample_s1.last),
+    .stage_log2n        (u_write.sample_s1.log2n),
+    .stage_value        (u_write.sample_s1.value),
+    .wr_ram_write_s1    (u_write.wr_ram_write_s1),
+    .wr_ram_addr_s1     (u_write.wr_ram_addr_s1),
+    .wr_ram_data_s1     (u_write.wr_ram_data_s1),
+    .que_wr_full        (u_write.que_wr_full),
+    .rd_buf_sent        (rd_buf_sent),
+    .wr_ctl_drop        (u_write.wr_ctl_drop),
+    .free_words         (u_write.free_words_q)
 );
