@@ -5,6 +5,7 @@ module gmb_feq_chk
   import gmb_feq_pkg::*;
 #(
     parameter  int unsigned NUM_LINES     = 1,
+    parameter  int unsigned LOG2N_MAX     = 14,
     parameter  int unsigned DESC_DEPTH    = 8,
     localparam int unsigned AgeWidth      = $clog2(DESC_DEPTH),
     localparam int unsigned DescFillWidth = $clog2(DESC_DEPTH + 1)
@@ -40,12 +41,15 @@ module gmb_feq_chk
     input logic                          frame_match_found,
     input logic      [     AgeWidth-1:0] frame_skip,
 
-    input logic                      tone_valid,
-    input logic [     LineWidth-1:0] tone_line,
-    input logic [ToneIndexWidth-1:0] tone_index,
-    input logic                      tone_last,
-    input logic                      beat_valid,
-    input logic                      out_in_ready,
+    input logic                                tone_valid,
+    input logic           [     LineWidth-1:0] tone_line,
+    input logic           [ToneIndexWidth-1:0] tone_index,
+    input logic                                tone_last,
+    input logic                                tone_error,
+    input logic                                reference_valid,
+    input gmb_feq_event_t                      feq_ctl_event,
+    input logic                                beat_valid,
+    input logic                                out_in_ready,
 
     input logic coef_tone_read,
     input logic coef_window_access,
@@ -296,6 +300,77 @@ module gmb_feq_chk
   a_desc_skip_count :
   assert property (desc_pop |-> (frame_skip != '0) == (retired_q != DescFillWidth'(sym_age_q)));
 
+  // Framing of the return stream
+  // The framing states after retire are record, tones and discard, again in
+  // declaration order.
+  localparam logic [2:0] FrameRecord = 3'd2;
+  localparam logic [2:0] FrameTones = 3'd3;
+  localparam int unsigned BeatsWidth = ToneIndexWidth + 1;
+
+  logic                      fft_accept;
+  logic                      frame_tone;
+  logic [    BeatsWidth-1:0] beats_q;
+  logic [ToneIndexWidth-1:0] last_index_q;
+  logic [    Log2nWidth-1:0] head_size;
+  logic                      tlast_taken_q;
+  logic                      expect_short_q;
+  logic                      expect_long_q;
+
+  assign fft_accept = s_fft_tvalid && s_fft_tready;
+  assign frame_tone = tone_valid || reference_valid;
+
+  always_comb begin
+    head_size = desc_head.log2n;
+    if (head_size < Log2nWidth'(Log2nMin)) begin
+      head_size = Log2nWidth'(Log2nMin);
+    end
+    if (head_size > Log2nWidth'(LOG2N_MAX)) begin
+      head_size = Log2nWidth'(LOG2N_MAX);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_q        <= '0;
+      last_index_q   <= '0;
+      tlast_taken_q  <= 1'b0;
+      expect_short_q <= 1'b0;
+      expect_long_q  <= 1'b0;
+    end else begin
+      if (fft_accept) begin
+        beats_q <= s_fft_tlast ? '0 : (beats_q == '1 ? beats_q : beats_q + 1'b1);
+      end
+      if (desc_pop && frame_skip == '0) begin
+        last_index_q <= (ToneIndexWidth'(1) << (head_size - 1'b1)) - 1'b1;
+      end
+      tlast_taken_q  <= fft_accept && s_fft_tlast;
+      expect_short_q <= frame_tone && s_fft_tlast && beats_q != BeatsWidth'(last_index_q);
+      expect_long_q  <= frame_tone && !s_fft_tlast && beats_q == BeatsWidth'(last_index_q);
+    end
+  end
+
+  a_frame_start_at_first_beat :
+  assert property (frame_state inside {FrameHead, FrameRetire, FrameRecord} |-> beats_q == '0);
+
+  a_frame_head_after_tlast :
+  assert property (tlast_taken_q |-> frame_state == FrameHead);
+
+  a_frame_tone_per_beat :
+  assert property (frame_tone == (fft_accept && frame_state == FrameTones));
+
+  a_frame_tone_position :
+  assert property (frame_tone |-> beats_q <= BeatsWidth'(last_index_q) &&
+      (!tone_valid || BeatsWidth'(tone_index) == beats_q));
+
+  a_frame_tone_last :
+  assert property (tone_valid |->
+      tone_last == (s_fft_tlast || beats_q == BeatsWidth'(last_index_q)) &&
+      tone_error == (s_fft_tlast && beats_q != BeatsWidth'(last_index_q)));
+
+  a_frame_events :
+  assert property (feq_ctl_event.sym_short == expect_short_q &&
+      feq_ctl_event.sym_long == expect_long_q);
+
   // Reach
   c_fft_stalled_by_demapper :
   cover property (m_dmp_tvalid && !m_dmp_tready && s_fft_tvalid && !s_fft_tready);
@@ -307,6 +382,7 @@ endmodule
 
 bind gmb_feq gmb_feq_chk #(
     .NUM_LINES (NUM_LINES),
+    .LOG2N_MAX (LOG2N_MAX),
     .DESC_DEPTH(DESC_DEPTH)
 ) u_gmb_feq_chk (
     .clk(clk),
@@ -339,6 +415,9 @@ bind gmb_feq gmb_feq_chk #(
     .tone_line(tone.line),
     .tone_index(tone.index),
     .tone_last(tone.last),
+    .tone_error(tone.error),
+    .reference_valid(reference_valid),
+    .feq_ctl_event(feq_ctl_event),
     .beat_valid(beat_valid),
     .out_in_ready(out_in_ready),
     .coef_tone_read(u_tables.tone_read),
