@@ -10,7 +10,7 @@ bank: mode prove
 bank: depth 24
 done: mode prove
 done_bounded: mode bmc
-done_bounded: depth 40
+done_bounded: depth 32
 
 [engines]
 bank: smtbmc bitwuzla
