@@ -1,13 +1,15 @@
 Formal proofs
 =============
 
-Simulation sees the queues of the main path only in the states that the
-tests happen to reach. We therefore prove the ordering and accounting rules
-of four small pieces at reduced sizes: the common FIFO, the FEQ descriptor
-FIFO with its tag matching, the framer buffer's commit queue and the APB
-slave of the control unit. Every proof is unbounded, either by property
-directed reachability or by k-induction, so no result below depends on a
-depth of run.
+Simulation sees the framer, TEQ and FEQ and their queues only in the states
+that the tests happen to reach. We therefore prove the ordering, accounting
+and framing rules of the data path at reduced sizes: the common FIFO, the
+framer's timing stage, the TEQ's choice of coefficient bank, the framer
+buffer's write side and commit queue, the FEQ descriptor FIFO with its tag
+matching, the FEQ's framing of the FFT return stream and the APB slave of the
+control unit. Every proof but one is unbounded, either by property directed
+reachability (PDR) or by k-induction. The exception is the line-card shape of
+the TEQ's bank-done latency, which is a bounded run of 32 cycles.
 
 Each piece has a folder in ``dv/formal`` with a harness module and its
 ``.sby`` file. The harness instantiates the RTL unchanged, drives every other
@@ -31,15 +33,50 @@ Results
      - PDR
      - proved
      - 1 s each
+   * - ``frm_timing``
+     - ``gmb_frm_timing``, 1 line of two-sample beats (``cpe``) and 2 lines
+       of one-sample beats (``lc``), N = 2 to 8 (``LOG2N_MAX`` = 3), CE and
+       offset up to 3
+     - k-induction, k = 6
+     - proved
+     - 3 s and 6 s
+   * - ``teq_bank``
+     - ``gmb_teq``, CPE shape (1 line, two-sample beats, 8 multipliers) and
+       line-card shape (2 lines, one-sample beats, 16 multipliers)
+     - k-induction, k = 24
+     - proved
+     - 6 s and 7 s
+   * - ``teq_bank`` (``cpe_done``)
+     - ``gmb_teq``, CPE shape, bank-done latency
+     - PDR
+     - proved
+     - 138 s
+   * - ``teq_bank`` (``lc_done``)
+     - ``gmb_teq``, line-card shape with 1 line, bank-done latency
+     - bounded, 32 cycles
+     - no failure within 32 cycles of reset
+     - 25 s
+   * - ``frm_write``
+     - ``gmb_frm_buffer_write``, 1 line of two-sample beats and 2 lines of
+       one-sample beats, regions of 4 words (``LOG2N_MAX`` = 2, N = 2 and 4)
+     - k-induction, k = 10
+     - proved
+     - 6 s and 15 s
+   * - ``frm_queue``
+     - ``gmb_frm_buffer_queue`` with its FIFO, 2 lines (8 entries)
+     - k-induction, k = 4
+     - proved
+     - 1 s
    * - ``feq_desc``
      - ``gmb_feq_desc`` and ``gmb_feq_framing``, 4 descriptors, 2 lines,
        log2 N up to 10
      - k-induction, k = 4
      - proved
      - 1 s
-   * - ``frm_queue``
-     - ``gmb_frm_buffer_queue`` with its FIFO, 2 lines (8 entries)
-     - k-induction, k = 4
+   * - ``feq_frame``
+     - ``gmb_feq_framing``, 2 lines, 4 descriptors, symbols of 256 and 512
+       tones (``LOG2N_MAX`` = 10)
+     - k-induction, k = 8
      - proved
      - 1 s
    * - ``ctl_apb``
@@ -48,9 +85,14 @@ Results
      - proved
      - 14 s and 24 s
 
-``make formal`` runs the four sets in parallel in about 25 s on 8 cores with
-the machine busy. A set passes only if every task of it ends in PASS. A failed, undecided or
-timed-out proof fails the target (``FORMAL_TIMEOUT``, 900 s by default).
+Run times of the data path sets are the processor time that SymbiYosys
+reports for each task on one core. ``make JOBS=2 formal`` ran all eight sets
+in 6 min 25 s with the machine heavily loaded (load average above 30). The
+``teq_bank`` set is the longest at about three minutes of processor time,
+most of it the PDR run of ``cpe_done``, so with a job per set the target
+takes about as long as ``teq_bank``. A set passes only if every task of it
+ends in PASS. A failed, undecided or timed-out proof fails the target
+(``FORMAL_TIMEOUT``, 900 s by default).
 
 Properties
 ----------
@@ -70,6 +112,61 @@ Properties
      - A tracked word stays inside the FIFO until it leaves, and it leaves
        with its own data after exactly the words pushed before it.
      - ``a_copy_fill``, ``a_head_in_order``
+   * - ``frm_timing``
+     - Every beat of an enabled line leaves once, the next cycle, with its
+       own samples, and beats of other lines are popped without waiting.
+     - ``a_one_beat_per_pop``, ``a_beat_samples``, ``a_drop_disabled``
+   * - ``frm_timing``
+     - Periods follow each other without a gap or a cut, except at a soft
+       reset or a disable, and positions step by one, so every sample
+       belongs to one period.
+     - ``a_period_start_after_last``, ``a_position_steps``
+   * - ``frm_timing``
+     - A period keeps exactly N samples, from position D on, with one first
+       and one last kept sample. N, the bank and the events hold for the
+       whole period.
+     - ``a_keep_from_discard``, ``a_kept_at_most_n``,
+       ``a_last_kept_closes_n``, ``a_first_kept_once``,
+       ``a_period_values_held``
+   * - ``frm_timing``
+     - Each pending slip, stuff, offset, bank switch and frame change takes
+       effect at the next period start and only there, in the order of the
+       specification, with D = CE + o + 1 for a slip and D = CE + o - 1 for
+       a stuff (refused at D = 0). A soft reset cancels them.
+     - ``a_requests_applied``, ``a_requests_match``
+   * - ``teq_bank``
+     - Every multiply step reads the taps of its own sample's line and bank.
+     - ``a_step_bank``
+   * - ``teq_bank``
+     - The bank that a line reads changes only at a sample that starts a
+       period.
+     - ``a_bank_changes_at_period_start``
+   * - ``teq_bank``
+     - A solver commit writes a bank that no sample of its line in the TEQ
+       still has to read.
+     - ``a_commit_bank_idle``
+   * - ``teq_bank``
+     - ``teq_ctl_bank_done`` pulses exactly when the first sample of a
+       switched period left the TEQ, its fixed latency after it came in.
+     - ``a_bank_done``
+   * - ``frm_write``
+     - Every kept sample reaches the line stage once, in order, at most a
+       cycle late.
+     - (proof only)
+   * - ``frm_write``
+     - A symbol is admitted at its first kept sample exactly when its region
+       has room and the queue is not full. Each pair of its samples is
+       written once, to consecutive words from where the line's last
+       committed symbol ended, and nothing else is written.
+     - ``a_write_expected``, ``a_write_word``, ``a_open_follows``,
+       ``a_free_words``
+   * - ``frm_write``
+     - An admitted symbol commits once, at its last sample. A refused
+       symbol writes nothing, and an abandoned one is rewound.
+     - ``a_commit_expected``, ``a_commit_line``
+   * - ``frm_write``
+     - Every refused or abandoned symbol raises exactly one drop pulse.
+     - ``a_drops_counted``
    * - ``feq_desc``
      - Every pushed descriptor leaves once, in order, and never from an
        empty FIFO.
@@ -81,6 +178,27 @@ Properties
      - ``a_desc_lookup_latched``, ``a_desc_pop_in_retire``,
        ``a_desc_retire_count``, ``a_desc_skipped_unmatched``,
        ``a_desc_retired_matches``, ``a_desc_skip_count``
+   * - ``feq_frame``
+     - A symbol is looked up, retired and started only at its first beat,
+       and the beat after a TLAST is always taken as the first beat of a
+       new symbol. So a missing or early TLAST, extra tones, a wrong tag or
+       a lost symbol never shifts the framing of a later symbol.
+     - ``a_frame_start_at_first_beat``, ``a_frame_head_after_tlast``
+   * - ``feq_frame``
+     - A symbol starts only after its descriptor matched, with the older
+       ones retired first.
+     - ``a_desc_retire_count``, ``a_desc_skip_count``
+   * - ``feq_frame``
+     - Every beat taken while a matched symbol runs is handed on once, as
+       the tone of its own position and in order, and never past tone
+       N/2 - 1. The tone at TLAST or at N/2 - 1, whichever comes first,
+       closes the symbol, with the error flag for a short one.
+     - ``a_frame_tone_per_beat``, ``a_frame_tone_position``,
+       ``a_frame_tone_last``, ``a_issue_order``
+   * - ``feq_frame``
+     - ``SYM_SHORT``, ``SYM_LONG`` and ``SYM_UNMATCHED`` are raised exactly
+       for those cases.
+     - ``a_frame_events``
    * - ``frm_queue``
      - Every data commit and every reference send enters the queue, one a
        cycle, and the queue never refuses one.
@@ -138,8 +256,33 @@ Environment
 Every harness starts in reset and may assert reset again at any cycle. The
 assumptions are the contracts of the neighbouring units:
 
+* ``frm_timing``: only the reduced sizes. Beats, lines, enables, commands,
+  offsets and the frame configuration are free, and the configuration may
+  change at any cycle.
+* ``teq_bank``: the timing stage's contract, which ``frm_timing`` proves. A
+  beat comes only after ``teq_tim_ready`` and carries one line, two period
+  starts of a line are at least two samples apart, a line's bank changes
+  only at a period start, and the status shows the bank of the line's last
+  sample. A solver commit of a line comes only while no bank switch of the
+  line is pending and none entered the TEQ in the last ``Latency`` cycles
+  (18 in the CPE shape, 13 in the line-card shape). Control waits for
+  ``teq_ctl_bank_done`` before it starts a job, and the done tasks prove that
+  this pulse comes exactly ``Latency`` cycles after the switch came in.
+* ``frm_write``: beats come at most every other cycle and carry one line, and
+  the line card leaves the second slot empty. A line's kept samples come in
+  runs of N from a first to a last kept sample, all of one size. A run is
+  cut short only after the line was restarted (soft reset, or disable and
+  enable), and a restart comes at most every fourth cycle, because each one
+  takes a register write. Samples of the old run may trail a soft reset. The
+  read side gives space back only for committed symbols of a line, oldest
+  first, which the buffer's checker asserts as ``a_sent_in_order`` and
+  ``a_skipped_in_order``.
 * ``feq_desc``: none beyond reset. Descriptors, the FFT return stream, records
   and commands are free.
+* ``feq_frame``: the FFT engine holds a beat until it is taken. The match
+  result, the descriptor at the head, records, line status, commands and
+  tone slots are free, so the proof covers every sequence of matched,
+  unmatched, stale and unwanted symbols.
 * ``frm_queue``: the write side opens a symbol only on a sample and only when
   ``que_wr_full`` is low, commits only an open symbol, and a soft reset
   abandons the open symbol. The read side pops only a valid head, which the
@@ -159,7 +302,18 @@ The k-induction proofs need a few extra invariants, which are proved along
 with the properties. They tie each line's count to the entries of that line
 between the read pointer and the fill, place the tracked descriptor at its
 slot, and, while descriptors are retired, place the match at ``skip_q`` with
-no match below it.
+no match below it. In ``frm_timing`` they tie each line's state and pending
+requests to what its last output sample showed. In ``frm_write`` they tie the
+write and commit pointers, the held even sample and the free words to the
+harness's own model of each line, and bound the owed drop pulses at two. In
+``feq_frame`` they tie the tone index to the beats taken.
+
+A tag shows a cycle late what the timing stage's request flops held when its
+beat went in, so the ``frm_timing`` harness and the timing checker rebuild
+those flops from the previous cycle's commands and the events of the beat
+that just came out. For example, a slip requested in the cycle in which a
+period's first beat goes in waits for the next period, and both the harness
+and the checker expect exactly that.
 
 Each harness was also run against planted faults in copies of the RTL. A
 reversed match priority, a skip count that stops one short, a reference
@@ -168,14 +322,40 @@ a refused register write that was still applied, a correlator start or a bank
 switch taken from a refused write, a solver job register or ADJUST written by
 a refused write, a solver job or a sequencer start taken from a refused write,
 a VCXO word that follows the tracker while the line does not track, and a FIFO that does not move its read pointer on a simultaneous push
-were all caught.
+were all caught. So were, in the data path sets, a slip that is not added to
+D, a last kept position that leaves out the slip or stuff, a bank switch
+that a soft reset does not cancel, a bank flip taken from the pending flag
+rather than from the period's event, a commit to the active TEQ bank, one
+bank for both samples of a CPE beat, a bank-done pulse on every sample of a
+switched period, a region room check one word short, a soft-reset abandon
+that is not counted, a TLAST that leaves the framing in discard, a long
+symbol that does not discard its extra tones, a discard that ends on any
+beat, a skip count that stops one short and a tone index that does not step
+on reference tones. Two planted faults survived and are equivalent under the
+environment: a write pointer that is not rewound on soft reset, because the
+next first sample rewinds it anyway, and a spill flag that ignores the first
+slot, because beats are never back to back.
+
+The new checker assertions were also seen to fire in top-level tests on
+copies of the RTL with planted faults: the slip fault in ``slip_bank``, the
+one-bank fault in ``slip_bank`` seeds 1 and 2, the long-symbol fault in
+``fft_faults``, a write side that ignores the full queue in ``backpressure``
+of both builds, and the uncounted soft-reset abandon in ``reset``. The room
+check one word short was not reached by ``overrun`` or ``backpressure``, so
+only the proof covers it.
 
 Not proved
 ----------
 
-The write side of the framer buffer (region pointers and whole-symbol
-admission) and the read side's beat sequencing are checked only in
-simulation, by ``a_region_no_overrun``, ``a_write_needs_open``,
+The read side's beat sequencing and the reference path of the framer buffer
+are checked only in simulation, by ``a_region_no_overrun``,
 ``a_sent_was_committed`` and ``a_skipped_was_committed`` of the buffer's
-checker. The FEQ's tone framing after the match (short, long and discarded
-symbols) and its record matching are likewise left to simulation.
+checker. The FEQ's pipeline after the framing, from the tone handed on to
+the demapper beat, and its record matching are likewise left to simulation
+(``a_beat_matches_tone`` and ``a_beat_order``). The ``teq_bank`` proof shows
+that a solver commit never meets a sample that reads its bank, given that
+control follows its refusal rules. A table write by firmware to the bank in
+use is allowed by the specification and is not covered. The bank-done latency
+of the line-card shape is proved only for 32 cycles after reset (more than
+twice its latency of 13 cycles), because PDR did not close it within ten
+minutes, and we give it one line where the other tasks have two.
