@@ -132,7 +132,9 @@ Properties
      - Each pending slip, stuff, offset, bank switch and frame change takes
        effect at the next period start and only there, in the order of the
        specification, with D = CE + o + 1 for a slip and D = CE + o - 1 for
-       a stuff (refused at D = 0). A soft reset cancels them.
+       a stuff (refused at D = 0). A soft reset cancels them. This includes
+       a slip and a bank switch that meet at one period start, and a slip in
+       the period that a switch opened.
      - ``a_requests_applied``, ``a_requests_match``
    * - ``teq_bank``
      - Every multiply step reads the taps of its own sample's line and bank.
@@ -152,7 +154,7 @@ Properties
    * - ``frm_write``
      - Every kept sample reaches the line stage once, in order, at most a
        cycle late.
-     - (proof only)
+     - ``a_stage_in_order``, ``a_stage_in_time``
    * - ``frm_write``
      - A symbol is admitted at its first kept sample exactly when its region
        has room and the queue is not full. Each pair of its samples is

@@ -164,6 +164,51 @@ module gmb_frm_buffer_chk
     end
   end
 
+  // Kept samples on their way to the line stage
+  typedef struct packed {
+    logic [LineWidth-1:0]   line;
+    logic                   first;
+    logic                   last;
+    logic [Log2nWidth-1:0]  log2n;
+    logic [TeqOutWidth-1:0] value;
+  } kept_t;
+
+  kept_t kept_queue[$];
+  int    kept_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_queue.delete();
+      kept_pending <= 0;
+    end else begin
+      if (stage_valid) begin
+        a_stage_in_order :
+        assert (kept_queue.size() != 0 && kept_queue[0] ==
+        '{
+            line: stage_line,
+            first: stage_first,
+            last: stage_last,
+            log2n: stage_log2n,
+            value: stage_value
+        }
+        )
+        else $error("line stage sample out of order or not kept");
+        if (kept_queue.size() != 0) begin
+          void'(kept_queue.pop_front());
+        end
+      end
+      for (int slot = 0; slot < SamplesPerBeatMax; slot++) begin
+        if (teq_buf_valid && teq_buf_beat.tag[slot].keep) begin
+          kept_queue.push_back(
+              '{line: teq_buf_beat.tag[slot].line, first: teq_buf_beat.tag[slot].first_kept,
+              last: teq_buf_beat.tag[slot].last_kept, log2n: teq_buf_beat.tag[slot].log2n,
+              value: teq_buf_beat.sample[slot]});
+        end
+      end
+      kept_pending <= kept_queue.size();
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_model_q <= '0;
@@ -531,6 +576,9 @@ module gmb_frm_buffer_chk
 
   // Write side: every word of an admitted symbol is written once where it
   // belongs, nothing else is written, and whole symbols commit or drop
+  a_stage_in_time :
+  assert property (kept_pending <= 2 && (kept_pending != 2 || spill_valid));
+
   a_write_expected :
   assert property (wr_ram_write_s1 == expect_write);
 
