@@ -1,4 +1,4 @@
-// Proof harness for the TEQ bank in use, behind the framer timing stage
+// Proof harness for the TEQ bank in use
 
 module gmb_teq_bank_formal
   import gmb_pkg::*;
