@@ -39,29 +39,29 @@ Results
        offset up to 3
      - k-induction, k = 6
      - proved
-     - 3 s and 6 s
+     - 2 s and 5 s
    * - ``teq_bank``
      - ``gmb_teq``, CPE shape (1 line, two-sample beats, 8 multipliers) and
        line-card shape (2 lines, one-sample beats, 16 multipliers)
      - k-induction, k = 24
      - proved
-     - 6 s and 7 s
+     - 5 s and 7 s
    * - ``teq_bank`` (``cpe_done``)
      - ``gmb_teq``, CPE shape, bank-done latency
      - PDR
      - proved
-     - 138 s
+     - 83 s
    * - ``teq_bank`` (``lc_done``)
      - ``gmb_teq``, line-card shape with 1 line, bank-done latency
      - bounded, 32 cycles
      - no failure within 32 cycles of reset
-     - 25 s
+     - 28 s
    * - ``frm_write``
      - ``gmb_frm_buffer_write``, 1 line of two-sample beats and 2 lines of
        one-sample beats, regions of 4 words (``LOG2N_MAX`` = 2, N = 2 and 4)
      - k-induction, k = 10
      - proved
-     - 6 s and 15 s
+     - 4 s and 11 s
    * - ``frm_queue``
      - ``gmb_frm_buffer_queue`` with its FIFO, 2 lines (8 entries)
      - k-induction, k = 4
@@ -87,10 +87,9 @@ Results
 
 Run times of the data path sets are the processor time that SymbiYosys
 reports for each task on one core. ``make JOBS=2 formal`` ran all eight sets
-in 6 min 25 s with the machine heavily loaded (load average above 30). The
-``teq_bank`` set is the longest at about three minutes of processor time,
-most of it the PDR run of ``cpe_done``, so with a job per set the target
-takes about as long as ``teq_bank``. A set passes only if every task of it
+in 2 min 36 s on the shared machine. The ``teq_bank`` set is the longest at
+about two minutes of processor time, most of it the PDR run of ``cpe_done``,
+so with a job per set the target takes about as long as ``teq_bank``. A set passes only if every task of it
 ends in PASS. A failed, undecided or timed-out proof fails the target
 (``FORMAL_TIMEOUT``, 900 s by default).
 
