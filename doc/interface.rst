@@ -572,8 +572,9 @@ TRACK hands the line's timing over to it:
   the same cycle. Otherwise it is dropped without a status bit. The tracker
   counts its request as pending until the period start where it should apply
   shows a slip, a stuff or a refused stuff, and forgets it one period later
-  otherwise (see the pilot tracker document, section "Slip and stuff
-  requests").
+  otherwise. After a refused stuff it asks for no further stuff until its
+  timing is back within the request limit (see the pilot tracker document,
+  section "Slip and stuff requests").
 * ``CMD.SLIP`` and ``CMD.STUFF`` are refused with PSLVERR, so firmware and
   tracker never race for the window. A soft reset and the other command bits
   are accepted as usual.

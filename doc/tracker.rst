@@ -248,9 +248,10 @@ timing noise is lowest.
 The capture gear is there because of the reference noise. A reference taken
 from one symbol carries that symbol's noise, 0.014 sample rms for a pilot at
 N/4 and 30 dB, and the loop would hold the window that far from where it
-really was for good. Averaging over 16 symbols brings this down to 0.0036. An
-average needs a window that stands still, so capture comes after acquisition
-has taken out most of the clock offset. During capture the VCXO word is held,
+really was for good. Averaging over 32 symbols (the reset value of
+``CAPTURE``) brings this down to 0.0025. An average needs a window that stands
+still, so capture comes after acquisition has taken out most of the clock
+offset. During capture the VCXO word is held,
 no slip or stuff is requested, and T only follows the moves that apply. The
 first capture symbol takes a fresh reference, and the later ones add their
 residuals against it. This keeps the residuals far inside half a turn even
@@ -374,11 +375,12 @@ slip or stuff request pending at the symbol's last kept sample.
    gear. This step sees the gear that step 9 left, so the symbol on which the
    loop enters the narrow gear already counts. With the reset values and T
    inside ``LOCK_THRESH`` from then on, the pulse comes with the update that
-   makes ``SYMBOLS`` = 64 (1 start, 8 acquisition, 16 capture and 32 wide
+   makes ``SYMBOLS`` = 80 (1 start, 8 acquisition, 32 capture and 32 wide
    symbols, then 7 more).
 #. Slip or stuff, not on the start symbol, not when the loop is in capture
-   after step 9, and only with no request pending: a stuff request if
-   T > 2^19 + 2^16, a slip request if T < -(2^19 + 2^16).
+   after step 9, and only with no request pending. If T <= 2^19 + 2^16 the
+   stuff hold is cleared. Then a stuff is requested if T > 2^19 + 2^16 and
+   the stuff hold is clear, and a slip if T < -(2^19 + 2^16).
 
 ``PHASE0``, ``PHASE1``, ``ERROR0``, ``ERROR1`` and the bins take the values of
 the symbol. A pilot that takes no part shows phase and error 0.
@@ -404,9 +406,16 @@ flag is cleared by the first of these:
 
 Sequence numbers are compared modulo 2^16, and period starts of other symbols
 leave the flag alone. Any of the three events clears it at q + 2, because
-control may have passed on a firmware request in place of ours. A refused
-stuff is simply asked for again at a later symbol if T is still too late. With
-CE = 0 and no offset every stuff is refused, and the VCXO alone brings T back.
+control may have passed on a firmware request in place of ours.
+
+When the period start of q + 2 shows ``ev_stuff_refused`` while our stuff is
+pending, we set the line's stuff hold. A held line asks for no stuff, and the
+hold is cleared by the first update that may request (step 11) and finds T
+back within 2^19 + 2^16, or by a restart or the loop going idle. Slips are not
+held. A refusal means the framer has no extension samples left to take, and
+the next stuff would be refused too. Asking again every other symbol used to
+swing the VCXO word, because step 7 counts a pending request as done. With
+CE = 0 and no offset every stuff is refused, so the VCXO alone brings T back.
 
 Control drops a request that meets a pending slip or stuff, the correlator's
 hold or a soft reset of the line. Such a request shows nothing at q + 2, and
@@ -474,8 +483,8 @@ At 30 dB pilot SNR the bin phase has 0.0036 turn rms of noise, so a pilot at
 k = N/4 measures T with 0.014 sample rms, and pilot 0 at N/8 with 0.028. The
 narrow gear passes g_p / (2 - g_p) = 0.067 of the measurement variance, so the
 window should jitter by about 0.0037 sample rms. The reference averaged over
-16 capture symbols adds a fixed offset of about 0.0036 sample rms, so we
-expect about 0.005 sample in all.
+32 capture symbols adds a fixed offset of about 0.0025 sample rms, so we
+expect about 0.0045 sample in all.
 
 Lock target
 ~~~~~~~~~~~
@@ -491,44 +500,50 @@ for the pulse within 100 symbols of the start symbol. Measuring about the mean
 after lock instead would hide the reference offset, which the FEQ can absorb
 but the lock target counts.
 
-We ran the RTL in a bring-up bench that is not part of the repository: two
-pilot tones with a cyclic prefix at k = 2,048 and 4,096, N = 16,384,
-30 dB pilot SNR, a sampling clock offset of +-100 ppm pulled by the tracker's
-own word at 0.01 ppm per LSB, slips and stuffs applied at the next period
-start, 200 symbols per run, the reset values of the registers, and the gains
-of the table above computed for the CE in use.
+``make lock`` measures the target on the tracker's bit-exact model, which the
+unit testbench shows equal to the RTL. It closes the loop through a VCXO of
+0.01 ppm per LSB at N = 16,384 with pilots at k = 2,048 and 4,096, 30 dB pilot
+SNR, the reset values of the registers and the gains of the table above for
+the CE in use. Every run lasts 200 symbols, and noise seeds 1 to 16 run at
+each sign of the offset.
 
 .. list-table::
    :header-rows: 1
 
    * - CE
-     - Runs
+     - Offset
      - Lock after (symbols)
      - RMS error after lock (sample)
      - Runs over 0.01
    * - 1,280
-     - 16 (8 seeds at each sign)
-     - 64 in every run
-     - 0.0038 to 0.0084
-     - 0
+     - +100 ppm
+     - 80 in every run
+     - 0.0045 to 0.0078
+     - 0 of 16
+   * - 1,280
+     - -100 ppm
+     - 80 in every run
+     - 0.0038 to 0.0071
+     - 0 of 16
    * - 0
-     - 16 (8 seeds at each sign)
-     - 64 in every run
-     - 0.0035 to 0.0115
-     - 2 (0.0107 and 0.0115, one noise seed at both signs)
-   * - 1,280, ``CAPTURE`` = 0
-     - 16
-     - 49 in every run
-     - 0.0050 to 0.0320
-     - 9
+     - +100 ppm
+     - 80 in every run
+     - 0.0041 to 0.0081
+     - 0 of 16
+   * - 0
+     - -100 ppm
+     - 80 in every run
+     - 0.0034 to 0.0087
+     - 0 of 16
 
-The last row is a single-symbol reference for comparison. The misses at
-CE = 0 come from acquisition, whose last updates can leave a frequency error
-of a few hundredths of a sample per symbol. The window then drifts during
-capture, and the PI gears are still settling at the lock pulse. A 32-symbol
-capture (``CAPTURE`` = 5) lowers the reference offset but lets that drift
-grow. It locked after 80 symbols and missed 3 of 16 runs at CE = 0 (0.014 to
-0.021), so we kept 16 symbols.
+Most of the error is the fixed offset of the averaged reference. With the
+16-symbol capture of an earlier revision, 2 of these 64 runs ended at
+0.0104 sample, both at CE = 0 with one noise seed whose capture symbols held
+the window 0.0097 sample off. The longer capture lets the window drift for
+longer on the frequency error that acquisition leaves (a few hundredths of a
+sample per symbol), so the PI gears start further out. At CE = 0 that can push
+T past the stuff limit, and the stuff hold keeps the refused stuffs from
+swinging the VCXO word while the PI gears bring T back.
 
 Registers
 ---------
@@ -616,7 +631,7 @@ made with ``TRACK`` clear, since they restart the loop.
    * - 13
      - ``CAPTURE``
      - RW
-     - 4
+     - 5
      - [2:0] log2 of the capture symbols, at most 5
    * - 16
      - ``STATUS``
@@ -788,7 +803,7 @@ previous text:
   and no request is made (`Per-symbol update`_, steps 3, 6, 7, 9 and 11).
 * ``STATUS.GEAR`` is three bits with the codes of the gear table, and
   ``CAPTURE_WAIT`` is replaced by code 1.
-* ``CAPTURE`` is a new register at word 13 (reset 4). ``GEAR`` resets to
+* ``CAPTURE`` is a new register at word 13. ``GEAR`` resets to
   0x2008 (``WIDE_LEN`` = 32) and ``LOCK_THRESH`` to 2^16.
 * A symbol whose tags show ``ev_frame`` is not measured and restarts the loop.
   ``ev_frame`` no longer re-takes the reference.
@@ -807,6 +822,11 @@ previous text:
   the input term into the product sum. Neither changes a result.
 * The capture sums S_p are 37 bits wide, not 36, because 32 residuals of up
   to 2^31 need 37 bits.
+* ``CAPTURE`` resets to 5, so the reference is averaged over 32 symbols and
+  lock comes at ``SYMBOLS`` = 80 with the reset values.
+* A refused stuff sets the line's stuff hold, which blocks further stuff
+  requests until T is back within the request limit (`Slip and stuff
+  requests`_, step 11).
 * A request made by the update of symbol q is forgotten at the period start
   of symbol q + 3 whatever its tag shows, and only the period start of
   symbol q + 2 can clear it through ``ev_slip``, ``ev_stuff`` or

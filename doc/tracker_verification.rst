@@ -52,8 +52,8 @@ the RMS of these errors (not about their mean). The lock symbol is the value
 of ``SYMBOLS`` at the pulse, so the start symbol counts as 1.
 
 For example, at N = 16,384 and CE = 1,280 with the reset gears, the capture
-symbols are 10 to 25, the loop locks at symbol 64, and the RMS is taken over
-symbols 65 onward.
+symbols are 10 to 41, the loop locks at symbol 80, and the RMS is taken over
+symbols 81 onward.
 
 Goertzel bins against NumPy
 ---------------------------
@@ -148,7 +148,9 @@ These checks run on every symbol of every line:
    * - ``slips_ce1280``, ``stuffs_ce1280``
      - CPE
      - N = 2,048, CE = 1,280
-     - as above at +-105 ppm
+     - as above at +-105 ppm, and the framer drops every request made
+       during symbols 8 to 13 (at least two), which the tracker must forget
+       one period after it should have applied and then ask for again
      - 24
    * - ``highest_tone``
      - CPE
@@ -172,9 +174,9 @@ These checks run on every symbol of every line:
 
 Symbols are counted from 0 at the first symbol after the lines are enabled.
 With the loop gains at zero the framer alone follows the drift, so the slip
-and stuff cases produce a request every two to three symbols. At CE = 0 each
-request applies one symbol late and every stuff is refused and asked for
-again. The lock cases print ``GMB-TRK lock_symbols=<n> rms_error=<x>`` and
+and stuff cases produce a request every two to three symbols. At CE = 0 the
+first stuff is refused and the stuff hold then keeps the tracker from asking
+again, since T never comes back without loop gains. The lock cases print ``GMB-TRK lock_symbols=<n> rms_error=<x>`` and
 fail unless lock comes within 100 symbols and the RMS error after lock is
 under 0.01 sample. ``+TRK_CASE=<name>`` runs one case alone (the run then
 fails on its check count), and ``+TRK_ERRORS=<n>`` shows more than the first
@@ -198,33 +200,30 @@ Lock figures
      - Runs over 0.01
    * - 1,280
      - +100 ppm
-     - 64 in every run
-     - 0.0038 to 0.0080
+     - 80 in every run
+     - 0.0045 to 0.0078
      - 0 of 16
    * - 1,280
      - -100 ppm
-     - 64 in every run
-     - 0.0035 to 0.0098
+     - 80 in every run
+     - 0.0038 to 0.0071
      - 0 of 16
    * - 0
      - +100 ppm
-     - 64 in every run
-     - 0.0030 to 0.0104
-     - 1 of 16 (seed 2)
+     - 80 in every run
+     - 0.0041 to 0.0081
+     - 0 of 16
    * - 0
      - -100 ppm
-     - 64 in every run
-     - 0.0029 to 0.0104
-     - 1 of 16 (seed 2)
+     - 80 in every run
+     - 0.0034 to 0.0087
+     - 0 of 16
 
-The lock target is met in every run, and would still be with the RTL's lock
-one symbol later (first row of the results below). The phase target is missed in 2 of 64
-runs, both at CE = 0 with the same noise seed, where the held delay is off by
-0.0097 sample. Most of the error is this fixed offset of the averaged
-reference and not the jitter after lock, so the runs near the limit are the
-ones whose capture symbols happened to be noisy. The unit testbench measures
-the same way on the RTL's own words (``cpe_plus_100ppm`` and
-``cpe_minus_100ppm``, 0.0036 sample each).
+Both targets are met in every run. Most of the error is the fixed offset of
+the reference averaged over the 32 capture symbols, so the runs near the limit
+are the ones whose capture symbols happened to be noisy. The unit testbench
+measures the same way on the RTL's own words (``cpe_plus_100ppm`` 0.0028 and
+``cpe_minus_100ppm`` 0.0067 sample, over the 30 symbols after lock).
 
 Readings of the specification
 -----------------------------

@@ -22,6 +22,7 @@ typedef __int128 wide_t;
 #define MIX_ONE 256
 #define SEQ_HALF 0x8000
 #define SEQ_MASK 0xFFFF
+#define REQUEST_APPLY_DISTANCE 2
 
 /* Angles atan(2^-i) in 2^-48 turns */
 static const int64_t trk_atan[COEF_ITERATIONS] = {
@@ -72,6 +73,8 @@ typedef struct {
   int64_t freq;
   int word;
   int pending;
+  int request_seq;
+  int stuff_held;
   int loop_gen;
   int loop_log2n;
 
@@ -263,7 +266,7 @@ static const uint32_t trk_reset[GMB_TRK_WORDS] = {
     [GMB_TRK_REG_KP_WIDE] = 362319,   [GMB_TRK_REG_KI_WIDE] = 362319,
     [GMB_TRK_REG_KP_NARROW] = 181159, [GMB_TRK_REG_KI_NARROW] = 90580,
     [GMB_TRK_REG_LOCK] = 0x0408,      [GMB_TRK_REG_LOCK_THRESH] = 1u << 16,
-    [GMB_TRK_REG_LOSS_THRESH] = 1u << 19, [GMB_TRK_REG_CAPTURE] = 4};
+    [GMB_TRK_REG_LOSS_THRESH] = 1u << 19, [GMB_TRK_REG_CAPTURE] = 5};
 
 static const uint32_t trk_field[GMB_TRK_REG_CAPTURE + 1] = {
     0x11FFF,  0x11FFF,  0xFFFF,    0x1FF,     0xFFFFFF, 0xFFFFFF, 0xFFFFFF,
@@ -302,6 +305,7 @@ static int trk_after_capture(const trk_line_t *line) {
 static void trk_forget(trk_line_t *line) {
   line->locked = 0;
   line->pending = 0;
+  line->stuff_held = 0;
   line->sym_open = 0;
   line->timing_known = 0;
 }
@@ -608,15 +612,19 @@ static int trk_update(trk_line_t *line) {
 
   if (line->gear == GEAR_NARROW) out |= trk_lock(line);
 
-  /* Slip or stuff */
+  /* Slip or stuff. A refused stuff holds off further stuffs until T is back
+     inside the margin, so that the VCXO alone brings T back. */
   if (!start && line->gear != GEAR_CAPTURE && pending == 0) {
-    if (line->timing > REQUEST_MARGIN) {
+    if (line->timing <= REQUEST_MARGIN) line->stuff_held = 0;
+    if (line->timing > REQUEST_MARGIN && !line->stuff_held) {
       line->pending = -1;
       out |= GMB_TRK_OUT_STUFF;
     } else if (line->timing < -REQUEST_MARGIN) {
       line->pending = 1;
       out |= GMB_TRK_OUT_SLIP;
     }
+    if (out & (GMB_TRK_OUT_SLIP | GMB_TRK_OUT_STUFF))
+      line->request_seq = (line->sym_seq + REQUEST_APPLY_DISTANCE) & SEQ_MASK;
   }
 
   line->done_gear = gear;
@@ -646,8 +654,13 @@ int gmb_trk_sample(int index, int log2n, int pos, int flags, int seq, int gen, i
     line->start_known = 1;
     line->start_seq = seq & SEQ_MASK;
     line->start_move = move;
-    if (flags & (GMB_TRK_TAG_EV_SLIP | GMB_TRK_TAG_EV_STUFF | GMB_TRK_TAG_EV_STUFF_REFUSED))
+    if (line->start_seq == line->request_seq &&
+        (flags & (GMB_TRK_TAG_EV_SLIP | GMB_TRK_TAG_EV_STUFF | GMB_TRK_TAG_EV_STUFF_REFUSED))) {
+      if (line->pending < 0 && (flags & GMB_TRK_TAG_EV_STUFF_REFUSED)) line->stuff_held = 1;
       line->pending = 0;
+    }
+    /* Control dropped the request */
+    if (line->start_seq == ((line->request_seq + 1) & SEQ_MASK)) line->pending = 0;
   }
   if (!(flags & GMB_TRK_TAG_KEEP)) return 0;
 

@@ -84,6 +84,7 @@ module gmb_trk
   logic           [       SeqWidth-1:0]                 start_seq;
   logic signed    [                1:0]                 start_move;
   logic                                                 start_clear;
+  logic                                                 start_refused;
 
   trk_bins_t                                            bins_build_q;
   logic                                                 bins_push_q;
@@ -235,7 +236,8 @@ module gmb_trk
       .start_line        (start_line),
       .start_seq         (start_seq),
       .start_move        (start_move),
-      .start_clear       (start_clear)
+      .start_clear       (start_clear),
+      .start_refused     (start_refused)
   );
 
   // Symbol records and bins pair up in order, and restart records pass alone
@@ -304,6 +306,7 @@ module gmb_trk
       .start_seq          (start_seq),
       .start_move         (start_move),
       .start_clear        (start_clear),
+      .start_refused      (start_refused),
       .end_valid          (record_valid),
       .end_record         (record),
       .bins_valid         (bins_valid),

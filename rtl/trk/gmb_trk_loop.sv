@@ -28,6 +28,7 @@ module gmb_trk_loop
     input logic        [      SeqWidth-1:0] start_seq,
     input logic signed [               1:0] start_move,
     input logic                             start_clear,
+    input logic                             start_refused,
 
     input  logic         end_valid,
     input  trk_sym_end_t end_record,
@@ -126,6 +127,7 @@ module gmb_trk_loop
   logic           [      NUM_LINES-1:0] active_q;
   logic           [      NUM_LINES-1:0] slip_pending_q;
   logic           [      NUM_LINES-1:0] stuff_pending_q;
+  logic           [      NUM_LINES-1:0] stuff_held_q;
   logic           [       SeqWidth-1:0] request_seq_q        [NUM_LINES];
   logic                                 request_over;
   logic           [      NUM_LINES-1:0] abort_q;
@@ -164,6 +166,7 @@ module gmb_trk_loop
   logic signed    [   WordSumWidth-1:0] work_prop_q;
   logic                                 work_slip_q;
   logic                                 work_stuff_q;
+  logic                                 work_release_q;
   logic                                 work_lock_q;
   logic                                 work_lock_lost_q;
   timing_t                              work_request_offset;
@@ -455,6 +458,7 @@ module gmb_trk_loop
                 line_q[LineIndexWidth'(end_record.line)&LineMask].ref_valid);
           work_slip_q <= 1'b0;
           work_stuff_q <= 1'b0;
+          work_release_q <= 1'b0;
           work_lock_q <= 1'b0;
           work_lock_lost_q <= 1'b0;
           work_prop_q <= '0;
@@ -670,12 +674,14 @@ module gmb_trk_loop
         end
       end
 
-      // Whole samples go to the framer, one request at a time
+      // Whole samples go to the framer, one request at a time. After a
+      // refused stuff we leave T to the VCXO until it is back inside the limit.
       SqRequest: begin
         if (!work_start_q && (work_q.gear != GearCapture) && !work_slip_pending_q &&
             !work_stuff_pending_q) begin
-          work_stuff_q <= (work_q.timing > RequestLimit);
-          work_slip_q  <= (work_q.timing < -RequestLimit);
+          work_stuff_q   <= (work_q.timing > RequestLimit) && !stuff_held_q[work_line_q&LineMask];
+          work_slip_q    <= (work_q.timing < -RequestLimit);
+          work_release_q <= (work_q.timing <= RequestLimit);
         end
       end
       default: begin
@@ -717,6 +723,7 @@ module gmb_trk_loop
       active_q            <= '0;
       slip_pending_q      <= '0;
       stuff_pending_q     <= '0;
+      stuff_held_q        <= '0;
       abort_q             <= '0;
       trk_ctl_slip        <= '0;
       trk_ctl_stuff       <= '0;
@@ -730,10 +737,22 @@ module gmb_trk_loop
       trk_ctl_lock        <= '0;
       trk_ctl_lock_lost   <= '0;
 
+      // Write-back of an update
+      if ((seq_q == SqWrite) && !abort_q[work_line_q&LineMask] &&
+          !restart_now[work_line_q&LineMask]) begin
+        if (work_release_q) begin
+          stuff_held_q[work_line_q&LineMask] <= 1'b0;
+        end
+      end
+
       // Period starts end pending requests and feed the slope
       if (start_valid) begin
         period_seq_q[start_line&LineMask]  <= start_seq;
         period_move_q[start_line&LineMask] <= start_move;
+        if ((start_seq == request_seq_q[start_line&LineMask]) && start_refused &&
+            stuff_pending_q[start_line&LineMask]) begin
+          stuff_held_q[start_line&LineMask] <= 1'b1;
+        end
         if (request_over) begin
           slip_pending_q[start_line&LineMask]  <= 1'b0;
           stuff_pending_q[start_line&LineMask] <= 1'b0;
@@ -771,6 +790,7 @@ module gmb_trk_loop
         if (restart[line]) begin
           slip_pending_q[line]   <= 1'b0;
           stuff_pending_q[line]  <= 1'b0;
+          stuff_held_q[line]     <= 1'b0;
           line_q[line].locked    <= 1'b0;
           line_q[line].lock_run  <= '0;
           line_q[line].ref_valid <= '0;

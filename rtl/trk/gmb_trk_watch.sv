@@ -35,7 +35,8 @@ module gmb_trk_watch
     output logic         [LineIndexWidth-1:0] start_line,
     output logic         [      SeqWidth-1:0] start_seq,
     output logic signed  [               1:0] start_move,
-    output logic                              start_clear
+    output logic                              start_clear,
+    output logic                              start_refused
 );
 
   localparam logic [LineIndexWidth-1:0] LineMask = LineIndexWidth'(NUM_LINES - 1);
@@ -57,9 +58,9 @@ module gmb_trk_watch
     logic [Log2nWidth-1:0] log2n;
   } loop_view_t;
 
-  open_sym_t                         open_q            [NUM_LINES];
+  open_sym_t                         open_q             [NUM_LINES];
   open_sym_t                         open_next;
-  loop_view_t                        view_q            [NUM_LINES];
+  loop_view_t                        view_q             [NUM_LINES];
   loop_view_t                        view_next;
   logic         [LineIndexWidth-1:0] beat_line;
   logic                              beat_restart_sent;
@@ -69,6 +70,7 @@ module gmb_trk_watch
   logic         [      SeqWidth-1:0] beat_start_seq;
   logic signed  [               1:0] beat_start_move;
   logic                              beat_start_clear;
+  logic                              beat_start_refused;
 
   function automatic logic signed [1:0] tag_move(input logic slip, input logic stuff,
                                                  input logic refused);
@@ -87,16 +89,17 @@ module gmb_trk_watch
   always_comb begin
     logic line_active;
     logic sample_restart;
-    open_next         = open_q[beat_line&LineMask];
-    view_next         = view_q[beat_line&LineMask];
-    beat_restart_sent = 1'b0;
-    beat_end          = 1'b0;
-    beat_record       = '0;
-    beat_start        = 1'b0;
-    beat_start_seq    = '0;
-    beat_start_move   = '0;
-    beat_start_clear  = 1'b0;
-    line_active       = loop_active[beat_line&LineMask];
+    open_next          = open_q[beat_line&LineMask];
+    view_next          = view_q[beat_line&LineMask];
+    beat_restart_sent  = 1'b0;
+    beat_end           = 1'b0;
+    beat_record        = '0;
+    beat_start         = 1'b0;
+    beat_start_seq     = '0;
+    beat_start_move    = '0;
+    beat_start_clear   = 1'b0;
+    beat_start_refused = 1'b0;
+    line_active        = loop_active[beat_line&LineMask];
     if (!line_active || pilot_write[beat_line&LineMask]) begin
       open_next.open    = 1'b0;
       view_next.running = 1'b0;
@@ -111,6 +114,7 @@ module gmb_trk_watch
         beat_start_move =
             tag_move(beat_tag[j].ev_slip, beat_tag[j].ev_stuff, beat_tag[j].ev_stuff_refused);
         beat_start_clear = beat_tag[j].ev_slip || beat_tag[j].ev_stuff || beat_tag[j].ev_stuff_refused;
+        beat_start_refused = beat_tag[j].ev_stuff_refused;
         if (beat_tag[j].ev_frame && line_active) begin
           sample_restart = 1'b1;
         end
@@ -217,10 +221,11 @@ module gmb_trk_watch
       end_record <= beat_record;
     end
     if (beat_valid && beat_start) begin
-      start_line  <= beat_line;
-      start_seq   <= beat_start_seq;
-      start_move  <= beat_start_move;
+      start_line <= beat_line;
+      start_seq <= beat_start_seq;
+      start_move <= beat_start_move;
       start_clear <= beat_start_clear;
+      start_refused <= beat_start_refused;
     end
   end
 

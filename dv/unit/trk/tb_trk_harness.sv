@@ -130,13 +130,15 @@ module tb_trk_harness
   } events_t;
 
   // Scripted events of line 0: tag events at the period start of a symbol,
-  // register writes halfway through it
+  // register writes halfway through it, and requests that the framer drops
+  // from that symbol on, for as many symbols as the value says
   typedef enum int {
     ScriptBank,
     ScriptOffset,
     ScriptFrame,
     ScriptPilot,
-    ScriptLossThresh
+    ScriptLossThresh,
+    ScriptDrop
   } script_e;
 
   localparam int ScriptMax = 8;
@@ -222,6 +224,7 @@ module tb_trk_harness
   int            frame_symbols    [NUM_LINES];
   int            frame_moves      [NUM_LINES];
   int            frame_refused    [NUM_LINES];
+  int            frame_dropped    [NUM_LINES];
   real           frame_first_time [NUM_LINES];
 
   events_t       dut_events       [NUM_LINES];
@@ -315,6 +318,18 @@ module tb_trk_harness
           "line %0d read of unlisted word %0d: %0h err=%0d", line, word, rdata, err));
   endtask
 
+  // Control drops a request while it is busy, and tells no one
+  function automatic bit dropping(input int l);
+    if (l != 0) return 1'b0;
+    for (int i = 0; i < script_count; i++) begin
+      if (script_action[i] == ScriptDrop && frame_symbols[l] >= script_symbol[i] &&
+          frame_symbols[l] < script_symbol[i] + script_value[i]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Outputs of the tracker
   always @(posedge clk) begin
     if (rst_n && monitor_on) begin
@@ -324,7 +339,11 @@ module tb_trk_harness
           if (frame_request[l] != 0) begin
             fail($sformatf("line %0d requested again while a request was pending", l));
           end
-          frame_request[l] = trk_ctl_slip[l] ? 1 : -1;
+          if (dropping(l)) begin
+            frame_dropped[l]++;
+          end else begin
+            frame_request[l] = trk_ctl_slip[l] ? 1 : -1;
+          end
         end
         dut_events[l].slips += int'(trk_ctl_slip[l]);
         dut_events[l].stuffs += int'(trk_ctl_stuff[l]);
@@ -582,6 +601,7 @@ module tb_trk_harness
     int    min_slips;
     int    min_stuffs;
     int    min_refused;
+    int    min_dropped;
     int    min_losses;
     int    script_count;
     int    script_symbol[ScriptMax];
@@ -634,6 +654,7 @@ module tb_trk_harness
       frame_symbols[l] = 0;
       frame_moves[l] = 0;
       frame_refused[l] = 0;
+      frame_dropped[l] = 0;
       dut_events[l] = '{default: 0};
       model_events[l] = '{default: 0};
       gmb_trk_meter_reset(l);
@@ -726,10 +747,10 @@ module tb_trk_harness
       real mean_error;
       gmb_trk_meter_result(l, lock_symbols, count, rms_error, mean_error, lost);
       $display(
-          "trk %s line %0d: %0d symbols, %0d updates, %0d slips, %0d stuffs, %0d refused, %0d locks, %0d losses, lock at %0d",
+          "trk %s line %0d: %0d symbols, %0d updates, %0d slips, %0d stuffs, %0d refused, %0d dropped, %0d locks, %0d losses, lock at %0d",
           test.name, l, frame_symbols[l], dut_events[l].updates, dut_events[l].slips,
-          dut_events[l].stuffs, frame_refused[l], dut_events[l].locks, dut_events[l].losses,
-          lock_symbols);
+          dut_events[l].stuffs, frame_refused[l], frame_dropped[l], dut_events[l].locks,
+          dut_events[l].losses, lock_symbols);
       if (test.measure_lock) begin
         $display("GMB-TRK lock_symbols=%0d rms_error=%.4f mean_error=%.4f over %0d symbols",
                  lock_symbols, rms_error, mean_error, count);
@@ -747,13 +768,15 @@ module tb_trk_harness
     for (int l = 0; l < NUM_LINES; l++) begin
       check(
           model_events[l].slips >= test.min_slips && model_events[l].stuffs >= test.min_stuffs
-            && frame_refused[l] >= test.min_refused && model_events[l].losses >= test.min_losses,
+            && frame_refused[l] >= test.min_refused && model_events[l].losses >= test.min_losses
+            && frame_dropped[l] >= test.min_dropped,
           $sformatf(
-          "line %0d: model asked for %0d slips and %0d stuffs, %0d refused, %0d lock losses",
+          "line %0d: model asked for %0d slips and %0d stuffs, %0d refused, %0d dropped, %0d lock losses",
           l,
           model_events[l].slips,
           model_events[l].stuffs,
           frame_refused[l],
+          frame_dropped[l],
           model_events[l].losses
           ));
     end
@@ -787,6 +810,7 @@ module tb_trk_harness
     test.min_slips = 0;
     test.min_stuffs = 0;
     test.min_refused = 0;
+    test.min_dropped = 0;
     test.min_losses = 0;
     test.script_count = 0;
     return test;
@@ -820,7 +844,10 @@ module tb_trk_harness
       run_case(test);
 
       // Slips and stuffs with the loop gains at zero, so that the framer
-      // alone follows the drift (0.35 sample per symbol)
+      // alone follows the drift (0.35 sample per symbol). At CE = 0 the first
+      // refused stuff holds off the rest. With CE, the framer drops the
+      // requests of symbols 8 to 13, and the tracker must ask again once each
+      // has expired.
       for (int ce_index = 0; ce_index < 2; ce_index++) begin
         for (int sign = -1; sign <= 1; sign += 2) begin
           int ce;
@@ -833,8 +860,12 @@ module tb_trk_harness
           test.offset_ppm[0] = sign * 0.35e6 / ((1 << 11) + ce);
           test.symbols = 24;
           test.min_slips = sign > 0 ? 4 : 0;
-          test.min_stuffs = sign < 0 ? 4 : 0;
-          test.min_refused = (sign < 0 && ce == 0) ? 3 : 0;
+          test.min_stuffs = sign < 0 ? (ce == 0 ? 1 : 4) : 0;
+          test.min_refused = (sign < 0 && ce == 0) ? 1 : 0;
+          if (ce != 0) begin
+            add_script(test, 8, ScriptDrop, 6, AnyGear);
+            test.min_dropped = 2;
+          end
           run_case(test);
         end
       end
