@@ -790,6 +790,39 @@ behind the symbol before them. The record queue has eight entries, so that each
 of four lines can have a symbol and a restart waiting, and the bins queue has
 four.
 
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``gmb_trk``
+     - top of the tracker, record and bins queues
+   * - ``gmb_trk_regs``
+     - register window of every line
+   * - ``gmb_trk_coef``
+     - coefficient jobs (rotation CORDIC and reciprocal)
+   * - ``gmb_trk_goertzel``
+     - sample queue, recursion pipeline and bins
+   * - ``gmb_trk_watch``
+     - measured symbols, restarts and period starts from the tags
+   * - ``gmb_trk_loop``
+     - line states, restarts and the working copy of the per-symbol update
+   * - ``gmb_trk_step``
+     - step sequencer of the update
+   * - ``gmb_trk_gear``
+     - symbol count, gear and lock steps (steps 8 to 10)
+   * - ``gmb_trk_request``
+     - slip and stuff requests, pending flags and the stuff hold
+   * - ``gmb_trk_slope``
+     - rotor slope
+   * - ``gmb_trk_phase``
+     - phase CORDIC
+   * - ``gmb_trk_mul``
+     - shared multiplier
+
 Changes in this revision
 ------------------------
 

@@ -314,3 +314,37 @@ bind gmb_trk gmb_trk_chk #(
     .record_fill        (record_fill),
     .bins_fill          (bins_fill)
 );
+
+// Slip and stuff requests of the loop
+module gmb_trk_request_chk #(
+    parameter int unsigned NUM_LINES = 1
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [NUM_LINES-1:0] stuff_held_q,
+    input logic [NUM_LINES-1:0] trk_ctl_stuff
+);
+
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
+
+    // No stuff while a refused one holds the line off
+    stuff_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n) trk_ctl_stuff[line] |-> !$past(
+        stuff_held_q[line]
+    ))
+    else $error("line %0d: stuff requested while held after a refusal", line);
+
+    stuff_hold_seen :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(stuff_held_q[line]));
+  end
+
+endmodule
+
+bind gmb_trk_request gmb_trk_request_chk #(
+    .NUM_LINES(NUM_LINES)
+) u_request_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .stuff_held_q (stuff_held_q),
+    .trk_ctl_stuff(trk_ctl_stuff)
+);

@@ -1,12 +1,11 @@
-// Loop filter of the pilot tracker, one sequencer for all lines
+// Loop filter of the pilot tracker, one update at a time for all lines
 //
-// At the end of every measured symbol the sequencer takes the symbol's record
-// and its four bins, copies the line's loop state into working registers, and
-// steps through phase, prediction, reference, error, integrator, word, gear,
-// lock and request, one multiply at a time. It then writes the state back in
-// one cycle. Restarts from the tags come in the same queue and apply after the
-// symbol before them. A pilot write or a stop applies at once and drops the
-// symbol in work.
+// At the end of every measured symbol we take the symbol's record and its
+// four bins, copy the line's loop state into a working copy, and step through
+// phase, prediction, reference, error, integrator, word, gear, lock and request
+// with one multiplier, then write the state back in one cycle. Restarts from
+// the tags come in the same queue and apply after the symbol before them, while
+// a pilot write or a stop applies at once and drops the update in work.
 
 module gmb_trk_loop
   import gmb_pkg::*;
@@ -58,15 +57,11 @@ module gmb_trk_loop
   localparam int unsigned MulResultWidth = 64;
   localparam int unsigned MulShiftWidth = 6;
   localparam int unsigned WordSumWidth = FreqWidth - WordShift + 2;
-  localparam int unsigned SlopeSumWidth = TimingWidth + 2;
 
   localparam timing_t TimingLimit = timing_t'(1) <<< TimingLimitLog2;
   localparam timing_t PiLimit = timing_t'(1) <<< PiClampLog2;
   localparam timing_t OneSample = timing_t'(1) <<< SampleShift;
   localparam timing_t RequestLimit = (timing_t'(1) <<< PiClampLog2) + (timing_t'(1) <<< 16);
-
-  // A request from the update of symbol q applies at the period start of q + 2
-  localparam logic [SeqWidth-1:0] RequestApplyDistance = 2;
 
   typedef logic signed [FreqWidth-1:0] freq_t;
   typedef logic signed [VcxoWidth-1:0] word_t;
@@ -74,115 +69,69 @@ module gmb_trk_loop
   typedef logic signed [CaptureSumWidth-1:0] capture_sum_t;
   typedef logic signed [MulResultWidth-1:0] mul_result_t;
 
-  typedef enum logic [4:0] {
-    SqIdle,
-    SqPhase,
-    SqPhaseWait,
-    SqPredict,
-    SqPhaseOfTiming,
-    SqPhaseOfTimingWait,
-    SqReference,
-    SqResidual,
-    SqError,
-    SqErrorWait,
-    SqMix,
-    SqMixWait,
-    SqTiming,
-    SqClip,
-    SqIntegrate,
-    SqIntegrateWait,
-    SqProportional,
-    SqProportionalWait,
-    SqWord,
-    SqGear,
-    SqLock,
-    SqAverage,
-    SqAverageApply,
-    SqRequest,
-    SqWrite
-  } seq_state_e;
-
-  // Loop state of one line
-  typedef struct packed {
-    trk_gear_e                                 gear;
-    timing_t                                   timing;
-    freq_t                                     freq;
-    word_t                                     word;
-    phase_t [PilotsMax-1:0]                    ref_phase;
-    logic [PilotsMax-1:0]                      ref_valid;
-    logic [PilotsMax-1:0][CaptureSumWidth-1:0] capture_sum;
-    logic [GearLenWidth-1:0]                   count;
-    logic [LockCountWidth-1:0]                 lock_run;
-    logic                                      locked;
-    logic                                      averaged;
-    logic [SymbolsWidth-1:0]                   symbols;
-    logic [Log2nWidth-1:0]                     log2n;
-    logic [SeqWidth-1:0]                       timing_seq;
-    phase_t [PilotsMax-1:0]                    phase;
-    logic [PilotsMax-1:0][ErrorWidth-1:0]      error;
-    trk_bins_t                                 sym_bins;
-  } line_state_t;
-
-  line_state_t                          line_q               [NUM_LINES];
-  logic           [      NUM_LINES-1:0] active_q;
-  logic           [      NUM_LINES-1:0] slip_pending_q;
-  logic           [      NUM_LINES-1:0] stuff_pending_q;
-  logic           [      NUM_LINES-1:0] stuff_held_q;
-  logic           [       SeqWidth-1:0] request_seq_q        [NUM_LINES];
-  logic                                 request_over;
-  logic           [      NUM_LINES-1:0] abort_q;
-  logic           [      NUM_LINES-1:0] restart;
-  logic           [      NUM_LINES-1:0] restart_now;
-  logic           [      NUM_LINES-1:0] restart_queued;
-  logic                                 record_take;
-  logic                                 record_work;
-  logic           [       SeqWidth-1:0] period_seq_q         [NUM_LINES];
-  logic signed    [                1:0] period_move_q        [NUM_LINES];
-  logic signed    [  SlopeSumWidth-1:0] slope_ahead_q        [NUM_LINES];
-  logic           [     Log2nWidth-1:0] slope_log2n_q        [NUM_LINES];
-  logic           [      NUM_LINES-1:0] slope_zero_q;
+  trk_loop_state_t                                       line_q               [NUM_LINES];
+  logic            [      NUM_LINES-1:0]                 active_q;
+  logic            [      NUM_LINES-1:0]                 abort_q;
+  logic            [      NUM_LINES-1:0]                 restart;
+  logic            [      NUM_LINES-1:0]                 restart_now;
+  logic            [      NUM_LINES-1:0]                 restart_queued;
+  logic            [      NUM_LINES-1:0]                 slip_pending;
+  logic            [      NUM_LINES-1:0]                 stuff_pending;
+  logic            [      NUM_LINES-1:0]                 stuff_held;
+  logic                                                  write_valid;
+  logic            [      NUM_LINES-1:0]                 line_running;
+  timing_t         [      NUM_LINES-1:0]                 line_timing;
+  logic            [      NUM_LINES-1:0][  SeqWidth-1:0] line_timing_seq;
+  logic            [      NUM_LINES-1:0][Log2nWidth-1:0] line_log2n;
+  logic                                                  record_take;
+  logic                                                  record_work;
 
   // Working copy
-  seq_state_e                           seq_q;
-  logic           [ LineIndexWidth-1:0] work_line_q;
-  logic signed    [                1:0] work_move_q;
-  logic                                 work_recapture_q;
-  logic           [       SeqWidth-1:0] work_seq_q;
-  logic                                 work_restart_q;
-  logic           [     Log2nWidth-1:0] work_log2n_q;
-  logic                                 work_slip_pending_q;
-  logic                                 work_stuff_pending_q;
-  trk_loop_gain_t                       work_cfg;
-  logic           [PilotIndexWidth-1:0] work_pilot_index;
-  line_state_t                          work_q;
-  logic           [      PilotsMax-1:0] work_take_q;
-  logic                                 work_start_q;
-  logic                                 work_pilot_q;
-  phase_t         [      PilotsMax-1:0] work_predicted_q;
-  phase_t         [      PilotsMax-1:0] work_residual_q;
-  error_t                               work_error_q;
-  timing_t                              work_timing_pred_q;
-  timing_t                              work_clip_q;
-  logic signed    [   WordSumWidth-1:0] work_prop_q;
-  logic                                 work_slip_q;
-  logic                                 work_stuff_q;
-  logic                                 work_release_q;
-  logic                                 work_lock_q;
-  logic                                 work_lock_lost_q;
-  timing_t                              work_request_offset;
-  logic                                 work_capture_done_q;
-  phase_t         [      PilotsMax-1:0] work_average_q;
+  trk_step_e                                             seq_q;
+  logic            [ LineIndexWidth-1:0]                 work_line_q;
+  logic signed     [                1:0]                 work_move_q;
+  logic                                                  work_recapture_q;
+  logic            [       SeqWidth-1:0]                 work_seq_q;
+  logic                                                  work_restart_q;
+  logic            [     Log2nWidth-1:0]                 work_log2n_q;
+  logic                                                  work_slip_pending_q;
+  logic                                                  work_stuff_pending_q;
+  trk_loop_gain_t                                        work_cfg;
+  logic            [PilotIndexWidth-1:0]                 work_pilot_index;
+  trk_loop_state_t                                       work_q;
+  logic            [      PilotsMax-1:0]                 work_take_q;
+  logic                                                  work_start_q;
+  logic                                                  work_pilot_q;
+  phase_t          [      PilotsMax-1:0]                 work_predicted_q;
+  phase_t          [      PilotsMax-1:0]                 work_residual_q;
+  error_t                                                work_error_q;
+  timing_t                                               work_timing_pred_q;
+  timing_t                                               work_clip_q;
+  logic signed     [   WordSumWidth-1:0]                 work_prop_q;
+  logic                                                  work_slip_q;
+  logic                                                  work_stuff_q;
+  logic                                                  work_release_q;
+  logic                                                  work_lock_q;
+  logic                                                  work_lock_lost_q;
+  timing_t                                               work_request_offset;
+  logic                                                  work_capture_done_q;
+  phase_t          [      PilotsMax-1:0]                 work_average_q;
+  trk_loop_state_t                                       gear_state;
+  logic                                                  gear_capture_done;
+  trk_loop_state_t                                       lock_state;
+  logic                                                  gear_lock;
+  logic                                                  gear_lock_lost;
 
   // Shared units
-  logic                                 phase_start;
-  logic                                 phase_done;
-  phase_t                               phase_value;
-  logic                                 mul_start;
-  logic signed    [      MulAWidth-1:0] mul_a;
-  logic signed    [      MulBWidth-1:0] mul_b;
-  logic           [  MulShiftWidth-1:0] mul_shift;
-  logic                                 mul_done;
-  mul_result_t                          mul_result;
+  logic                                                  phase_start;
+  logic                                                  phase_done;
+  phase_t                                                phase_value;
+  logic                                                  mul_start;
+  logic signed     [      MulAWidth-1:0]                 mul_a;
+  logic signed     [      MulBWidth-1:0]                 mul_b;
+  logic            [  MulShiftWidth-1:0]                 mul_shift;
+  logic                                                  mul_done;
+  mul_result_t                                           mul_result;
 
   function automatic timing_t clamp_timing(input logic signed [TimingWidth+1:0] value,
                                            input timing_t limit);
@@ -226,10 +175,6 @@ module gmb_trk_loop
       return {1'b1, {(VcxoWidth - 1) {1'b0}}};
     end
     return word_t'(value);
-  endfunction
-
-  function automatic logic [31:0] magnitude(input timing_t value);
-    return value[TimingWidth-1] ? 32'(-value) : 32'(value);
   endfunction
 
   assign work_cfg = loop_cfg[work_line_q&LineMask].gain;
@@ -322,121 +267,37 @@ module gmb_trk_loop
   assign end_ready = record_take;
   assign bins_ready = record_take && end_record.ended;
 
-  // Sequencer
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_q        <= SqIdle;
-      work_line_q  <= '0;
-      work_pilot_q <= 1'b0;
-    end else begin
-      unique case (seq_q)
-        SqIdle: begin
-          if (record_take) begin
-            work_line_q  <= LineIndexWidth'(end_record.line) & LineMask;
-            work_pilot_q <= 1'b0;
-            if (record_work) begin
-              seq_q <= SqPhase;
-            end
-          end
-        end
-        SqPhase: begin
-          if (work_take_q == '0) begin
-            seq_q <= SqIdle;
-          end else if (work_take_q[work_pilot_q]) begin
-            seq_q <= SqPhaseWait;
-          end else if (work_pilot_q) begin
-            seq_q <= SqPredict;
-          end else begin
-            work_pilot_q <= 1'b1;
-          end
-        end
-        SqPhaseWait: begin
-          if (phase_done) begin
-            if (work_pilot_q) begin
-              seq_q <= SqPredict;
-            end else begin
-              work_pilot_q <= 1'b1;
-              seq_q <= SqPhase;
-            end
-          end
-        end
-        SqPredict: begin
-          work_pilot_q <= 1'b0;
-          seq_q <= SqPhaseOfTiming;
-        end
-        SqPhaseOfTiming: begin
-          if (work_take_q[work_pilot_q]) begin
-            seq_q <= SqPhaseOfTimingWait;
-          end else if (work_pilot_q) begin
-            seq_q <= SqReference;
-          end else begin
-            work_pilot_q <= 1'b1;
-          end
-        end
-        SqPhaseOfTimingWait: begin
-          if (mul_done) begin
-            if (work_pilot_q) begin
-              seq_q <= SqReference;
-            end else begin
-              work_pilot_q <= 1'b1;
-              seq_q <= SqPhaseOfTiming;
-            end
-          end
-        end
-        SqReference: seq_q <= SqResidual;
-        SqResidual: begin
-          work_pilot_q <= 1'b0;
-          seq_q <= SqError;
-        end
-        SqError: begin
-          if (work_take_q[work_pilot_q]) begin
-            seq_q <= SqErrorWait;
-          end else if (work_pilot_q) begin
-            seq_q <= SqMix;
-          end else begin
-            work_pilot_q <= 1'b1;
-          end
-        end
-        SqErrorWait: begin
-          if (mul_done) begin
-            if (work_pilot_q) begin
-              seq_q <= SqMix;
-            end else begin
-              work_pilot_q <= 1'b1;
-              seq_q <= SqError;
-            end
-          end
-        end
-        SqMix: seq_q <= mul_start ? SqMixWait : SqTiming;
-        SqMixWait: begin
-          if (mul_done) begin
-            seq_q <= SqTiming;
-          end
-        end
-        SqTiming: seq_q <= SqClip;
-        SqClip: seq_q <= SqIntegrate;
-        SqIntegrate: seq_q <= (mul_start && !work_start_q) ? SqIntegrateWait : SqProportional;
-        SqIntegrateWait: begin
-          if (mul_done) begin
-            seq_q <= SqProportional;
-          end
-        end
-        SqProportional: seq_q <= mul_start ? SqProportionalWait : SqWord;
-        SqProportionalWait: begin
-          if (mul_done) begin
-            seq_q <= SqWord;
-          end
-        end
-        SqWord: seq_q <= SqGear;
-        SqGear: seq_q <= SqLock;
-        SqLock: seq_q <= SqAverage;
-        SqAverage: seq_q <= SqAverageApply;
-        SqAverageApply: seq_q <= SqRequest;
-        SqRequest: seq_q <= SqWrite;
-        default: seq_q <= SqIdle;
-      endcase
-    end
-  end
+  gmb_trk_step #(
+      .NUM_LINES(NUM_LINES)
+  ) u_step (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .record_take (record_take),
+      .record_work (record_work),
+      .record_line (LineIndexWidth'(end_record.line) & LineMask),
+      .take        (work_take_q),
+      .start       (work_start_q),
+      .phase_done  (phase_done),
+      .mul_start   (mul_start),
+      .mul_done    (mul_done),
+      .seq_q       (seq_q),
+      .work_line_q (work_line_q),
+      .work_pilot_q(work_pilot_q)
+  );
+
+  gmb_trk_gear u_gear (
+      .state       (work_q),
+      .cfg         (work_cfg),
+      .take        (work_take_q),
+      .start       (work_start_q),
+      .log2n       (work_log2n_q),
+      .residual    (work_residual_q),
+      .gear_state  (gear_state),
+      .capture_done(gear_capture_done),
+      .lock_state  (lock_state),
+      .lock        (gear_lock),
+      .lock_lost   (gear_lock_lost)
+  );
 
   // Working registers
   always_ff @(posedge clk) begin
@@ -567,91 +428,20 @@ module gmb_trk_loop
             work_prop_q);
       end
 
-      // Gears, capture average and lock
+      // Gears, then lock on the gear that the gear step left
       SqGear: begin
-        work_q.symbols <= (work_q.symbols == '1) ? work_q.symbols : work_q.symbols + 1'b1;
-        if (work_start_q) begin
-          work_q.timing <= '0;
-          work_q.count <= '0;
-          work_q.lock_run <= '0;
-          work_q.locked <= 1'b0;
-          work_q.averaged <= 1'b0;
-          work_q.capture_sum <= '0;
-          work_q.log2n <= work_log2n_q;
-          work_q.gear <= (work_take_q[0] && (work_cfg.acq_len != '0)) ? GearAcquire : GearCapture;
-        end else begin
-          unique case (work_q.gear)
-            GearAcquire: begin
-              work_q.count <= work_q.count + 1'b1;
-              if (work_q.count + 1'b1 >= work_cfg.acq_len) begin
-                work_q.count <= '0;
-                if (work_q.averaged) begin
-                  work_q.gear <= (work_cfg.wide_len != '0) ? GearWide : GearNarrow;
-                end else begin
-                  work_q.gear <= GearCapture;
-                  work_q.timing <= '0;
-                  work_q.capture_sum <= '0;
-                end
-              end
-            end
-            GearCapture: begin
-              work_q.count <= work_q.count + 1'b1;
-              for (int pilot = 0; pilot < PilotsMax; pilot++) begin
-                if (work_take_q[pilot]) begin
-                  work_q.capture_sum[pilot] <= work_q.capture_sum[pilot] +
-                      capture_sum_t'(signed'(work_residual_q[pilot]));
-                end
-              end
-              if (work_q.count + 1'b1 >= (GearLenWidth'(1) << work_cfg.capture_log2)) begin
-                work_capture_done_q <= 1'b1;
-                work_q.count <= '0;
-                work_q.averaged <= 1'b1;
-                work_q.gear <= (work_cfg.wide_len != '0) ? GearWide : GearNarrow;
-              end
-            end
-            GearWide: begin
-              work_q.count <= work_q.count + 1'b1;
-              if (work_q.count + 1'b1 >= work_cfg.wide_len) begin
-                work_q.count <= '0;
-                work_q.gear  <= GearNarrow;
-              end
-            end
-            default: begin
-            end
-          endcase
+        work_q <= gear_state;
+        if (gear_capture_done) begin
+          work_capture_done_q <= 1'b1;
         end
       end
-
-      // Lock runs on the gear that the gear step left, so the symbol that
-      // ends the wide gear already counts
       SqLock: begin
-        if (work_q.gear == GearNarrow) begin
-          if (!work_q.locked) begin
-            if (magnitude(work_q.timing) <= 32'(work_cfg.lock_thresh)) begin
-              work_q.lock_run <= work_q.lock_run + 1'b1;
-              if (work_q.lock_run + 1'b1 >= work_cfg.lock_count) begin
-                work_q.lock_run <= '0;
-                work_q.locked <= 1'b1;
-                work_lock_q <= 1'b1;
-              end
-            end else begin
-              work_q.lock_run <= '0;
-            end
-          end else if (magnitude(work_q.timing) > 32'(work_cfg.loss_thresh)) begin
-            work_q.lock_run <= work_q.lock_run + 1'b1;
-            if (work_q.lock_run + 1'b1 >= work_cfg.loss_count) begin
-              work_q.lock_run <= '0;
-              work_q.locked <= 1'b0;
-              work_lock_lost_q <= 1'b1;
-              if (work_q.ref_valid[0] && (work_cfg.acq_len != '0)) begin
-                work_q.gear <= GearAcquire;
-              end else if (work_cfg.wide_len != '0) begin
-                work_q.gear <= GearWide;
-              end
-            end
-          end else begin
-            work_q.lock_run <= '0;
-          end
+        work_q <= lock_state;
+        if (gear_lock) begin
+          work_lock_q <= 1'b1;
+        end
+        if (gear_lock_lost) begin
+          work_lock_lost_q <= 1'b1;
         end
       end
 
@@ -679,7 +469,7 @@ module gmb_trk_loop
       SqRequest: begin
         if (!work_start_q && (work_q.gear != GearCapture) && !work_slip_pending_q &&
             !work_stuff_pending_q) begin
-          work_stuff_q   <= (work_q.timing > RequestLimit) && !stuff_held_q[work_line_q&LineMask];
+          work_stuff_q   <= (work_q.timing > RequestLimit) && !stuff_held[work_line_q&LineMask];
           work_slip_q    <= (work_q.timing < -RequestLimit);
           work_release_q <= (work_q.timing <= RequestLimit);
         end
@@ -705,59 +495,24 @@ module gmb_trk_loop
     restart = restart_now | restart_queued;
   end
 
-  // Only the period start where the request should apply can show it. One
-  // that control dropped shows nothing there, so we give up on it at the next
-  // period start, or the loop would wait for it until a restart.
-  assign request_over = ((start_seq == request_seq_q[start_line&LineMask]) && start_clear) ||
-      (start_seq == request_seq_q[start_line&LineMask] + SeqWidth'(1));
+  assign write_valid = (seq_q == SqWrite) && !abort_q[work_line_q&LineMask] &&
+      !restart_now[work_line_q&LineMask];
 
   // Line state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int line = 0; line < NUM_LINES; line++) begin
         line_q[line] <= '0;
-        period_seq_q[line] <= '0;
-        period_move_q[line] <= '0;
-        request_seq_q[line] <= '0;
       end
       active_q            <= '0;
-      slip_pending_q      <= '0;
-      stuff_pending_q     <= '0;
-      stuff_held_q        <= '0;
       abort_q             <= '0;
-      trk_ctl_slip        <= '0;
-      trk_ctl_stuff       <= '0;
       trk_ctl_vcxo_update <= '0;
       trk_ctl_lock        <= '0;
       trk_ctl_lock_lost   <= '0;
     end else begin
-      trk_ctl_slip        <= '0;
-      trk_ctl_stuff       <= '0;
       trk_ctl_vcxo_update <= '0;
       trk_ctl_lock        <= '0;
       trk_ctl_lock_lost   <= '0;
-
-      // Write-back of an update
-      if ((seq_q == SqWrite) && !abort_q[work_line_q&LineMask] &&
-          !restart_now[work_line_q&LineMask]) begin
-        if (work_release_q) begin
-          stuff_held_q[work_line_q&LineMask] <= 1'b0;
-        end
-      end
-
-      // Period starts end pending requests and feed the slope
-      if (start_valid) begin
-        period_seq_q[start_line&LineMask]  <= start_seq;
-        period_move_q[start_line&LineMask] <= start_move;
-        if ((start_seq == request_seq_q[start_line&LineMask]) && start_refused &&
-            stuff_pending_q[start_line&LineMask]) begin
-          stuff_held_q[start_line&LineMask] <= 1'b1;
-        end
-        if (request_over) begin
-          slip_pending_q[start_line&LineMask]  <= 1'b0;
-          stuff_pending_q[start_line&LineMask] <= 1'b0;
-        end
-      end
 
       // Write back unless the line restarted meanwhile. A queued restart of the
       // same line overrides the fields below, after the write.
@@ -766,31 +521,16 @@ module gmb_trk_loop
       end else begin
         abort_q <= abort_q | restart_now;
       end
-      if ((seq_q == SqWrite) && !abort_q[work_line_q&LineMask] &&
-          !restart_now[work_line_q&LineMask]) begin
+      if (write_valid) begin
         line_q[work_line_q&LineMask] <= work_q;
         trk_ctl_vcxo_update[work_line_q&LineMask] <= 1'b1;
         trk_ctl_lock[work_line_q&LineMask] <= work_lock_q;
         trk_ctl_lock_lost[work_line_q&LineMask] <= work_lock_lost_q;
-        if (work_slip_q || work_stuff_q) begin
-          request_seq_q[work_line_q&LineMask] <= work_seq_q + RequestApplyDistance;
-        end
-        if (work_slip_q) begin
-          slip_pending_q[work_line_q&LineMask] <= 1'b1;
-          trk_ctl_slip[work_line_q&LineMask]   <= 1'b1;
-        end
-        if (work_stuff_q) begin
-          stuff_pending_q[work_line_q&LineMask] <= 1'b1;
-          trk_ctl_stuff[work_line_q&LineMask]   <= 1'b1;
-        end
       end
 
       for (int line = 0; line < NUM_LINES; line++) begin
         active_q[line] <= loop_enable[line];
         if (restart[line]) begin
-          slip_pending_q[line]   <= 1'b0;
-          stuff_pending_q[line]  <= 1'b0;
-          stuff_held_q[line]     <= 1'b0;
           line_q[line].locked    <= 1'b0;
           line_q[line].lock_run  <= '0;
           line_q[line].ref_valid <= '0;
@@ -806,49 +546,62 @@ module gmb_trk_loop
     end
   end
 
-  // Slope of the next record, zero until the loop has a reference. The sum and
-  // the scaling take a register stage each.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int line = 0; line < NUM_LINES; line++) begin
-        slope_ahead_q[line] <= '0;
-        slope_log2n_q[line] <= '0;
-      end
-      slope_zero_q  <= '1;
-      trk_ctl_slope <= '0;
-    end else begin
-      for (int line = 0; line < NUM_LINES; line++) begin
-        slope_ahead_q[line] <= SlopeSumWidth'(line_q[line].timing) +
-            ((period_seq_q[line] != line_q[line].timing_seq) ?
-             SlopeSumWidth'(period_move_q[line]) * SlopeSumWidth'(OneSample) : SlopeSumWidth'(0));
-        slope_log2n_q[line] <= line_q[line].log2n;
-        slope_zero_q[line] <= (line_q[line].gear == GearIdle) || (line_q[line].gear == GearWait);
-        if (slope_zero_q[line]) begin
-          trk_ctl_slope[line] <= '0;
-        end else if (slope_log2n_q[line] > Log2nWidth'(PhaseShiftBase)) begin
-          trk_ctl_slope[line] <= SlopeWidth'((slope_ahead_q[line] + (SlopeSumWidth'(1) <<<
-              (slope_log2n_q[line] - Log2nWidth'(PhaseShiftBase + 1)))) >>>
-              (slope_log2n_q[line] - Log2nWidth'(PhaseShiftBase)));
-        end else begin
-          trk_ctl_slope[line] <= SlopeWidth'(slope_ahead_q[line] <<< (Log2nWidth'(PhaseShiftBase) -
-              slope_log2n_q[line]));
-        end
-      end
-    end
-  end
+  gmb_trk_request #(
+      .NUM_LINES(NUM_LINES)
+  ) u_request (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_valid    (start_valid),
+      .start_line     (start_line),
+      .start_seq      (start_seq),
+      .start_clear    (start_clear),
+      .start_refused  (start_refused),
+      .write_valid    (write_valid),
+      .write_line     (work_line_q),
+      .write_seq      (work_seq_q),
+      .write_slip     (work_slip_q),
+      .write_stuff    (work_stuff_q),
+      .write_release  (work_release_q),
+      .restart        (restart),
+      .slip_pending_q (slip_pending),
+      .stuff_pending_q(stuff_pending),
+      .stuff_held_q   (stuff_held),
+      .trk_ctl_slip   (trk_ctl_slip),
+      .trk_ctl_stuff  (trk_ctl_stuff)
+  );
+
+  gmb_trk_slope #(
+      .NUM_LINES(NUM_LINES)
+  ) u_slope (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_valid    (start_valid),
+      .start_line     (start_line),
+      .start_seq      (start_seq),
+      .start_move     (start_move),
+      .line_running   (line_running),
+      .line_timing    (line_timing),
+      .line_timing_seq(line_timing_seq),
+      .line_log2n     (line_log2n),
+      .trk_ctl_slope  (trk_ctl_slope)
+  );
 
   // Outputs
   always_comb begin
     for (int line = 0; line < NUM_LINES; line++) begin
+      line_running[line] = (line_q[line].gear != GearIdle) && (line_q[line].gear != GearWait);
+      line_timing[line] = line_q[line].timing;
+      line_timing_seq[line] = line_q[line].timing_seq;
+      line_log2n[line] = line_q[line].log2n;
       loop_active[line] = active_q[line];
-      loop_running[line] = (line_q[line].gear != GearIdle) && (line_q[line].gear != GearWait);
-      loop_slip_pending[line] = slip_pending_q[line];
-      loop_stuff_pending[line] = stuff_pending_q[line];
+      loop_running[line] = line_running[line];
+      loop_slip_pending[line] = slip_pending[line];
+      loop_stuff_pending[line] = stuff_pending[line];
       trk_ctl_vcxo_word[line] = line_q[line].word;
       loop_stat[line].gear = line_q[line].gear;
       loop_stat[line].locked = line_q[line].locked;
-      loop_stat[line].slip_pending = slip_pending_q[line];
-      loop_stat[line].stuff_pending = stuff_pending_q[line];
+      loop_stat[line].slip_pending = slip_pending[line];
+      loop_stat[line].stuff_pending = stuff_pending[line];
       loop_stat[line].timing = line_q[line].timing;
       loop_stat[line].freq = line_q[line].freq;
       loop_stat[line].word = line_q[line].word;

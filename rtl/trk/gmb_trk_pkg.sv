@@ -213,6 +213,56 @@ package gmb_trk_pkg;
     bin_t [PilotsMax-1:0] im;
   } trk_bins_t;
 
+  // Loop state of one line, and the working copy that an update steps through
+  typedef struct packed {
+    trk_gear_e                                 gear;
+    timing_t                                   timing;
+    logic signed [FreqWidth-1:0]               freq;
+    logic signed [VcxoWidth-1:0]               word;
+    phase_t [PilotsMax-1:0]                    ref_phase;
+    logic [PilotsMax-1:0]                      ref_valid;
+    logic [PilotsMax-1:0][CaptureSumWidth-1:0] capture_sum;
+    logic [GearLenWidth-1:0]                   count;
+    logic [LockCountWidth-1:0]                 lock_run;
+    logic                                      locked;
+    logic                                      averaged;
+    logic [SymbolsWidth-1:0]                   symbols;
+    logic [Log2nWidth-1:0]                     log2n;
+    logic [SeqWidth-1:0]                       timing_seq;
+    phase_t [PilotsMax-1:0]                    phase;
+    logic [PilotsMax-1:0][ErrorWidth-1:0]      error;
+    trk_bins_t                                 sym_bins;
+  } trk_loop_state_t;
+
+  // Steps of one update
+  typedef enum logic [4:0] {
+    SqIdle,
+    SqPhase,
+    SqPhaseWait,
+    SqPredict,
+    SqPhaseOfTiming,
+    SqPhaseOfTimingWait,
+    SqReference,
+    SqResidual,
+    SqError,
+    SqErrorWait,
+    SqMix,
+    SqMixWait,
+    SqTiming,
+    SqClip,
+    SqIntegrate,
+    SqIntegrateWait,
+    SqProportional,
+    SqProportionalWait,
+    SqWord,
+    SqGear,
+    SqLock,
+    SqAverage,
+    SqAverageApply,
+    SqRequest,
+    SqWrite
+  } trk_step_e;
+
   // atan(2^-i) in 2^-48 turn
   function automatic logic [AngleWidth-1:0] rot_angle(input logic [5:0] step);
     case (step)
