@@ -16,18 +16,35 @@ module gmb_trk_gear
     input logic            [Log2nWidth-1:0] log2n,
     input phase_t          [ PilotsMax-1:0] residual,
 
-    output trk_loop_state_t gear_state,
-    output logic            capture_done,
-    output trk_loop_state_t lock_state,
-    output logic            lock,
-    output logic            lock_lost
+    output trk_gear_state_t                      gear_state,
+    output logic                                 capture_done,
+    output trk_gear_e                            lock_gear,
+    output logic            [LockCountWidth-1:0] lock_run,
+    output logic                                 lock_locked,
+    output logic                                 lock,
+    output logic                                 lock_lost
 );
 
   typedef logic signed [CaptureSumWidth-1:0] capture_sum_t;
 
-  // Gains belong to the integrator and word steps
-  logic unused_gains;
-  assign unused_gains = ^{cfg.mix, cfg.ka, cfg.kp_wide, cfg.ki_wide, cfg.kp_narrow, cfg.ki_narrow};
+  // Gains and the phase side of the state belong to other steps
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    cfg.mix,
+    cfg.ka,
+    cfg.kp_wide,
+    cfg.ki_wide,
+    cfg.kp_narrow,
+    cfg.ki_narrow,
+    state.freq,
+    state.word,
+    state.ref_phase,
+    state.ref_valid[PilotsMax-1:1],
+    state.timing_seq,
+    state.phase,
+    state.error,
+    state.sym_bins
+  };
 
   function automatic logic [31:0] magnitude(input timing_t value);
     return value[TimingWidth-1] ? 32'(-value) : 32'(value);
@@ -35,7 +52,14 @@ module gmb_trk_gear
 
   // Gear count, capture sums and gear changes
   always_comb begin
-    gear_state = state;
+    gear_state.gear = state.gear;
+    gear_state.timing = state.timing;
+    gear_state.capture_sum = state.capture_sum;
+    gear_state.count = state.count;
+    gear_state.lock_run = state.lock_run;
+    gear_state.locked = state.locked;
+    gear_state.averaged = state.averaged;
+    gear_state.log2n = state.log2n;
     capture_done = 1'b0;
     gear_state.symbols = (state.symbols == '1) ? state.symbols : state.symbols + 1'b1;
 
@@ -93,35 +117,37 @@ module gmb_trk_gear
 
   // Lock and loss of lock, in the narrow gear only
   always_comb begin
-    lock_state = state;
+    lock_gear = state.gear;
+    lock_run = state.lock_run;
+    lock_locked = state.locked;
     lock = 1'b0;
     lock_lost = 1'b0;
     if (state.gear == GearNarrow) begin
       if (!state.locked) begin
         if (magnitude(state.timing) <= 32'(cfg.lock_thresh)) begin
-          lock_state.lock_run = state.lock_run + 1'b1;
+          lock_run = state.lock_run + 1'b1;
           if (state.lock_run + 1'b1 >= cfg.lock_count) begin
-            lock_state.lock_run = '0;
-            lock_state.locked = 1'b1;
+            lock_run = '0;
+            lock_locked = 1'b1;
             lock = 1'b1;
           end
         end else begin
-          lock_state.lock_run = '0;
+          lock_run = '0;
         end
       end else if (magnitude(state.timing) > 32'(cfg.loss_thresh)) begin
-        lock_state.lock_run = state.lock_run + 1'b1;
+        lock_run = state.lock_run + 1'b1;
         if (state.lock_run + 1'b1 >= cfg.loss_count) begin
-          lock_state.lock_run = '0;
-          lock_state.locked = 1'b0;
+          lock_run = '0;
+          lock_locked = 1'b0;
           lock_lost = 1'b1;
           if (state.ref_valid[0] && (cfg.acq_len != '0)) begin
-            lock_state.gear = GearAcquire;
+            lock_gear = GearAcquire;
           end else if (cfg.wide_len != '0) begin
-            lock_state.gear = GearWide;
+            lock_gear = GearWide;
           end
         end
       end else begin
-        lock_state.lock_run = '0;
+        lock_run = '0;
       end
     end
   end

@@ -116,9 +116,11 @@ module gmb_trk_loop
   timing_t                                               work_request_offset;
   logic                                                  work_capture_done_q;
   phase_t          [      PilotsMax-1:0]                 work_average_q;
-  trk_loop_state_t                                       gear_state;
+  trk_gear_state_t                                       gear_state;
   logic                                                  gear_capture_done;
-  trk_loop_state_t                                       lock_state;
+  trk_gear_e                                             lock_gear;
+  logic            [ LockCountWidth-1:0]                 lock_run;
+  logic                                                  lock_locked;
   logic                                                  gear_lock;
   logic                                                  gear_lock_lost;
 
@@ -294,7 +296,9 @@ module gmb_trk_loop
       .residual    (work_residual_q),
       .gear_state  (gear_state),
       .capture_done(gear_capture_done),
-      .lock_state  (lock_state),
+      .lock_gear   (lock_gear),
+      .lock_run    (lock_run),
+      .lock_locked (lock_locked),
       .lock        (gear_lock),
       .lock_lost   (gear_lock_lost)
   );
@@ -430,13 +434,23 @@ module gmb_trk_loop
 
       // Gears, then lock on the gear that the gear step left
       SqGear: begin
-        work_q <= gear_state;
+        work_q.symbols <= gear_state.symbols;
+        work_q.timing <= gear_state.timing;
+        work_q.count <= gear_state.count;
+        work_q.lock_run <= gear_state.lock_run;
+        work_q.locked <= gear_state.locked;
+        work_q.averaged <= gear_state.averaged;
+        work_q.capture_sum <= gear_state.capture_sum;
+        work_q.log2n <= gear_state.log2n;
+        work_q.gear <= gear_state.gear;
         if (gear_capture_done) begin
           work_capture_done_q <= 1'b1;
         end
       end
       SqLock: begin
-        work_q <= lock_state;
+        work_q.lock_run <= lock_run;
+        work_q.locked <= lock_locked;
+        work_q.gear <= lock_gear;
         if (gear_lock) begin
           work_lock_q <= 1'b1;
         end

@@ -234,6 +234,19 @@ package gmb_trk_pkg;
     trk_bins_t                                 sym_bins;
   } trk_loop_state_t;
 
+  // Fields of the loop state that the gear step writes
+  typedef struct packed {
+    trk_gear_e                                 gear;
+    timing_t                                   timing;
+    logic [PilotsMax-1:0][CaptureSumWidth-1:0] capture_sum;
+    logic [GearLenWidth-1:0]                   count;
+    logic [LockCountWidth-1:0]                 lock_run;
+    logic                                      locked;
+    logic                                      averaged;
+    logic [SymbolsWidth-1:0]                   symbols;
+    logic [Log2nWidth-1:0]                     log2n;
+  } trk_gear_state_t;
+
   // Steps of one update
   typedef enum logic [4:0] {
     SqIdle,
