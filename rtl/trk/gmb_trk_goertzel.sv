@@ -51,6 +51,7 @@ module gmb_trk_goertzel
   localparam int unsigned StateDigit = 17;
   localparam int unsigned CoefDigit = 13;
   localparam int unsigned Parts = 9;
+  localparam int unsigned DigitsMax = 3;
   localparam int unsigned Terms = Parts + 2;
 
   typedef logic [LineIndexWidth-1:0] line_index_t;
@@ -94,10 +95,13 @@ module gmb_trk_goertzel
   state_t                              state_s1_q        [NUM_LINES] [PilotsMax];
   state_t                              state_s2_q        [NUM_LINES] [PilotsMax];
 
-  // Stage 1: operands
+  // Stage 1: operands. Each column of partial products has its own copy of the
+  // state and each row its own copy of the coefficient, because one copy would
+  // drive all nine products and miss the clock on fanout alone. The attribute
+  // keeps synthesis from joining the copies again.
   op_tag_t                             mul_tag_s1;
-  state_t                              mul_state_s1;
-  coef_t                               mul_coef_s1;
+  (* keep *)state_t                              mul_state_s1      [DigitsMax];
+  (* keep *)coef_t                               mul_coef_s1       [DigitsMax];
   state_t                              mul_add_s1;
   state_t                              mul_sub_s1;
 
@@ -299,10 +303,12 @@ module gmb_trk_goertzel
 
   always_ff @(posedge clk) begin
     if (issue_fire) begin
-      mul_state_s1 <= issue_s1;
-      mul_coef_s1 <= (issue_tag.op == GzOpBinImag) ?
-          coef_sin[issue_tag.line&LineMask][issue_tag.pilot] :
-          coef_cos[issue_tag.line&LineMask][issue_tag.pilot];
+      for (int copy = 0; copy < DigitsMax; copy++) begin
+        mul_state_s1[copy] <= issue_s1;
+        mul_coef_s1[copy] <= (issue_tag.op == GzOpBinImag) ?
+            coef_sin[issue_tag.line&LineMask][issue_tag.pilot] :
+            coef_cos[issue_tag.line&LineMask][issue_tag.pilot];
+      end
       mul_add_s1 <= (issue_tag.op == GzOpStep) ? state_t'($signed(issue_value)) : '0;
       mul_sub_s1 <= (issue_tag.op == GzOpBinImag) ? '0 : issue_s2;
     end
@@ -319,13 +325,13 @@ module gmb_trk_goertzel
 
   always_ff @(posedge clk) begin
     if (mul_tag_s1.valid) begin
-      for (int i = 0; i < 3; i++) begin
-        for (int j = 0; j < 3; j++) begin
+      for (int i = 0; i < DigitsMax; i++) begin
+        for (int j = 0; j < DigitsMax; j++) begin
           if (i < 2 && j < 2) begin
-            sum_part_s2[3*i+j] <= part_t'(mul_state_s1[i*StateDigit+:StateDigit] *
-                                          mul_coef_s1[j*CoefDigit+:CoefDigit]);
+            sum_part_s2[3*i+j] <= part_t'(mul_state_s1[j][i*StateDigit+:StateDigit] *
+                                          mul_coef_s1[i][j*CoefDigit+:CoefDigit]);
           end else begin
-            sum_part_s2[3*i+j] <= state_digit(mul_state_s1, i) * coef_digit(mul_coef_s1, j);
+            sum_part_s2[3*i+j] <= state_digit(mul_state_s1[j], i) * coef_digit(mul_coef_s1[i], j);
           end
         end
       end

@@ -30,6 +30,8 @@ module gmb_trk_mul #(
   localparam int unsigned Parts = 6;
   localparam int unsigned PartIndexWidth = 3;
   localparam int unsigned ColumnWidth = 2;
+  localparam int unsigned OperandCopies = 2;
+  localparam int unsigned SplitWidth = Digit / 2;
 
   typedef logic signed [OperandWidth-1:0] operand_t;
   typedef logic signed [PartWidth-1:0] part_t;
@@ -45,10 +47,15 @@ module gmb_trk_mul #(
   operand_t issue_b;
   logic [ColumnWidth-1:0] issue_column;
 
+  // Each copy of the A digit feeds half of the partial products, because one
+  // flop driving the whole multiplier missed the clock on its fanout. The
+  // attribute keeps synthesis from joining the copies again.
   logic operand_valid_q;
   logic operand_last_q;
-  operand_t operand_a_q;
+  (* keep *) operand_t operand_a_q[OperandCopies];
   operand_t operand_b_q;
+  part_t part_low;
+  part_t part_high;
   logic [ColumnWidth-1:0] operand_column_q;
   logic operand_new_column_q;
   logic part_new_column_q;
@@ -160,20 +167,26 @@ module gmb_trk_mul #(
 
   always_ff @(posedge clk) begin
     if (issue_busy_q) begin
-      operand_a_q <= issue_a;
+      for (int copy = 0; copy < OperandCopies; copy++) begin
+        operand_a_q[copy] <= issue_a;
+      end
       operand_b_q <= issue_b;
       operand_column_q <= issue_column;
       operand_new_column_q <= (issue_part_q == 3'd1) || (issue_part_q == 3'd3) ||
           (issue_part_q == 3'd5);
     end
     if (operand_valid_q) begin
-      part_q <= operand_a_q * operand_b_q;
+      part_q <= part_low + (part_high <<< SplitWidth);
       part_column_q <= operand_column_q;
       part_new_column_q <= operand_new_column_q;
       part_round_q      <= (round_column_q == operand_column_q) &&
           (operand_new_column_q || (operand_column_q == '0));
     end
   end
+
+  // Product in two halves of the B digit
+  assign part_low  = part_t'(operand_a_q[0] * $signed({1'b0, operand_b_q[SplitWidth-1:0]}));
+  assign part_high = part_t'(operand_a_q[1] * $signed(operand_b_q[OperandWidth-1:SplitWidth]));
 
   // Rounding constant 2^(shift-1) joins its own column
   always_comb begin

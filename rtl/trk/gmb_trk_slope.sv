@@ -1,9 +1,9 @@
 // Rotor slope of the pilot loop, per line
 //
 // The slope is the loop timing, plus the move of a period start newer than the
-// update that set it, scaled from samples to 2^-32 turn per tone. The sum and
-// the scaling take a register stage each, and the slope is zero until the loop
-// has a reference.
+// update that set it, scaled from samples to 2^-32 turn per tone. The sum with
+// its rounding constant and the shift take a register stage each, and the
+// slope is zero until the loop has a reference.
 
 module gmb_trk_slope
   import gmb_pkg::*;
@@ -37,6 +37,17 @@ module gmb_trk_slope
   logic signed [SlopeSumWidth-1:0] slope_ahead_q[NUM_LINES];
   logic        [   Log2nWidth-1:0] slope_log2n_q[NUM_LINES];
   logic        [    NUM_LINES-1:0] slope_zero_q;
+  logic signed [SlopeSumWidth-1:0] slope_round  [NUM_LINES];
+
+  // Rounding constant of the right shift, none for a left shift
+  always_comb begin
+    for (int line = 0; line < NUM_LINES; line++) begin
+      slope_round[line] = '0;
+      if (line_log2n[line] > Log2nWidth'(PhaseShiftBase)) begin
+        slope_round[line] = SlopeSumWidth'(1) <<< (line_log2n[line] - Log2nWidth'(PhaseShiftBase + 1));
+      end
+    end
+  end
 
   // Latest period start of each line
   always_ff @(posedge clk or negedge rst_n) begin
@@ -63,14 +74,14 @@ module gmb_trk_slope
       for (int line = 0; line < NUM_LINES; line++) begin
         slope_ahead_q[line] <= SlopeSumWidth'(line_timing[line]) +
             ((period_seq_q[line] != line_timing_seq[line]) ?
-             SlopeSumWidth'(period_move_q[line]) * SlopeSumWidth'(OneSample) : SlopeSumWidth'(0));
+             SlopeSumWidth'(period_move_q[line]) * SlopeSumWidth'(OneSample) : SlopeSumWidth'(0)) +
+            slope_round[line];
         slope_log2n_q[line] <= line_log2n[line];
         slope_zero_q[line] <= !line_running[line];
         if (slope_zero_q[line]) begin
           trk_ctl_slope[line] <= '0;
         end else if (slope_log2n_q[line] > Log2nWidth'(PhaseShiftBase)) begin
-          trk_ctl_slope[line] <= SlopeWidth'((slope_ahead_q[line] + (SlopeSumWidth'(1) <<<
-              (slope_log2n_q[line] - Log2nWidth'(PhaseShiftBase + 1)))) >>>
+          trk_ctl_slope[line] <= SlopeWidth'(slope_ahead_q[line] >>>
               (slope_log2n_q[line] - Log2nWidth'(PhaseShiftBase)));
         end else begin
           trk_ctl_slope[line] <= SlopeWidth'(slope_ahead_q[line] <<< (Log2nWidth'(PhaseShiftBase) -
