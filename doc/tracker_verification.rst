@@ -240,46 +240,12 @@ Where the specification leaves a choice, the model takes the reading below.
 * A restart or a stop abandons a symbol in progress. A symbol whose last kept
   sample came before the restart is still updated in the gear it was measured
   in, and the restart follows it.
-* The capture sum wraps at 36 bits as specified. The package sizes it at
-  37 bits (``CaptureSumWidth``), which gives a different result only when
-  the mean residual of a 32-symbol capture exceeds a quarter turn.
 * ``VCXO_START`` is a signed word. A bin of zero means both parts are zero.
 
 Results against the RTL
 -----------------------
 
 Every coefficient, reciprocal, register access, bin, phase, VCXO word, request
-and slope matches bit for bit, except in the cases below. ``make unit-trk``
-fails in the simulator with 150 of 11,189 checks, all from the first two rows,
-and in Verilator with 229 of 10,541, which adds the third.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Stimulus
-     - Expected (model)
-     - Seen (RTL)
-   * - Lock one symbol late
-     - ``cpe_plus_100ppm``: reset gears, the last wide symbol (SYMBOLS = 57)
-       and the next seven symbols within ``LOCK_THRESH``
-     - ``trk_ctl_lock`` on the update with SYMBOLS = 64, STATUS = 0xCD
-     - no pulse and STATUS = 0xC5 there, the pulse comes one symbol later.
-       The same happens in every case that locks.
-   * - ``ev_frame`` after a pending update
-     - ``events``: symbol 49 measured in acquisition, ``ev_frame`` at the
-       period start of symbol 50, which comes before symbol 49's update
-     - symbol 49 updates in acquisition (WORD = -9,204, TIMING = 0x135F,
-       ERROR0 = 0x5EAD), then the loop waits (STATUS.GEAR = 1), symbol 51 is
-       the start symbol
-     - symbol 49 is taken as the start symbol (WORD = -11,328 unchanged,
-       TIMING = 0, ERROR0 = 0, STATUS.GEAR = 2), and symbol 51 is updated as
-       an acquisition symbol
-   * - Line card in Verilator
-     - ``line_card``: four lines whose symbols end within four cycles of each
-       other
-     - every line updates on every symbol, as the simulator shows
-     - in Verilator lines 0 to 2 never update (0 of 12 symbols) and line 3
-       matches. An all-zero start state gives the same result. The cause is not
-       known yet, a construct that the two simulators read differently in the
-       RTL or the testbench.
+and slope matches bit for bit. ``make unit-trk`` passes all 11,189 checks in
+the simulator and in Verilator. Its lock figures for ``cpe_plus_100ppm`` and
+``cpe_minus_100ppm`` are quoted in `Lock figures`_.
