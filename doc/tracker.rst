@@ -413,7 +413,7 @@ pending, we set the line's stuff hold. A held line asks for no stuff, and the
 hold is cleared by the first update that may request (step 11) and finds T
 back within 2^19 + 2^16, or by a restart or the loop going idle. Slips are not
 held. A refusal means the framer has no extension samples left to take, and
-the next stuff would be refused too. Asking again every other symbol used to
+the next stuff would be refused too. Asking again every other symbol would
 swing the VCXO word, because step 7 counts a pending request as done. With
 CE = 0 and no offset every stuff is refused, so the VCXO alone brings T back.
 
