@@ -32,6 +32,7 @@ module gmb_trk_mul #(
   localparam int unsigned ColumnWidth = 2;
   localparam int unsigned OperandCopies = 2;
   localparam int unsigned SplitWidth = Digit / 2;
+  localparam int unsigned AccHalf = AccWidth / 2;
 
   typedef logic signed [OperandWidth-1:0] operand_t;
   typedef logic signed [PartWidth-1:0] part_t;
@@ -58,7 +59,7 @@ module gmb_trk_mul #(
   part_t part_high;
   logic [ColumnWidth-1:0] operand_column_q;
   logic operand_new_column_q;
-  logic part_new_column_q;
+  (* keep *) logic part_new_column_q[OperandCopies];
   logic part_round_q;
 
   logic part_valid_q;
@@ -73,6 +74,8 @@ module gmb_trk_mul #(
   acc_t round_add;
 
   acc_t acc_q;
+  acc_t acc_shifted;
+  acc_t acc_base;
   logic [ColumnWidth-1:0] acc_column_q;
   logic [LowWidth-1:0] acc_low_q;
   logic acc_done_q;
@@ -178,7 +181,9 @@ module gmb_trk_mul #(
     if (operand_valid_q) begin
       part_q <= part_low + (part_high <<< SplitWidth);
       part_column_q <= operand_column_q;
-      part_new_column_q <= operand_new_column_q;
+      for (int copy = 0; copy < OperandCopies; copy++) begin
+        part_new_column_q[copy] <= operand_new_column_q;
+      end
       part_round_q      <= (round_column_q == operand_column_q) &&
           (operand_new_column_q || (operand_column_q == '0));
     end
@@ -211,7 +216,7 @@ module gmb_trk_mul #(
   // Kept signed so that the column shift stays arithmetic
   assign round_add = part_round_q ? acc_t'({1'b0, round_bit_q}) : acc_t'(0);
 
-  // Accumulate; a new column first retires the low digit
+  // Accumulate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_done_q <= 1'b0;
@@ -220,18 +225,24 @@ module gmb_trk_mul #(
     end
   end
 
+  // A new column first retires the low digit. Each copy of the column flag
+  // selects half of the accumulator, for the same fanout reason as above.
+  assign acc_shifted = acc_q >>> Digit;
+  assign acc_base[AccHalf-1:0] = part_new_column_q[0] ? acc_shifted[AccHalf-1:0] :
+      acc_q[AccHalf-1:0];
+  assign acc_base[AccWidth-1:AccHalf] = part_new_column_q[1] ?
+      acc_shifted[AccWidth-1:AccHalf] : acc_q[AccWidth-1:AccHalf];
+
   always_ff @(posedge clk) begin
     if (start) begin
       acc_q        <= '0;
       acc_column_q <= '0;
       acc_low_q    <= '0;
     end else if (part_valid_q) begin
-      if (part_new_column_q) begin
+      if (part_new_column_q[0]) begin
         acc_low_q[acc_column_q*Digit+:Digit] <= acc_q[Digit-1:0];
-        acc_q <= (acc_q >>> Digit) + acc_t'(part_q) + round_add;
-      end else begin
-        acc_q <= acc_q + acc_t'(part_q) + round_add;
       end
+      acc_q <= acc_base + acc_t'(part_q) + round_add;
       acc_column_q <= part_column_q;
     end
   end
