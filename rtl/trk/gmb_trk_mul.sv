@@ -74,8 +74,8 @@ module gmb_trk_mul #(
   acc_t round_add;
 
   acc_t acc_q;
-  acc_t acc_shifted;
-  acc_t acc_base;
+  acc_t acc_same;
+  acc_t acc_next;
   logic [ColumnWidth-1:0] acc_column_q;
   logic [LowWidth-1:0] acc_low_q;
   logic acc_done_q;
@@ -225,13 +225,11 @@ module gmb_trk_mul #(
     end
   end
 
-  // A new column first retires the low digit. Each copy of the column flag
-  // selects half of the accumulator, for the same fanout reason as above.
-  assign acc_shifted = acc_q >>> Digit;
-  assign acc_base[AccHalf-1:0] = part_new_column_q[0] ? acc_shifted[AccHalf-1:0] :
-      acc_q[AccHalf-1:0];
-  assign acc_base[AccWidth-1:AccHalf] = part_new_column_q[1] ?
-      acc_shifted[AccWidth-1:AccHalf] : acc_q[AccWidth-1:AccHalf];
+  // A new column first retires the low digit. Both sums are formed and the
+  // column flag picks one at the end, so that the flag's fanout overlaps the
+  // carry chain. Each copy of the flag picks half of the result.
+  assign acc_same = acc_q + acc_t'(part_q) + round_add;
+  assign acc_next = (acc_q >>> Digit) + acc_t'(part_q) + round_add;
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -242,7 +240,9 @@ module gmb_trk_mul #(
       if (part_new_column_q[0]) begin
         acc_low_q[acc_column_q*Digit+:Digit] <= acc_q[Digit-1:0];
       end
-      acc_q <= acc_base + acc_t'(part_q) + round_add;
+      acc_q[AccHalf-1:0] <= part_new_column_q[0] ? acc_next[AccHalf-1:0] : acc_same[AccHalf-1:0];
+      acc_q[AccWidth-1:AccHalf] <= part_new_column_q[1] ? acc_next[AccWidth-1:AccHalf] :
+          acc_same[AccWidth-1:AccHalf];
       acc_column_q <= part_column_q;
     end
   end
