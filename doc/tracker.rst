@@ -304,7 +304,9 @@ is ordered in the same way. A pilot write and a change of ``track`` or
 in work is dropped. After a pilot write, a symbol that ended shortly before it
 (within four updates of about 250 cycles) can then be taken as the start
 symbol. This is one more reason to write the pilot registers with ``TRACK``
-clear.
+clear. The gains, gear lengths, ``MIX``, ``CAPTURE`` and the lock rules are
+read once per update, when the sequencer takes the symbol's record, so a write
+to them applies from the next update on.
 
 Per-symbol update
 ~~~~~~~~~~~~~~~~~

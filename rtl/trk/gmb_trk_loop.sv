@@ -96,7 +96,7 @@ module gmb_trk_loop
   logic            [     Log2nWidth-1:0]                 work_log2n_q;
   logic                                                  work_slip_pending_q;
   logic                                                  work_stuff_pending_q;
-  trk_loop_gain_t                                        work_cfg;
+  trk_loop_gain_t                                        work_cfg_q;
   logic            [PilotIndexWidth-1:0]                 work_pilot_index;
   trk_loop_state_t                                       work_q;
   logic            [      PilotsMax-1:0]                 work_take_q;
@@ -115,7 +115,9 @@ module gmb_trk_loop
   logic                                                  work_lock_lost_q;
   timing_t                                               work_request_offset;
   logic                                                  work_capture_done_q;
+  capture_sum_t    [      PilotsMax-1:0]                 work_average_sum_q;
   phase_t          [      PilotsMax-1:0]                 work_average_q;
+  phase_t          [      PilotsMax-1:0]                 work_ref_sum_q;
   trk_gear_state_t                                       gear_state;
   logic                                                  gear_capture_done;
   trk_gear_e                                             lock_gear;
@@ -179,7 +181,6 @@ module gmb_trk_loop
     return word_t'(value);
   endfunction
 
-  assign work_cfg = loop_cfg[work_line_q&LineMask].gain;
   assign work_pilot_index = loop_cfg[work_line_q&LineMask].pilot[work_pilot_q].index;
 
   gmb_trk_phase u_phase (
@@ -228,26 +229,26 @@ module gmb_trk_loop
       end
       SqMix: begin
         mul_start = (work_q.gear == GearWide || work_q.gear == GearNarrow) && (&work_take_q);
-        mul_a = MulAWidth'(work_cfg.mix);
+        mul_a = MulAWidth'(work_cfg_q.mix);
         mul_b = MulBWidth'(signed'(work_q.error[0])) - MulBWidth'(signed'(work_q.error[1]));
         mul_shift = MulShiftWidth'(MixShift);
       end
       SqIntegrate: begin
         if (work_q.gear == GearAcquire) begin
           mul_start = 1'b1;
-          mul_a = MulAWidth'(work_cfg.ka);
+          mul_a = MulAWidth'(work_cfg_q.ka);
           mul_b = MulBWidth'(work_error_q);
           mul_shift = MulShiftWidth'(AcqShift);
         end else if (work_q.gear == GearWide || work_q.gear == GearNarrow) begin
           mul_start = 1'b1;
-          mul_a = MulAWidth'((work_q.gear == GearWide) ? work_cfg.ki_wide : work_cfg.ki_narrow);
+          mul_a = MulAWidth'((work_q.gear == GearWide) ? work_cfg_q.ki_wide : work_cfg_q.ki_narrow);
           mul_b = MulBWidth'(work_clip_q);
           mul_shift = MulShiftWidth'(IntShift);
         end
       end
       SqProportional: begin
         mul_start = (work_q.gear == GearWide || work_q.gear == GearNarrow);
-        mul_a = MulAWidth'((work_q.gear == GearWide) ? work_cfg.kp_wide : work_cfg.kp_narrow);
+        mul_a = MulAWidth'((work_q.gear == GearWide) ? work_cfg_q.kp_wide : work_cfg_q.kp_narrow);
         mul_b = MulBWidth'(work_clip_q);
         mul_shift = MulShiftWidth'(PropShift);
       end
@@ -289,7 +290,7 @@ module gmb_trk_loop
 
   gmb_trk_gear u_gear (
       .state       (work_q),
-      .cfg         (work_cfg),
+      .cfg         (work_cfg_q),
       .take        (work_take_q),
       .start       (work_start_q),
       .log2n       (work_log2n_q),
@@ -308,6 +309,7 @@ module gmb_trk_loop
     unique case (seq_q)
       SqIdle: begin
         if (record_take) begin
+          work_cfg_q <= loop_cfg[LineIndexWidth'(end_record.line)&LineMask].gain;
           work_move_q <= end_record.move;
           work_recapture_q <= end_record.recapture;
           work_seq_q <= end_record.seq;
@@ -459,19 +461,31 @@ module gmb_trk_loop
         end
       end
 
-      // Capture average: rounded mean residual onto the reference
+      // Capture average: rounded mean residual onto the reference. Rounding,
+      // shift, sum and write-back take a step each, so that none of them
+      // shares a cycle with the line select or with the reference step's
+      // subtract.
       SqAverage: begin
         for (int pilot = 0; pilot < PilotsMax; pilot++) begin
-          work_average_q[pilot] <= phase_t'((capture_sum_t'(work_q.capture_sum[pilot]) +
-                                             (capture_sum_t'(1 << work_cfg.capture_log2) >>> 1)) >>>
-                                            work_cfg.capture_log2);
+          work_average_sum_q[pilot] <= capture_sum_t'(work_q.capture_sum[pilot]) +
+              (capture_sum_t'(1 << work_cfg_q.capture_log2) >>> 1);
+        end
+      end
+      SqAverageShift: begin
+        for (int pilot = 0; pilot < PilotsMax; pilot++) begin
+          work_average_q[pilot] <= phase_t'(work_average_sum_q[pilot] >>> work_cfg_q.capture_log2);
         end
       end
       SqAverageApply: begin
+        for (int pilot = 0; pilot < PilotsMax; pilot++) begin
+          work_ref_sum_q[pilot] <= work_q.ref_phase[pilot] + work_average_q[pilot];
+        end
+      end
+      SqAverageWrite: begin
         if (work_capture_done_q) begin
           for (int pilot = 0; pilot < PilotsMax; pilot++) begin
             if (work_take_q[pilot]) begin
-              work_q.ref_phase[pilot] <= work_q.ref_phase[pilot] + work_average_q[pilot];
+              work_q.ref_phase[pilot] <= work_ref_sum_q[pilot];
             end
           end
           work_q.capture_sum <= '0;

@@ -271,7 +271,9 @@ package gmb_trk_pkg;
     SqGear,
     SqLock,
     SqAverage,
+    SqAverageShift,
     SqAverageApply,
+    SqAverageWrite,
     SqRequest,
     SqWrite
   } trk_step_e;

@@ -136,8 +136,10 @@ module gmb_trk_step
         SqWord: seq_q <= SqGear;
         SqGear: seq_q <= SqLock;
         SqLock: seq_q <= SqAverage;
-        SqAverage: seq_q <= SqAverageApply;
-        SqAverageApply: seq_q <= SqRequest;
+        SqAverage: seq_q <= SqAverageShift;
+        SqAverageShift: seq_q <= SqAverageApply;
+        SqAverageApply: seq_q <= SqAverageWrite;
+        SqAverageWrite: seq_q <= SqRequest;
         SqRequest: seq_q <= SqWrite;
         default: seq_q <= SqIdle;
       endcase
