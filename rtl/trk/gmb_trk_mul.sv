@@ -30,6 +30,9 @@ module gmb_trk_mul #(
   localparam int unsigned Parts = 6;
   localparam int unsigned PartIndexWidth = 3;
   localparam int unsigned ColumnWidth = 2;
+  localparam int unsigned OperandCopies = 2;
+  localparam int unsigned SplitWidth = Digit / 2;
+  localparam int unsigned AccHalf = AccWidth / 2;
 
   typedef logic signed [OperandWidth-1:0] operand_t;
   typedef logic signed [PartWidth-1:0] part_t;
@@ -45,13 +48,18 @@ module gmb_trk_mul #(
   operand_t issue_b;
   logic [ColumnWidth-1:0] issue_column;
 
+  // Each copy of the A digit feeds half of the partial products, because one
+  // flop driving the whole multiplier missed the clock on its fanout. The
+  // attribute keeps synthesis from joining the copies again.
   logic operand_valid_q;
   logic operand_last_q;
-  operand_t operand_a_q;
+  (* keep *) operand_t operand_a_q[OperandCopies];
   operand_t operand_b_q;
+  part_t part_low;
+  part_t part_high;
   logic [ColumnWidth-1:0] operand_column_q;
   logic operand_new_column_q;
-  logic part_new_column_q;
+  (* keep *) logic part_new_column_q[OperandCopies];
   logic part_round_q;
 
   logic part_valid_q;
@@ -66,6 +74,8 @@ module gmb_trk_mul #(
   acc_t round_add;
 
   acc_t acc_q;
+  acc_t acc_same;
+  acc_t acc_next;
   logic [ColumnWidth-1:0] acc_column_q;
   logic [LowWidth-1:0] acc_low_q;
   logic acc_done_q;
@@ -160,20 +170,28 @@ module gmb_trk_mul #(
 
   always_ff @(posedge clk) begin
     if (issue_busy_q) begin
-      operand_a_q <= issue_a;
+      for (int copy = 0; copy < OperandCopies; copy++) begin
+        operand_a_q[copy] <= issue_a;
+      end
       operand_b_q <= issue_b;
       operand_column_q <= issue_column;
       operand_new_column_q <= (issue_part_q == 3'd1) || (issue_part_q == 3'd3) ||
           (issue_part_q == 3'd5);
     end
     if (operand_valid_q) begin
-      part_q <= operand_a_q * operand_b_q;
+      part_q <= part_low + (part_high <<< SplitWidth);
       part_column_q <= operand_column_q;
-      part_new_column_q <= operand_new_column_q;
+      for (int copy = 0; copy < OperandCopies; copy++) begin
+        part_new_column_q[copy] <= operand_new_column_q;
+      end
       part_round_q      <= (round_column_q == operand_column_q) &&
           (operand_new_column_q || (operand_column_q == '0));
     end
   end
+
+  // Product in two halves of the B digit
+  assign part_low  = part_t'(operand_a_q[0] * $signed({1'b0, operand_b_q[SplitWidth-1:0]}));
+  assign part_high = part_t'(operand_a_q[1] * $signed(operand_b_q[OperandWidth-1:SplitWidth]));
 
   // Rounding constant 2^(shift-1) joins its own column
   always_comb begin
@@ -198,7 +216,7 @@ module gmb_trk_mul #(
   // Kept signed so that the column shift stays arithmetic
   assign round_add = part_round_q ? acc_t'({1'b0, round_bit_q}) : acc_t'(0);
 
-  // Accumulate; a new column first retires the low digit
+  // Accumulate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_done_q <= 1'b0;
@@ -207,18 +225,24 @@ module gmb_trk_mul #(
     end
   end
 
+  // A new column first retires the low digit. Both sums are formed and the
+  // column flag picks one at the end, so that the flag's fanout overlaps the
+  // carry chain. Each copy of the flag picks half of the result.
+  assign acc_same = acc_q + acc_t'(part_q) + round_add;
+  assign acc_next = (acc_q >>> Digit) + acc_t'(part_q) + round_add;
+
   always_ff @(posedge clk) begin
     if (start) begin
       acc_q        <= '0;
       acc_column_q <= '0;
       acc_low_q    <= '0;
     end else if (part_valid_q) begin
-      if (part_new_column_q) begin
+      if (part_new_column_q[0]) begin
         acc_low_q[acc_column_q*Digit+:Digit] <= acc_q[Digit-1:0];
-        acc_q <= (acc_q >>> Digit) + acc_t'(part_q) + round_add;
-      end else begin
-        acc_q <= acc_q + acc_t'(part_q) + round_add;
       end
+      acc_q[AccHalf-1:0] <= part_new_column_q[0] ? acc_next[AccHalf-1:0] : acc_same[AccHalf-1:0];
+      acc_q[AccWidth-1:AccHalf] <= part_new_column_q[1] ? acc_next[AccWidth-1:AccHalf] :
+          acc_same[AccWidth-1:AccHalf];
       acc_column_q <= part_column_q;
     end
   end
