@@ -1,11 +1,20 @@
 #!/usr/bin/env bash
 # Draw one-line RTL faults for a unit and append them to the mutant table
-# Usage: draw.sh UNIT COUNT SEED
+# Usage: draw.sh [--class control|data] UNIT COUNT SEED
 # MUTANT_ROOT and MUTANT_TABLE point the script at another tree or table.
 set -euo pipefail
 
+fault_class=
+if [[ ${1:-} == --class ]]; then
+  fault_class=${2:-}
+  shift 2 || true
+  if [[ $fault_class != control && $fault_class != data ]]; then
+    echo "draw.sh: --class takes control or data" >&2
+    exit 2
+  fi
+fi
 if [[ $# -ne 3 ]]; then
-  echo "usage: $0 UNIT COUNT SEED" >&2
+  echo "usage: $0 [--class control|data] UNIT COUNT SEED" >&2
   exit 2
 fi
 unit=$1
@@ -26,8 +35,8 @@ fi
 if [[ ! -f $table ]]; then
   mkdir -p "$(dirname "$table")"
   {
-    echo "# Deliberate one-line RTL faults. They are test bugs by design and are only"
-    echo "# ever applied to copies of the RTL under build/mutants/, never to rtl/."
+    echo "# Deliberate test bugs: one-line RTL faults, each applied only to a copy of"
+    echo "# the RTL under build/mutants/, never to rtl/."
     echo "# Rows are only appended. A row leaves only if it does not build or its line is gone."
     printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n'
   } > "$table"
@@ -52,7 +61,7 @@ seeded_stream() {
 }
 drawn=$(shuf --random-source=<(seeded_stream "$seed") <<< "$candidates")
 
-ROOT="$root" TABLE="$table" UNIT="$unit" COUNT="$count" SEED="$seed" DRAWN="$drawn" \
+ROOT="$root" TABLE="$table" UNIT="$unit" COUNT="$count" SEED="$seed" DRAWN="$drawn" CLASS="$fault_class" \
   python3 - <<'PYTHON'
 import os
 import random
@@ -63,6 +72,7 @@ root = os.environ["ROOT"]
 table = os.environ["TABLE"]
 unit = os.environ["UNIT"]
 count = int(os.environ["COUNT"])
+only_class = os.environ["CLASS"]
 chooser = random.Random(int(os.environ["SEED"]))
 
 IDENT = r"[A-Za-z_][A-Za-z0-9_]*"
@@ -179,6 +189,8 @@ for entry in os.environ["DRAWN"].splitlines():
     previous = lines[int(number) - 2].strip() if int(number) > 1 else ""
     faults = []
     for name, fault_class, operator in OPERATORS:
+        if only_class and fault_class != only_class:
+            continue
         if name == "drop_reset_value":
             new = drop_reset_value(text, previous)
         else:
@@ -197,7 +209,8 @@ for entry in os.environ["DRAWN"].splitlines():
     next_id += 1
 
 if len(added) < count:
-    sys.exit("draw.sh: only %d of %d faults found in rtl/%s" % (len(added), count, unit))
+    sys.exit("draw.sh: only %d of %d %sfaults found in rtl/%s"
+             % (len(added), count, only_class + " " if only_class else "", unit))
 
 with open(table, "a") as handle:
     for row in added:
