@@ -275,23 +275,42 @@ lock: $(MODEL_LIB)
 COV_DIR := $(BUILD)/coverage
 COV_SOURCES := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv \
 	$(ROOT)/dv/chk/* $(ROOT)/dv/tb/*)
+COV_UNITS := frm teq cor slv trk feq ctl common top
+# The run-once code holds one call per counter, about 15,000 in one function,
+# which takes the compiler minutes at -O1. We build it at -O0, since it runs once.
 COV_VERILATOR := verilator $(ROOT)/lint/verilator.vlt --binary --timing --assert -Wno-fatal \
-	--x-assign unique --x-initial unique --coverage-line -CFLAGS -O1 -j $(JOBS)
+	--x-assign unique --x-initial unique --coverage-line -j $(JOBS) \
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
 COV_DEFINE_cpe := +define+GMB_BUILD_CPE
 COV_DEFINE_lc := +define+GMB_BUILD_LC
 COV_RESULTS := $(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
 	$(COV_DIR)/$(build)/$(call test_name,$(entry))-$(call test_seed,$(entry)).result))
+COV_DATA := $(COV_RESULTS:.result=.dat)
+COV_LOGS := $(COV_RESULTS:.result=.log)
 
+# A run without its data or log fails the whole report, so no test drops out unseen.
 .PHONY: coverage
 coverage: $(COV_RESULTS)
-	@rm -f $(COV_DIR)/merged.dat
-	@verilator_coverage --write $(COV_DIR)/merged.dat $(wildcard $(COV_RESULTS:.result=.dat))
+	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/report.txt
 	@status=0; \
-	$(MAKE) --no-print-directory test-summary RESULTS="$(COV_RESULTS)" || status=1; \
-	python3 $(ROOT)/scripts/coverage/gmb_coverage_report.py $(COV_DIR)/merged.dat --root $(ROOT) \
-		--exclusions $(ROOT)/dv/coverage/exclusions --uncovered $(COV_DIR)/uncovered.txt \
-		--cover-points $(ROOT)/dv/coverage/cover_points \
-		--logs $(wildcard $(COV_RESULTS:.result=.log)) | tee $(COV_DIR)/report.txt || status=1; \
+	$(MAKE) --no-print-directory test-summary RESULTS="$(COV_RESULTS)" \
+		REQUIRED="$(foreach build,$(BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
+		SUMMARY=$(COV_DIR)/summary.txt || status=1; \
+	for file in $(COV_DATA) $(COV_LOGS); do \
+		[[ -s $$file ]] || { echo "coverage input missing: $${file#$(ROOT)/}"; status=1; }; \
+	done; \
+	if [[ $$status == 0 ]]; then \
+		verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA) || status=1; \
+	fi; \
+	if [[ $$status == 0 ]]; then \
+		python3 $(ROOT)/scripts/coverage/gmb_coverage_report.py $(COV_DIR)/merged.dat --root $(ROOT) \
+			--units $(COV_UNITS) --exclusions $(ROOT)/dv/coverage/exclusions \
+			--uncovered $(COV_DIR)/uncovered.txt --cover-points $(ROOT)/dv/coverage/cover_points \
+			--logs $(COV_LOGS) > $(COV_DIR)/report.txt || status=1; \
+		cat $(COV_DIR)/report.txt; \
+	else \
+		echo "COVERAGE FAILED: a run failed or left no data"; \
+	fi; \
 	exit $$status
 
 $(COV_DIR)/%/obj/Vtb_top: $(MODEL_LIB) $(COV_SOURCES)
@@ -313,22 +332,28 @@ endef
 $(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
 	$(eval $(call coverage_test_rule,$(build),$(call test_name,$(entry)),$(call test_seed,$(entry))))))
 
-# Formal proofs, one set per folder of dv/formal with its .sby file. A set
-# passes only if every task of it ends in PASS.
+# Formal proofs, one set per folder of dv/formal with exactly one .sby file.
+# A set passes only if sby exits 0 and every task of it ends in PASS, so a
+# time-out, an error or an undecided proof fails it.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_SETS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard $(ROOT)/dv/formal/*/*.sby)))))
+FORMAL_SETS := $(sort $(notdir $(patsubst %/,%,$(wildcard $(ROOT)/dv/formal/*/))))
 FORMAL_RESULTS := $(foreach set,$(FORMAL_SETS),$(FORMAL_DIR)/$(set).result)
 FORMAL_TIMEOUT ?= 900
 
 .PHONY: formal
 formal: $(FORMAL_RESULTS)
-	@$(MAKE) --no-print-directory test-summary RESULTS="$^"
+	@[[ -n "$(FORMAL_SETS)" ]] || { echo "no proof sets in dv/formal"; exit 1; }
+	@$(MAKE) --no-print-directory test-summary RESULTS="$^" SUMMARY=$(FORMAL_DIR)/summary.txt
 
 $(FORMAL_DIR)/%.result: FORCE
 	@mkdir -p $(@D) && rm -f $@
-	@cd $(ROOT)/dv/formal/$* && timeout $(FORMAL_TIMEOUT) \
-		sby -f --prefix $(FORMAL_DIR)/$* $(notdir $(wildcard $(ROOT)/dv/formal/$*/*.sby)) \
-		> $(FORMAL_DIR)/$*.log 2>&1; echo $$? > $(FORMAL_DIR)/$*.exit
+	@jobs=($(wildcard $(ROOT)/dv/formal/$*/*.sby)); \
+	if [[ $${#jobs[@]} != 1 ]]; then \
+		echo "dv/formal/$* holds $${#jobs[@]} .sby files, not one" > $(FORMAL_DIR)/$*.log; echo 2 > $(FORMAL_DIR)/$*.exit; \
+	else \
+		cd $(ROOT)/dv/formal/$* && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_DIR)/$* $${jobs[0]##*/} \
+			> $(FORMAL_DIR)/$*.log 2>&1; echo $$? > $(FORMAL_DIR)/$*.exit; \
+	fi
 	@done=$$(grep -c 'DONE (' $(FORMAL_DIR)/$*.log); passed=$$(grep -c 'DONE (PASS' $(FORMAL_DIR)/$*.log); \
 	if [[ "$$(cat $(FORMAL_DIR)/$*.exit)" == 0 && $$done -gt 0 && $$done == $$passed ]]; \
-	then echo passed > $@; else echo "failed (exit $$(cat $(FORMAL_DIR)/$*.exit))" > $@; fi
+	then echo passed > $@; else echo "failed (exit $$(cat $(FORMAL_DIR)/$*.exit), $$passed of $$done tasks passed)" > $@; fi

@@ -107,11 +107,17 @@ def main():
     parser.add_argument("data", help="merged coverage data")
     parser.add_argument("--root", required=True, help="project root")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--units", nargs="+", required=True,
+                        help="folders of rtl/ that must each have lines and branches")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--uncovered", help="write the uncovered lines and branches here")
     parser.add_argument("--cover-points", help="cover points that the tests must hit")
     parser.add_argument("--logs", nargs="*", default=[], help="test logs with GMB-COVER lines")
     arguments = parser.parse_args()
+
+    for name in [arguments.data, arguments.exclusions, arguments.cover_points, *arguments.logs]:
+        if name and not pathlib.Path(name).is_file():
+            sys.exit(f"missing input: {name}")
 
     root = pathlib.Path(arguments.root).resolve()
     rtl = root / "rtl"
@@ -148,9 +154,12 @@ def main():
         units[unit][2] += 1
         units[unit][3] += count > 0
 
+    # A unit without counters means a missing build or file list, never 100%
+    empty = [unit for unit in arguments.units if units[unit][0] == 0 or units[unit][2] == 0]
+
     total = [sum(values[index] for values in units.values()) for index in range(4)]
     print(f"{'unit':<10}{'lines':>16}{'%':>8}{'branches':>16}{'%':>8}")
-    for unit in sorted(units) + ["total"]:
+    for unit in sorted(set(units) | set(arguments.units)) + ["total"]:
         lines, lines_hit, branches, branches_hit = total if unit == "total" else units[unit]
         print(f"{unit:<10}{lines_hit:>7} of {lines:<6}{percent(lines_hit, lines):>7.1f}"
               f"{branches_hit:>7} of {branches:<6}{percent(branches_hit, branches):>7.1f}")
@@ -193,7 +202,9 @@ def main():
 
     reached = (percent(total[1], total[0]) >= arguments.target
                and percent(total[3], total[2]) >= arguments.target)
-    passed = reached and not stale and not missing
+    for unit in empty:
+        print(f"unit {unit}: no line or no branch counters")
+    passed = reached and not stale and not missing and not empty
     print(f"COVERAGE {'PASSED' if passed else 'FAILED'}: target {arguments.target:.0f}% "
           f"of lines and branches, every cover point hit")
     return 0 if passed else 1
