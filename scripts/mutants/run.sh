@@ -78,11 +78,15 @@ fi
 
 # Unchanged tree first, so that a test that already fails kills nothing
 # The baseline tests run side by side in one copy; each writes its own result
+jobs=${MUTANT_JOBS:-$(nproc)}
 declare -A baseline
 copy_tree "$work/baseline"
 baseline_tests=()
 for row in "${rows[@]}"; do
-  IFS=$'\t' read -r _ _ _ _ _ _ _ test <<< "$row"
+  IFS=$'\t' read -r id _ _ _ _ _ _ test <<< "$row"
+  if [[ -n $only && " $only " != *" $id "* ]]; then
+    continue
+  fi
   if [[ -n $test && $test != waived:* && $test != eqy:* && " ${baseline_tests[*]} " != *" $test "* ]]; then
     baseline_tests+=("$test")
   fi
@@ -95,6 +99,9 @@ for build in $(printf '%s\n' "${baseline_tests[@]}" | sed -n 's#^\([a-z]*\)/.*#\
 done
 index=0
 for test in "${baseline_tests[@]}"; do
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+    wait -n || true
+  done
   (run_test "$work/baseline" "$test" "$work/baseline-$index.log" > "$work/baseline-$index.outcome") &
   index=$((index + 1))
 done
@@ -154,7 +161,6 @@ with open(path, "w") as handle:
 }
 
 # Mutants run side by side, each writing its outcome to a file of its own
-jobs=${MUTANT_JOBS:-$(nproc)}
 declare -A row_class row_unit row_test
 ids=()
 for row in "${rows[@]}"; do
