@@ -10,4 +10,5 @@ gmb_tb_slv_tests_pkg.sv
 gmb_tb_track_tests_pkg.sv
 gmb_tb_noise_tests_pkg.sv
 gmb_tb_lines_tests_pkg.sv
+gmb_tb_signoff_tests_pkg.sv
 tb_top.sv

@@ -113,6 +113,7 @@ module tb_top;
     if (test == null) test = make_track_test(test_name, env);
     if (test == null) test = make_noise_test(test_name, env);
     if (test == null) test = make_lines_test(test_name, env);
+    if (test == null) test = gmb_tb_signoff_tests_pkg::make_signoff_test(test_name, env);
     if (test == null) env.report($sformatf("no test named %s", test_name), 0);
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3_000_000;
     build_name = LineCard ? "line card" : "CPE";

@@ -72,3 +72,19 @@ TESTS_LINES := \
 TESTS_CPE += $(TESTS_LINES)
 TESTS_LC += $(TESTS_LINES)
 TB_PLUSARGS_random_config := +MAX_CYCLES=4000000
+
+# Faults the other tests let through: power-on state from several random
+# starts, and correlator restarts while the job clamps its sums
+TESTS_SIGNOFF := \
+	power_on:1 \
+	power_on:2 \
+	power_on:3 \
+	power_on:4 \
+	power_on:5 \
+	power_on:6 \
+	power_on:7 \
+	power_on:8 \
+	cor_restart:1
+TB_PLUSARGS_cor_restart := +MAX_CYCLES=8000000
+TESTS_CPE += $(TESTS_SIGNOFF)
+TESTS_LC += $(TESTS_SIGNOFF)
