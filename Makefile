@@ -286,6 +286,9 @@ COV_DEFINE_lc := +define+GMB_BUILD_LC
 COV_RESULTS := $(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
 	$(COV_DIR)/$(build)/$(call test_name,$(entry))-$(call test_seed,$(entry)).result))
 COV_DATA := $(COV_RESULTS:.result=.dat)
+# Counting makes Verilator several times slower than the simulator, so the
+# longest tracking runs need more than the simulator's time limit.
+COV_TIMEOUT ?= 1200
 COV_LOGS := $(COV_RESULTS:.result=.log)
 
 # A run without its data or log fails the whole report, so no test drops out unseen.
@@ -323,7 +326,7 @@ $(COV_DIR)/%/obj/Vtb_top: $(MODEL_LIB) $(COV_SOURCES)
 define coverage_test_rule
 $(COV_DIR)/$(1)/$(2)-$(3).result: $(COV_DIR)/$(1)/obj/Vtb_top FORCE
 	@rm -f $$@ $$(@:.result=.dat)
-	@cd $$(@D) && timeout $(TEST_TIMEOUT) ./obj/Vtb_top +TEST=$(2) +SEED=$(3) $$(TB_PLUSARGS_$(2)) \
+	@cd $$(@D) && timeout $(COV_TIMEOUT) ./obj/Vtb_top +TEST=$(2) +SEED=$(3) $$(TB_PLUSARGS_$(2)) \
 		+verilator+rand+reset+2 +verilator+seed+$(3) +verilator+coverage+file+$(2)-$(3).dat \
 		> $(2)-$(3).log 2>&1; echo $$$$? > $(2)-$(3).exit
 	@$$(call judge,$(COV_DIR)/$(1)/$(2)-$(3).log,$(COV_DIR)/$(1)/$(2)-$(3).exit,$$@)
