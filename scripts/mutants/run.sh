@@ -2,7 +2,8 @@
 # Run every mutant of the table against its test, each on its own copy of the tree
 # A test is unit-NAME (the unit testbench in the simulator) or BUILD/NAME:SEED.
 # MUTANT_ROOT and MUTANT_TABLE point the script at another tree or table, and
-# MUTANT_ONLY takes a list of ids.
+# MUTANT_ONLY takes a list of ids. MUTANT_REUSE_RESULTS=1 takes the baseline
+# from the tree's own build/ results, which must come from the committed tree.
 set -euo pipefail
 
 root=${MUTANT_ROOT:-$(cd "$(dirname "$0")/../.." && pwd)}
@@ -91,14 +92,32 @@ for row in "${rows[@]}"; do
     baseline_tests+=("$test")
   fi
 done
-# Shared products are built once before the tests start side by side
-make -C "$work/baseline" --no-print-directory "$work/baseline/build/model/libgmb_model.so" \
-  > "$work/baseline-model.log" 2>&1 || true
-for build in $(printf '%s\n' "${baseline_tests[@]}" | sed -n 's#^\([a-z]*\)/.*#\1#p' | sort -u); do
-  make -C "$work/baseline" --no-print-directory "sim-elab-$build" > "$work/baseline-$build.log" 2>&1 || true
-done
-index=0
+# A clean tree that has just run its tests is its own baseline
+reuse=${MUTANT_REUSE_RESULTS:-}
+if [[ -n $reuse && -n $(git -C "$root" status --porcelain --untracked-files=no) ]]; then
+  echo "run.sh: the tree has local changes, so its results cannot stand as the baseline" >&2
+  reuse=
+fi
+to_run=()
 for test in "${baseline_tests[@]}"; do
+  result=$root/$(result_of "$test")
+  if [[ -n $reuse && -f $result ]]; then
+    if [[ $(cat "$result") == passed ]]; then baseline[$test]=passed; else baseline[$test]=failed; fi
+  else
+    to_run+=("$test")
+  fi
+done
+
+# Shared products are built once before the tests start side by side
+if [[ ${#to_run[@]} -gt 0 ]]; then
+  make -C "$work/baseline" --no-print-directory "$work/baseline/build/model/libgmb_model.so" \
+    > "$work/baseline-model.log" 2>&1 || true
+  for build in $(printf '%s\n' "${to_run[@]}" | sed -n 's#^\([a-z]*\)/.*#\1#p' | sort -u); do
+    make -C "$work/baseline" --no-print-directory "sim-elab-$build" > "$work/baseline-$build.log" 2>&1 || true
+  done
+fi
+index=0
+for test in "${to_run[@]}"; do
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
     wait -n || true
   done
@@ -107,10 +126,12 @@ for test in "${baseline_tests[@]}"; do
 done
 wait || true
 index=0
-for test in "${baseline_tests[@]}"; do
+for test in "${to_run[@]}"; do
   baseline[$test]=$(cat "$work/baseline-$index.outcome")
-  echo "baseline $test: ${baseline[$test]}"
   index=$((index + 1))
+done
+for test in "${baseline_tests[@]}"; do
+  echo "baseline $test: ${baseline[$test]}"
 done
 
 # Equivalence of a mutant copy with the committed tree, by an eqy job whose
