@@ -436,3 +436,83 @@ The uncovered code that matters is the following:
   correlation restart after a loss of lock and the failure on a saturated
   correlation. In every test the line already counts as locked when the
   sequence starts, and no lock is lost or correlation saturated during it.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/table.tsv`` holds deliberate test bugs: one-line
+faults in the RTL, each with the test that must catch it. A row gives the
+file and line, the old and new text, the class of the fault and the test.
+``scripts/mutants/draw.sh UNIT COUNT SEED`` draws lines of one unit with
+``shuf`` from a stream fixed by the seed and picks each line's fault from a
+fixed list of operators. Five of them are control faults (an inverted
+condition, an enable stuck at one, ``&&`` and ``||`` swapped, a compare off by
+one, a dropped reset value) and three are data faults (``+`` and ``-``
+swapped, the arms of a conditional swapped, an inverted value). With
+``--class control`` the draw uses the control operators only. Rows are only
+ever appended, and a row leaves the table only if it does not build or its
+line is gone.
+
+``make mutants`` applies each row to its own copy of the committed tree under
+``build/mutants/`` and runs the row's test there, several rows at a time. A
+row is caught when its test fails, and a stop by the testbench's cycle
+watchdog counts as a failure. A build error or the wall-clock limit counts as
+not run and fails the table. Every test named by a row must first pass on the
+unchanged tree. A row whose fault cannot change any output names an eqy job
+in ``dv/mutants/equiv/`` instead of a test, and at most two rows may be waived
+with their reason written in the test column. ``MUTANT_ONLY="m035 m036"``
+runs the listed rows alone.
+
+A dropped reset value is the hardest fault to see. The flop keeps its
+power-on value through reset and takes its normal value at the first clock
+edge after it, so only the logic that samples it at that edge can notice. The
+``power_on`` test therefore starts from eight random power-on states (seeds 1
+to 8). It checks that every status, interrupt and counter register reads zero
+after reset, then runs every line and checks that nothing was dropped. Each
+such row names the seed whose power-on state exposes it.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Control rows
+     - Caught by a test
+     - Proved equivalent
+     - Waived
+   * - 38
+     - 20
+     - 34
+     - 2 (m026, m038)
+     - 2 (m013, m014)
+
+The eight control rows m034 to m041 were drawn with ``--class control``, two
+from each of the framer, TEQ, correlator and FEQ. Five of them survived their
+first tests, and they are now caught or proved as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Now
+   * - m035
+     - framer read side, reset value of the skipped-symbol event dropped
+     - ``power_on`` seed 6 (a drop counted before any line runs)
+   * - m036
+     - TEQ, reset value of the output valid dropped
+     - ``power_on`` seed 1 (a stale sample opens a symbol, which is dropped
+       later)
+   * - m038
+     - correlator lanes, rounding stage loaded on every cycle
+     - proved equivalent by eqy, because the add stage takes the value only
+       behind a valid product
+   * - m039
+     - correlator, the job number never counts up
+     - ``cor_restart`` (products of the old job set ``SATURATED`` again
+       after a restart)
+   * - m040
+     - FEQ, reset value of the training-done event dropped
+     - ``power_on`` seed 3 (``IRQ_STATUS.TRAIN_DONE`` set after reset)
