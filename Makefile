@@ -291,28 +291,32 @@ COV_DATA := $(COV_RESULTS:.result=.dat)
 COV_TIMEOUT ?= 1200
 COV_LOGS := $(COV_RESULTS:.result=.log)
 
-# A run without its data or log fails the whole report, so no test drops out unseen.
-.PHONY: coverage
+# The models take minutes to build, so CI names them first to start them early.
+.PHONY: coverage coverage-models
+coverage-models: $(foreach build,$(BUILDS),$(COV_DIR)/$(build)/obj/Vtb_top)
+
+# A run without its data or log fails the whole report, so no test drops out
+# unseen. A failed run that left its data still counts in the figures.
 coverage: $(COV_RESULTS)
 	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/report.txt
-	@status=0; \
+	@status=0; missing=0; \
 	$(MAKE) --no-print-directory test-summary RESULTS="$(COV_RESULTS)" \
 		REQUIRED="$(foreach build,$(BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
 		SUMMARY=$(COV_DIR)/summary.txt || status=1; \
 	for file in $(COV_DATA) $(COV_LOGS); do \
-		[[ -s $$file ]] || { echo "coverage input missing: $${file#$(ROOT)/}"; status=1; }; \
+		[[ -s $$file ]] || { echo "coverage input missing: $${file#$(ROOT)/}"; missing=1; }; \
 	done; \
-	if [[ $$status == 0 ]]; then \
-		verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA) || status=1; \
+	if [[ $$missing == 0 ]]; then \
+		verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA) || missing=1; \
 	fi; \
-	if [[ $$status == 0 ]]; then \
+	if [[ $$missing == 0 ]]; then \
 		python3 $(ROOT)/scripts/coverage/gmb_coverage_report.py $(COV_DIR)/merged.dat --root $(ROOT) \
 			--units $(COV_UNITS) --exclusions $(ROOT)/dv/coverage/exclusions \
 			--uncovered $(COV_DIR)/uncovered.txt --cover-points $(ROOT)/dv/coverage/cover_points \
 			--logs $(COV_LOGS) > $(COV_DIR)/report.txt || status=1; \
 		cat $(COV_DIR)/report.txt; \
 	else \
-		echo "COVERAGE FAILED: a run failed or left no data"; \
+		echo "COVERAGE FAILED: inputs missing"; status=1; \
 	fi; \
 	exit $$status
 
