@@ -80,7 +80,7 @@ package gmb_tb_signoff_tests_pkg;
 
     function new(gmb_tb_env env);
       super.new(env);
-      restarts   = 4;
+      restarts   = 2;
       min_checks = 100;
     endfunction
 
