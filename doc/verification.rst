@@ -346,36 +346,40 @@ Results
      - 23 of 23 (100.0%)
    * - cor
      - 426 of 438 (97.3%)
-     - 195 of 206 (94.7%)
+     - 196 of 206 (95.1%)
    * - ctl
      - 773 of 780 (99.1%)
-     - 381 of 388 (98.2%)
+     - 378 of 388 (97.4%)
    * - feq
-     - 2,076 of 2,084 (99.6%)
-     - 1,669 of 1,683 (99.2%)
+     - 2,077 of 2,084 (99.7%)
+     - 1,670 of 1,683 (99.2%)
    * - frm
      - 380 of 381 (99.7%)
      - 191 of 192 (99.5%)
    * - slv
-     - 1,198 of 1,243 (96.4%)
-     - 467 of 498 (93.8%)
+     - 1,206 of 1,243 (97.0%)
+     - 471 of 498 (94.6%)
    * - teq
-     - 205 of 209 (98.1%)
-     - 91 of 93 (97.8%)
+     - 209 of 209 (100.0%)
+     - 93 of 93 (100.0%)
    * - top
      - 17 of 17 (100.0%)
      - 4 of 4 (100.0%)
    * - trk
-     - 952 of 1,021 (93.2%)
-     - 455 of 512 (88.9%)
+     - 954 of 1,021 (93.4%)
+     - 456 of 512 (89.1%)
    * - total
-     - 6,068 of 6,214 (97.7%)
-     - 3,476 of 3,599 (96.6%)
+     - 6,083 of 6,214 (97.9%)
+     - 3,482 of 3,599 (96.7%)
 
-All 72 runs passed (35 on the CPE build and 37 on the line card build) and
-all 57 cover points were hit. The run took 20 min 55 s on 8 cores shared with
-other jobs. The feq figures include the rotor table, whose 1,025 case items
-make up most of the unit's branches.
+These figures come from the 106 runs of ``make coverage`` in CI (52 on the
+CPE build and 54 on the line card), of which 92 passed and left their data.
+The other 14 are line card runs that stop at the control checker's
+``a_refused_keeps_job`` in Verilator, while the same tests pass in the
+simulator. Verilator writes no data for a run that stops, so those runs are
+missing from the figures, and ``make coverage`` fails until they pass. All 57
+cover points were hit. The feq figures include the rotor table, whose 1,025
+case items make up most of the unit's branches.
 
 Two limits of Verilator 5.052 matter when reading these numbers. Continuous
 assignments carry no line counter, so only procedural code is measured. An
@@ -473,6 +477,9 @@ such row names the seed whose power-on state exposes it.
 
 Results
 ~~~~~~~
+
+The outcomes below are those of ``make mutants`` in CI, where no row
+survived and none failed to run.
 
 .. list-table::
    :header-rows: 1
