@@ -351,36 +351,40 @@ Results
      - 23 of 23 (100.0%)
    * - cor
      - 426 of 438 (97.3%)
-     - 195 of 206 (94.7%)
+     - 196 of 206 (95.1%)
    * - ctl
      - 773 of 780 (99.1%)
-     - 381 of 388 (98.2%)
+     - 378 of 388 (97.4%)
    * - feq
-     - 2,076 of 2,084 (99.6%)
-     - 1,669 of 1,683 (99.2%)
+     - 2,077 of 2,084 (99.7%)
+     - 1,670 of 1,683 (99.2%)
    * - frm
      - 380 of 381 (99.7%)
      - 191 of 192 (99.5%)
    * - slv
-     - 1,198 of 1,243 (96.4%)
-     - 467 of 498 (93.8%)
+     - 1,206 of 1,243 (97.0%)
+     - 471 of 498 (94.6%)
    * - teq
-     - 205 of 209 (98.1%)
-     - 91 of 93 (97.8%)
+     - 209 of 209 (100.0%)
+     - 93 of 93 (100.0%)
    * - top
      - 17 of 17 (100.0%)
      - 4 of 4 (100.0%)
    * - trk
-     - 952 of 1,021 (93.2%)
-     - 455 of 512 (88.9%)
+     - 954 of 1,021 (93.4%)
+     - 456 of 512 (89.1%)
    * - total
-     - 6,068 of 6,214 (97.7%)
-     - 3,476 of 3,599 (96.6%)
+     - 6,083 of 6,214 (97.9%)
+     - 3,482 of 3,599 (96.7%)
 
-All 72 runs passed (35 on the CPE build and 37 on the line card build) and
-all 57 cover points were hit. The run took 20 min 55 s on 8 cores shared with
-other jobs. The feq figures include the rotor table, whose 1,025 case items
-make up most of the unit's branches.
+These figures come from the 106 runs of ``make coverage`` in CI (52 on the
+CPE build and 54 on the line card), of which 92 passed and left their data.
+The other 14 are line card runs that stop at the control checker's
+``a_refused_keeps_job`` in Verilator, while the same tests pass in the
+simulator. Verilator writes no data for a run that stops, so those runs are
+missing from the figures, and ``make coverage`` fails until they pass. All 57
+cover points were hit. The feq figures include the rotor table, whose 1,025
+case items make up most of the unit's branches.
 
 Two limits of Verilator 5.052 matter when reading these numbers. Continuous
 assignments carry no line counter, so only procedural code is measured. An
@@ -441,6 +445,86 @@ The uncovered code that matters is the following:
   correlation restart after a loss of lock and the failure on a saturated
   correlation. In every test the line already counts as locked when the
   sequence starts, and no lock is lost or correlation saturated during it.
-  The steps AVERAGE, REFERENCE and DATA, the step ranges and the disable are
-  run by the sequencer's unit testbench (``make unit-ctl``) only, until the
-  top-level tests use them.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/table.tsv`` holds deliberate test bugs: one-line
+faults in the RTL, each with the test that must catch it. A row gives the
+file and line, the old and new text, the class of the fault and the test.
+``scripts/mutants/draw.sh UNIT COUNT SEED`` draws lines of one unit with
+``shuf`` from a stream fixed by the seed and picks each line's fault from a
+fixed list of operators. Five of them are control faults (an inverted
+condition, an enable stuck at one, ``&&`` and ``||`` swapped, a compare off by
+one, a dropped reset value) and three are data faults (``+`` and ``-``
+swapped, the arms of a conditional swapped, an inverted value). With
+``--class control`` the draw uses the control operators only. Rows are only
+ever appended, and a row leaves the table only if it does not build or its
+line is gone.
+
+``make mutants`` applies each row to its own copy of the committed tree under
+``build/mutants/`` and runs the row's test there, several rows at a time. A
+row is caught when its test fails, and a stop by the testbench's cycle
+watchdog counts as a failure. A build error or the wall-clock limit counts as
+not run and fails the table. Every test named by a row must first pass on the
+unchanged tree. A row whose fault cannot change any output names an eqy job
+in ``dv/mutants/equiv/`` instead of a test, and at most two rows may be waived
+with their reason written in the test column. ``MUTANT_ONLY="m035 m036"``
+runs the listed rows alone.
+
+A dropped reset value is the hardest fault to see. The flop keeps its
+power-on value through reset and takes its normal value at the first clock
+edge after it, so only the logic that samples it at that edge can notice. The
+``power_on`` test therefore starts from eight random power-on states (seeds 1
+to 8). It checks that every status, interrupt and counter register reads zero
+after reset, then runs every line and checks that nothing was dropped. Each
+such row names the seed whose power-on state exposes it.
+
+Results
+~~~~~~~
+
+The outcomes below are those of ``make mutants`` in CI, where no row
+survived and none failed to run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Control rows
+     - Caught by a test
+     - Proved equivalent
+     - Waived
+   * - 38
+     - 20
+     - 34
+     - 2 (m026, m038)
+     - 2 (m013, m014)
+
+The eight control rows m034 to m041 were drawn with ``--class control``, two
+from each of the framer, TEQ, correlator and FEQ. Five of them survived their
+first tests, and they are now caught or proved as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Now
+   * - m035
+     - framer read side, reset value of the skipped-symbol event dropped
+     - ``power_on`` seed 6 (a drop counted before any line runs)
+   * - m036
+     - TEQ, reset value of the output valid dropped
+     - ``power_on`` seed 1 (a stale sample opens a symbol, which is dropped
+       later)
+   * - m038
+     - correlator lanes, rounding stage loaded on every cycle
+     - proved equivalent by eqy, because the add stage takes the value only
+       behind a valid product
+   * - m039
+     - correlator, the job number never counts up
+     - ``cor_restart`` (products of the old job set ``SATURATED`` again
+       after a restart)
+   * - m040
+     - FEQ, reset value of the training-done event dropped
+     - ``power_on`` seed 3 (``IRQ_STATUS.TRAIN_DONE`` set after reset)

@@ -91,3 +91,19 @@ TESTS_SEQFAULT := \
 	tseq_ref_lost_full:1
 TESTS_CPE += $(TESTS_SEQFAULT)
 TESTS_LC += $(TESTS_SEQFAULT)
+
+# Faults the other tests let through: power-on state from several random
+# starts, and correlator restarts while the job clamps its sums
+TESTS_SIGNOFF := \
+	power_on:1 \
+	power_on:2 \
+	power_on:3 \
+	power_on:4 \
+	power_on:5 \
+	power_on:6 \
+	power_on:7 \
+	power_on:8 \
+	cor_restart:1
+TB_PLUSARGS_cor_restart := +MAX_CYCLES=8000000
+TESTS_CPE += $(TESTS_SIGNOFF)
+TESTS_LC += $(TESTS_SIGNOFF)
