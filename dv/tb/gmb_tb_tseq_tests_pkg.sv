@@ -532,6 +532,19 @@ package gmb_tb_tseq_tests_pkg;
       bit slverr;
       longint cycles;
 
+      // Reset values and field masks of the sequencer's own registers
+      env.line_rd(line, hdr("TSEQ_DATA"), value);
+      env.line_rd(line, hdr("TSEQ_IRQ_STATUS"), value);
+      env.line_rd(line, hdr("TSEQ_IRQ_ENABLE"), value);
+      expect_accepted(line, hdr("TSEQ_IRQ_ENABLE"), -1, "TSEQ_IRQ_ENABLE all ones");
+      env.line_rd(line, hdr("TSEQ_IRQ_ENABLE"), value);
+      expect_field("TSEQ_IRQ_ENABLE fields", value, hdr("TSEQ_IRQ_ALL_MASK"));
+      expect_accepted(line, hdr("TSEQ_IRQ_ENABLE"), 0, "TSEQ_IRQ_ENABLE");
+      expect_accepted(line, hdr("TSEQ_DATA"),
+                      (-1 & ~hdr("TSEQ_DATA_LOG2N_MASK") & ~hdr("TSEQ_DATA_CE_MASK")) | 9,
+                      "TSEQ_DATA with reserved bits set");
+      env.line_rd(line, hdr("TSEQ_DATA"), value);
+
       full_setup(line, 64, 1, 0);
       env.line_wr(line, env.regs.line_irq_enable, hdr("LINE_IRQ_TSEQ_DONE_MASK"));
       env.enable_line(line);
