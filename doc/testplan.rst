@@ -620,8 +620,9 @@ Bring-up of the line card
 every line of the line card: N = 8,192, L = 32, Nb = 128, D = 32, 24
 iterations and K = 1. Times count from the release of reset, so they include
 firmware's own set-up (training symbols and tables over APB) and the wait for
-the first periods. The held samples shift each line's switch by less than one
-period (0.23 ms at N = 8,192). Seed 1 gives:
+the first periods, but no pilot lock, because the lines run without
+tracking. The held samples shift each line's switch and frame change by less
+than one period (0.23 ms at N = 8,192). Seed 1 gives:
 
 .. list-table::
    :header-rows: 1
@@ -643,9 +644,8 @@ The four jobs run one after another on the one solver, and at full size each
 takes about 26 million cycles (32 delays), so the lines switch their banks
 26.6 million cycles apart and the last one about four jobs after reset. FEQ
 averaging, the reference symbol and the frame change then add about 560,000
-cycles (six periods) per line. The full run took about 30 minutes in the
-simulator. Both runs end with the control checker's failure listed under
-known failures, after every model check has passed.
+cycles (six periods) per line. The full run takes 20 to 30 minutes in the
+simulator and makes about ten million model checks.
 
 Access after a reset
 --------------------
