@@ -21,6 +21,9 @@
    FEQ's 36 cycles and the input FIFO */
 #define DATA_FRAME_GUARD 8
 
+/* Periods of the line that REFERENCE waits for TRAIN_DONE */
+#define REFERENCE_PERIODS_MAX 16
+
 enum { JOB_NONE, JOB_FLIGHT };
 
 typedef struct {
@@ -65,6 +68,9 @@ typedef struct {
      line's samples since the sequencer wrote FRAME */
   int data_stage;
   int data_samples;
+
+  /* REFERENCE: the line's sequence number when the reference was requested */
+  int reference_seq;
 
   /* control's lock flag, and the tracker's lock and loss counts it has taken in */
   int lock_flag;
@@ -330,6 +336,7 @@ static void step_begin(int line, int step) {
          committed in between may still go out ahead of it */
       gmb_framer_ref_send(line);
       regs->tail->strict = 0;
+      state->reference_seq = regs->seq;
       return;
     default:
       regs->frame = GMB_FIELD_PUT(GMB_FIELD_GET(state->tseq_data, GMB_TSEQ_DATA_LOG2N),
@@ -428,6 +435,13 @@ void gmb_train_sample(int line, int period_start) {
 
     case GMB_TSEQ_STEP_SWITCH:
       if (!regs->bank_pending && !regs->offset_pending) step_end(line);
+      return;
+
+    /* a reference symbol lost after the framer ends the wait 16 periods on */
+    case GMB_TSEQ_STEP_REFERENCE:
+      if (period_start &&
+          ((regs->seq - state->reference_seq) & GMB_SEQ_MASK) >= REFERENCE_PERIODS_MAX)
+        step_fail(line);
       return;
 
     case GMB_TSEQ_STEP_DATA:
