@@ -619,7 +619,11 @@ package gmb_tb_tseq_tests_pkg;
 
     task body();
       int line = env.build.line_card ? 1 : 0;
+      int period = 512 / env.build.samples_per_beat;
       int value;
+      longint first_beat;
+      longint to_start;
+      longint target;
 
       // Silent line: the job ends in COND and SOLVE fails
       full_setup(line, 16, 1, 1);
@@ -661,6 +665,36 @@ package gmb_tb_tseq_tests_pkg;
                    1);
       read_status_all(line);
       gmb_tb_cover::hit("tseq_failed_on_disable");
+
+      // REFERENCE with its symbol lost in the FFT engine: still waiting 15 periods on, failed
+      // at the 16th period start after the request
+      env.held_write(line, env.regs.cmd, env.regs.cmd_soft_reset, 0, "soft reset");
+      env.held_write(line, env.regs.ctrl, env.regs.ctrl_enable, 0, "enable");
+      first_beat = env.mon.afe_beats[line];
+      env.afe.start(line, 0);
+      expect_step_irqs(line, 0, "before the lost reference");
+      start_steps(line, hdr("TSEQ_STEP_AVERAGE"), hdr("TSEQ_STEP_AVERAGE"));
+      wait_end(line, "AVERAGE before the lost reference");
+      env.drain();
+      expect_step_irqs(line, steps_done(5, 5), "AVERAGE before the lost reference");
+      env.fft.fault_plan[env.fft.returned] = FaultLostSymbol;
+      start_steps(line, hdr("TSEQ_STEP_REFERENCE"), hdr("TSEQ_STEP_DATA"));
+      to_start = period - (env.mon.afe_beats[line] - first_beat) % period;
+      target = env.mon.afe_beats[line] + to_start + 15 * period - period / 2;
+      env.afe.start(line, 0);
+      while (env.mon.afe_beats[line] < target) @(negedge env.vif.clk);
+      env.drain();
+      expect_sequence(line, 1, 0, 0, hdr("TSEQ_STEP_REFERENCE"), "15 periods after the request");
+      env.afe.start(line, 0);
+      env.wait_fft_symbols(line, 1);
+      env.drain();
+      expect_sequence(line, 0, 1, 1, hdr("TSEQ_STEP_REFERENCE"), "16 periods after the request");
+      env.afe.start(line, 0);
+      env.drain();
+      expect_sequence(line, 0, 1, 1, hdr("TSEQ_STEP_REFERENCE"), "lost reference");
+      expect_step_irqs(line, step_failed(hdr("TSEQ_STEP_REFERENCE")), "lost reference");
+      read_status_all(line);
+      gmb_tb_cover::hit("tseq_failed_reference_lost");
     endtask
   endclass
 
