@@ -543,8 +543,13 @@ on 8 cores.
    * - ``tseq_fail``
      - A silent line fails in SOLVE (``TSEQ_IRQ_STATUS`` = 0x0403, FAILED,
        ``TSEQ_FAILED``). A second run is disabled in AVERAGE and must fail
-       there (0x100F) with its FEQ training still busy.
-     - ``tseq_failed_solve``, ``tseq_failed_on_disable``
+       there (0x100F) with its FEQ training still busy. A third run averages,
+       then requests a reference symbol that the FFT engine loses. The line
+       is stopped half a period before the 16th period start after the
+       request, where REFERENCE must still wait, and must fail at that start
+       (0x2000).
+     - ``tseq_failed_solve``, ``tseq_failed_on_disable``,
+       ``tseq_failed_reference_lost``
      - failed steps
    * - ``tseq_soft_reset``
      - A soft reset in each step in turn ends the sequence with no event:
