@@ -74,7 +74,8 @@ TESTS_CPE += $(TESTS_LINES)
 TESTS_LC += $(TESTS_LINES)
 TB_PLUSARGS_random_config := +MAX_CYCLES=4000000
 
-# Training sequencer: bring-up of every line through the job queue, the lock step and its restarts
+# Training sequencer: lock and restarts, the whole sequence, each step alone, failures, soft resets,
+# and the line card brought up from reset
 TESTS_TSEQ := \
 	tseq_lock:1 \
 	tseq_full:1 \
