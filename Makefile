@@ -271,6 +271,21 @@ FORCE:
 lock: $(MODEL_LIB)
 	python3 $(ROOT)/dv/unit/trk/lock.py $(MODEL_LIB)
 
+# Lock time and phase error of the RTL at the largest sizes, outside CI
+TRACK_FULL_cpe := $(TESTS_TRACK_FULL_CPE)
+TRACK_FULL_lc := $(TESTS_TRACK_FULL_LC)
+TRACK_FULL_RESULTS := $(foreach build,$(BUILDS),$(foreach entry,$(TRACK_FULL_$(build)),\
+	$(TEST_DIR)/$(build)/$(call test_name,$(entry))-$(call test_seed,$(entry)).result))
+$(foreach build,$(BUILDS),$(foreach entry,$(TRACK_FULL_$(build)),\
+	$(eval $(call top_test_rule,$(build),$(call test_name,$(entry)),$(call test_seed,$(entry))))))
+
+.PHONY: track-full
+track-full: $(TRACK_FULL_RESULTS)
+	@for result in $^; do \
+		name=$${result#$(TEST_DIR)/}; grep -h '^GMB-TRK ' $${result%.result}.log | sed "s|^|$${name%.result}: |"; \
+	done | tee $(TEST_DIR)/track-full.txt
+	@$(MAKE) --no-print-directory test-summary RESULTS="$^"
+
 # Line and branch coverage of the RTL over the top-level tests, in Verilator
 COV_DIR := $(BUILD)/coverage
 COV_SOURCES := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv \

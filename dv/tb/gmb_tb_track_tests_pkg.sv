@@ -165,8 +165,8 @@ package gmb_tb_track_tests_pkg;
         gmb_track_result(line, model_lock, after, rms, mean, lost);
         gmb_track_counts(line, updates, requests, locks, losses);
         total_requests += requests;
-        $display("GMB-TRK line=%0d offset_ppm=%0.1f lock_symbols=%0d rms_phase=%.4f", line,
-                 offset_ppm[line], lock_symbol[line], rms);
+        $display("GMB-TRK n=%0d ce=%0d line=%0d offset_ppm=%0.1f lock_symbols=%0d rms_phase=%.4f",
+                 1 << line_log2n, line_ce, line, offset_ppm[line], lock_symbol[line], rms);
         gmb_tb_log::note($sformatf(
                          "line %0d: model lock at %0d, %0d symbols after it, mean error %.4f, %0d updates, %0d requests",
                          line,
@@ -266,9 +266,35 @@ package gmb_tb_track_tests_pkg;
     endtask
   endclass
 
+  // Lock target at one frame size on every line of the build, outside CI. Line 0 takes the sign of
+  // the track test, and the sign alternates from line to line.
+  class gmb_test_track_full extends gmb_test_track;
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 20_000;
+    endfunction
+
+    task body();
+      int lines = env.build.num_lines;
+      real sign = ((env.seed >>> 1) & 1) ? 1.0 : -1.0;
+      void'($value$plusargs("TRACK_LOG2N=%d", line_log2n));
+      void'($value$plusargs("TRACK_CE=%d", line_ce));
+      void'($value$plusargs("TRACK_LINES=%d", lines));
+      for (int line = 0; line < lines; line++) begin
+        setup_source(line, sign * 100.0);
+        sign = -sign;
+      end
+      // At N = 512 the window drifts 0.055 sample per symbol and acquisition pulls it in before a
+      // slip is due, so requests are only demanded at the large sizes
+      need_requests = line_log2n >= 13;
+      run_lines(lines);
+    endtask
+  endclass
+
   function automatic gmb_tb_test make_track_test(string name, gmb_tb_env env);
     gmb_test_track track;
     gmb_test_track_lines track_lines;
+    gmb_test_track_full track_full;
     case (name)
       "track": begin
         track = new(env);
@@ -277,6 +303,10 @@ package gmb_tb_track_tests_pkg;
       "track_lines": begin
         track_lines = new(env);
         return track_lines;
+      end
+      "track_n16k_ce0", "track_n16k_ce1280", "track_n8k", "track_n512": begin
+        track_full = new(env);
+        return track_full;
       end
       default: return null;
     endcase

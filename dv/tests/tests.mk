@@ -51,6 +51,16 @@ TESTS_TRACK := \
 # need about 7.9 million cycles at worst.
 TB_PLUSARGS_track := +MAX_CYCLES=9000000
 
+# Lock target on the RTL at the largest sizes, run by make track-full and kept
+# out of CI. A symbol at N = 16,384 lasts about 97,000 cycles.
+TESTS_TRACK_FULL_CPE := track_n16k_ce0:1 track_n16k_ce0:2 track_n16k_ce1280:1 track_n16k_ce1280:2 \
+	track_n512:1 track_n512:2
+TESTS_TRACK_FULL_LC := track_n8k:1 track_n8k:2 track_n512:1 track_n512:2
+TB_PLUSARGS_track_n16k_ce0 := +TRACK_LOG2N=14 +TRACK_CE=0 +MAX_CYCLES=16000000
+TB_PLUSARGS_track_n16k_ce1280 := +TRACK_LOG2N=14 +TRACK_CE=1280 +MAX_CYCLES=16000000
+TB_PLUSARGS_track_n8k := +TRACK_LOG2N=13 +TRACK_CE=640 +MAX_CYCLES=16000000
+TB_PLUSARGS_track_n512 := +TRACK_LOG2N=9 +TRACK_CE=40 +MAX_CYCLES=3000000
+
 TESTS_CPE := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK)
 TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK) train_lines:1 track_lines:1
 
