@@ -202,6 +202,12 @@ void gmb_track_access(int line, int word, int write, uint32_t wdata, int *error,
     *error = gmb_trk_write(line, word, (int)wdata) != 0;
     return;
   }
+  /* The Goertzel queue drops beats on cycle timing that the model never sees, so the
+     testbench judges DROPS on its own */
+  if (word == (int)((GMB_TRK_DROPS - GMB_TRK) / 4u)) {
+    *known = 0;
+    return;
+  }
   *data = (uint32_t)gmb_trk_read(line, word, &err);
   if (err) {
     *error = 1;

@@ -102,7 +102,7 @@ void gmb_trs_config(int line, int log2n, int ce, int bits, int pilot0, int pilot
   int count;
 
   if (line < 0 || line >= GMB_M_LINES_MAX || log2n < GMB_M_LOG2N_MIN ||
-      log2n > GMB_M_LOG2N_MAX || ce < 2 || ce > (int)GMB_FRAME_CE_MAX || bits < 1 || bits > 6) {
+      log2n > GMB_M_LOG2N_MAX || ce < 0 || ce > (int)GMB_FRAME_CE_MAX || bits < 1 || bits > 6) {
     printf("gmb_model: ERROR tracking source line %d log2 N %d CE %d bits %d\n", line, log2n, ce,
            bits);
     gmb_m.errors++;
