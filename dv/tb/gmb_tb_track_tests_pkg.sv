@@ -291,10 +291,320 @@ package gmb_tb_track_tests_pkg;
     endtask
   endclass
 
+  // Tracker requests dropped by control while a correlation job runs, and their expiry. Gains
+  // of zero leave the framer alone to follow the drift, so requests come every two to three
+  // symbols.
+  class gmb_test_track_expiry extends gmb_test_track;
+    bit stop_watch;
+    int accepted [4];
+    int dropped  [4];
+    int requests [4];
+
+    function new(gmb_tb_env env);
+      super.new(env);
+      line_log2n = 11;
+      line_ce = 64;
+      min_checks = 5_000;
+      foreach (accepted[line]) begin
+        accepted[line] = 0;
+        dropped[line]  = 0;
+        requests[line] = 0;
+      end
+    endfunction
+
+    task setup_free_running(int line);
+      int size = 1 << line_log2n;
+      env.line_wr(line, reg_of("GMB_TRK_PILOT0"), (size / 8) | reg_of("GMB_TRK_PILOT_ENABLE_MASK"));
+      env.line_wr(line, reg_of("GMB_TRK_PILOT1"), (size / 4) | reg_of("GMB_TRK_PILOT_ENABLE_MASK"));
+      env.line_wr(line, reg_of("GMB_TRK_GEAR"), 0);
+      env.line_wr(line, reg_of("GMB_TRK_CAPTURE"), 0);
+      env.line_wr(line, reg_of("GMB_TRK_KA"), 0);
+      env.line_wr(line, reg_of("GMB_TRK_KP_WIDE"), 0);
+      env.line_wr(line, reg_of("GMB_TRK_KI_WIDE"), 0);
+      env.line_wr(line, reg_of("GMB_TRK_KP_NARROW"), 0);
+      env.line_wr(line, reg_of("GMB_TRK_KI_NARROW"), 0);
+    endtask
+
+    // Every request from the tracker's and the line's STATUS, timed by SYMBOLS. An accepted
+    // request clears at the period start of q + 2, before the update of q + 1, and a dropped one
+    // at the period start of q + 3, before the update of q + 2. The poll sleeps between rounds so
+    // that the test's own accesses get the bus.
+    task watch_requests(int lines);
+      int pending_mask = reg_of("GMB_TRK_STATUS_SLIP_PENDING_MASK") | reg_of(
+          "GMB_TRK_STATUS_STUFF_PENDING_MASK");
+      int slip_mask = reg_of("GMB_TRK_STATUS_SLIP_PENDING_MASK");
+      int previous[4] = '{0, 0, 0, 0};
+      int rise_symbols[4] = '{0, 0, 0, 0};
+      int earliest[4] = '{0, 0, 0, 0};
+      bit line_seen[4];
+      bit busy_seen[4];
+      while (!stop_watch) begin
+        env.cycles(16);
+        for (int line = 0; line < lines; line++) begin
+          int symbols_before;
+          int symbols_after;
+          int tracker;
+          int status;
+          int cor;
+          int pending;
+          env.line_rd(line, reg_of("GMB_TRK_SYMBOLS"), symbols_before);
+          env.line_rd(line, reg_of("GMB_TRK_STATUS"), tracker);
+          env.line_rd(line, env.regs.status, status);
+          env.line_rd(line, env.regs.cor_status, cor);
+          env.line_rd(line, reg_of("GMB_TRK_SYMBOLS"), symbols_after);
+          if (symbols_before != symbols_after) continue;
+          pending = tracker & pending_mask;
+
+          if (previous[line] == 0 && pending != 0) begin
+            requests[line]++;
+            if (symbols_before < earliest[line])
+              gmb_tb_log::error($sformatf(
+                                "line %0d: request with SYMBOLS %0d, the earliest allowed is %0d",
+                                line,
+                                symbols_before,
+                                earliest[line]
+                                ));
+            rise_symbols[line] = symbols_before;
+            line_seen[line] = 0;
+            busy_seen[line] = 0;
+          end
+          if (pending != 0) begin
+            int line_pending = (pending & slip_mask) ? env.regs.status_slip_pending :
+                env.regs.status_stuff_pending;
+            if (status & line_pending) line_seen[line] = 1;
+            if (cor & env.regs.cor_status_busy) busy_seen[line] = 1;
+          end
+          if (previous[line] != 0 && pending == 0) begin
+            if (line_seen[line]) begin
+              accepted[line]++;
+              if (symbols_before != rise_symbols[line])
+                gmb_tb_log::error($sformatf(
+                                  "line %0d: accepted request of SYMBOLS %0d cleared at SYMBOLS %0d",
+                                  line,
+                                  rise_symbols[line],
+                                  symbols_before
+                                  ));
+              earliest[line] = rise_symbols[line] + 2;
+            end else begin
+              dropped[line]++;
+              gmb_tb_cover::hit("track_request_forgotten");
+              if (!busy_seen[line])
+                gmb_tb_log::error($sformatf(
+                                  "line %0d: request of SYMBOLS %0d dropped with the correlator idle",
+                                  line,
+                                  rise_symbols[line]
+                                  ));
+              if (symbols_before != rise_symbols[line] + 1)
+                gmb_tb_log::error($sformatf(
+                                  "line %0d: dropped request of SYMBOLS %0d forgotten at SYMBOLS %0d",
+                                  line,
+                                  rise_symbols[line],
+                                  symbols_before
+                                  ));
+              earliest[line] = rise_symbols[line] + 3;
+            end
+          end
+          previous[line] = pending;
+        end
+      end
+    endtask
+
+    task wait_cor_idle(int line, int limit_symbols);
+      int cor;
+      int target = env.mon.fft_symbols[line] + limit_symbols;
+      do begin
+        env.cycles(200);
+        env.line_rd(line, env.regs.cor_status, cor);
+        if (env.mon.fft_symbols[line] > target) begin
+          gmb_tb_log::error($sformatf("line %0d: correlation job still busy after %0d symbols",
+                                      line, limit_symbols));
+          break;
+        end
+      end while (cor & env.regs.cor_status_busy);
+    endtask
+
+    task body();
+      int lines = (env.build.num_lines > 1) ? 2 : 1;
+      int cfg0;
+      int cfg1;
+      for (int line = 0; line < lines; line++) begin
+        setup_source(line, line == 0 ? 171.0 : -171.0);
+        setup_free_running(line);
+      end
+      stop_watch = 0;
+      fork
+        watch_requests(lines);
+      join_none
+      for (int line = 0; line < lines; line++) env.enable_line(line, env.regs.ctrl_track);
+      env.wait_fft_symbols(0, 8);
+
+      // A job of about 14 periods on line 0, the other line left alone
+      cfg0 = 8 | (16 << env.regs.cor_cfg0_window_shift) | (4 << env.regs.cor_cfg0_delays_shift);
+      cfg1 = 2 << env.regs.cor_cfg1_periods_log2_shift;
+      env.line_wr(0, env.regs.cor_cfg0, cfg0);
+      env.line_wr(0, env.regs.cor_cfg1, cfg1);
+      env.line_wr(0, env.regs.cor_cmd, env.regs.cor_cmd_start);
+      wait_cor_idle(0, 40);
+      env.wait_fft_symbols(0, 10);
+      stop_watch = 1;
+      env.cycles(400);
+
+      for (int line = 0; line < lines; line++)
+        gmb_tb_log::note($sformatf(
+                         "line %0d: %0d requests seen, %0d accepted, %0d dropped and forgotten",
+                         line,
+                         requests[line],
+                         accepted[line],
+                         dropped[line]
+                         ));
+      if (accepted[0] < 3) gmb_tb_log::error("line 0: fewer than 3 accepted requests");
+      if (dropped[0] < 2) gmb_tb_log::error("line 0: fewer than 2 requests dropped during the job");
+      for (int line = 1; line < lines; line++) begin
+        if (accepted[line] < 5)
+          gmb_tb_log::error($sformatf("line %0d: fewer than 5 accepted requests", line));
+        if (dropped[line] != 0)
+          gmb_tb_log::error($sformatf(
+                            "line %0d: %0d requests dropped by another line's job", line, dropped[line]
+                            ));
+      end
+    endtask
+  endclass
+
+  // Beats dropped at a full Goertzel queue. The line runs a noiseless periodic signal, so every
+  // measured symbol gives the same bins, T stays 0 and no port shows whether a symbol was
+  // measured. Only SYMBOLS and DROPS tell, and the loop is restarted afterwards to bring the
+  // model back in step.
+  class gmb_test_track_drops extends gmb_test_track;
+    function new(gmb_tb_env env);
+      super.new(env);
+      line_log2n = 9;
+      line_ce = 0;
+      min_checks = 2_000;
+    endfunction
+
+    task read_bins(int line, output int bin_words[8]);
+      for (int word = 0; word < 8; word++)
+        env.line_rd(line, reg_of("GMB_TRK_BIN0_RE") + 4 * word, bin_words[word]);
+    endtask
+
+    task body();
+      int size = 1 << line_log2n;
+      int burst_symbols = env.build.line_card ? 6 : 40;
+      int status;
+      int drops_before;
+      int drops_after;
+      int drops_end;
+      int symbols_before;
+      int symbols_after;
+      int updates_before;
+      int updates_after;
+      int requests;
+      int locks;
+      int losses;
+      int bins_before[8];
+      int bins_after[8];
+      longint beats_before;
+      longint kept_samples;
+      int lost;
+
+      env.channel(0, line_log2n, line_ce, 0, 40.0);
+      gmb_trn_config(0, line_log2n, line_ce, 0, 200.0, env.seed * 11);
+      env.afe.training_source[0] = 1;
+      env.setup_line(0, line_log2n, line_ce, taps_pass(), 16, 0);
+      env.line_wr(0, reg_of("GMB_TRK_PILOT0"), (size / 8) | reg_of("GMB_TRK_PILOT_ENABLE_MASK"));
+      env.line_wr(0, reg_of("GMB_TRK_PILOT1"), (size / 4) | reg_of("GMB_TRK_PILOT_ENABLE_MASK"));
+      env.line_wr(0, reg_of("GMB_TRK_GEAR"), 0);
+      env.line_wr(0, reg_of("GMB_TRK_CAPTURE"), 0);
+      env.line_wr(0, reg_of("GMB_TRK_LOCK"), 1 | (4 << 8));
+      env.enable_line(0, env.regs.ctrl_track);
+      env.wait_fft_symbols(0, 6);
+
+      // Locked with every symbol measured, the model in step
+      env.drain();
+      env.line_rd(0, reg_of("GMB_TRK_STATUS"), status);
+      expect_field("tracker STATUS.GEAR before the burst", status & 7, 5);
+      expect_field("tracker STATUS.LOCKED before the burst", (status >> 3) & 1, 1);
+      env.line_rd(0, reg_of("GMB_TRK_DROPS"), drops_before);
+      expect_field("DROPS at the contracted rate", drops_before, 0);
+      env.line_rd(0, reg_of("GMB_TRK_SYMBOLS"), symbols_before);
+      read_bins(0, bins_before);
+      gmb_track_counts(0, updates_before, requests, locks, losses);
+
+      // Beats at the fastest rate the TEQ can deliver them, every 8 cycles in the CPE and every 2
+      // in the line card. Faster beats would only pile up in the driver.
+      beats_before = env.mon.afe_beats[0];
+      env.afe.min_spacing = 1;
+      env.afe.forced_period_q16[0] = (env.build.line_card ? 2 : 8) * 65536;
+      env.afe.start(0, 0);
+      env.wait_fft_symbols(0, burst_symbols);
+      env.hold_line(0, 3000);
+      env.afe.min_spacing = 10;
+      env.afe.forced_period_q16[0] = 0;
+      kept_samples = (env.mon.afe_beats[0] - beats_before) * env.build.samples_per_beat;
+
+      // Read in traffic, where the model leaves these words to the testbench
+      env.line_rd(0, reg_of("GMB_TRK_DROPS"), drops_after);
+      env.line_rd(0, reg_of("GMB_TRK_SYMBOLS"), symbols_after);
+      read_bins(0, bins_after);
+      gmb_track_counts(0, updates_after, requests, locks, losses);
+      lost = (updates_after - updates_before) - (symbols_after - symbols_before);
+      gmb_tb_log::note($sformatf(
+                       "burst: %0d kept samples, DROPS %0d, %0d symbols measured of %0d",
+                       kept_samples,
+                       drops_after,
+                       symbols_after - symbols_before,
+                       updates_after - updates_before
+                       ));
+      if (drops_after == 0) gmb_tb_log::error("DROPS stayed 0 with the Goertzel queue overrun");
+      if (drops_after > kept_samples)
+        gmb_tb_log::error($sformatf(
+                          "DROPS %0d exceeds the %0d kept samples of the burst", drops_after, kept_samples
+                          ));
+      if (lost < 1) gmb_tb_log::error("every symbol of the burst was measured despite the drops");
+      if (drops_after < lost * env.build.samples_per_beat)
+        gmb_tb_log::error($sformatf(
+                          "%0d symbols not measured, but DROPS is only %0d", lost, drops_after));
+      // In the CPE every symbol end adds four cycles of bin work and a dropped beat frees eight,
+      // so the queue overflows at most once per symbol and each lost symbol lost one beat
+      if (env.build.samples_per_beat == 2 && drops_after != 2 * lost)
+        gmb_tb_log::error($sformatf(
+                          "DROPS %0d, but %0d symbols were not measured, each should lose one beat",
+                          drops_after,
+                          lost
+                          ));
+      foreach (bins_before[word])
+        if (bins_after[word] != bins_before[word])
+          gmb_tb_log::error($sformatf(
+                            "bin word %0d after the burst 0x%08x, before it 0x%08x",
+                            word,
+                            bins_after[word],
+                            bins_before[word]
+                            ));
+      env.line_rd(0, reg_of("GMB_TRK_STATUS"), status);
+      expect_field("tracker STATUS.LOCKED after the burst", (status >> 3) & 1, 1);
+      gmb_tb_cover::hit("track_goertzel_drop");
+
+      // A start from idle clears SYMBOLS in both, and from then on the model checks every word
+      env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable);
+      env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable | env.regs.ctrl_track);
+      env.afe.start(0, 0);
+      env.wait_fft_symbols(0, 6);
+      env.drain();
+      env.line_rd(0, reg_of("GMB_TRK_STATUS"), status);
+      env.line_rd(0, reg_of("GMB_TRK_SYMBOLS"), symbols_after);
+      read_bins(0, bins_after);
+      env.line_rd(0, reg_of("GMB_TRK_DROPS"), drops_end);
+      expect_field("DROPS after the contracted rate resumed", drops_end, drops_after);
+      if (symbols_after < 4) gmb_tb_log::error("the loop measured fewer than 4 symbols after its restart");
+    endtask
+  endclass
+
   function automatic gmb_tb_test make_track_test(string name, gmb_tb_env env);
     gmb_test_track track;
     gmb_test_track_lines track_lines;
     gmb_test_track_full track_full;
+    gmb_test_track_expiry track_expiry;
+    gmb_test_track_drops track_drops;
     case (name)
       "track": begin
         track = new(env);
@@ -303,6 +613,14 @@ package gmb_tb_track_tests_pkg;
       "track_lines": begin
         track_lines = new(env);
         return track_lines;
+      end
+      "track_expiry": begin
+        track_expiry = new(env);
+        return track_expiry;
+      end
+      "track_drops": begin
+        track_drops = new(env);
+        return track_drops;
       end
       "track_n16k_ce0", "track_n16k_ce1280", "track_n8k", "track_n512": begin
         track_full = new(env);

@@ -44,7 +44,9 @@ TESTS_TRAIN := \
 # Pilot loop closed through the VCXO: +100 ppm on seed 1, -100 ppm on seed 2
 TESTS_TRACK := \
 	track:1 \
-	track:2
+	track:2 \
+	track_expiry:1 \
+	track_drops:1
 
 # A line-card symbol at N = 4,096 and CE = 640 lasts 52,096 cycles. Lock may
 # take up to 104 symbols and 40 more are judged after it, so the tracking tests
