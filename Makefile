@@ -101,7 +101,7 @@ judge = if [[ "$$(cat $(2))" == 0 ]] && grep -q -F -- '$(TB_PASS_LINE)' $(1); th
 define top_test_rule
 $(TEST_DIR)/$(1)/$(2)-$(3).result: $(MODEL_LIB) FORCE
 	@mkdir -p $$(@D) && rm -f $$@
-	@cd $$(@D) && timeout $(TEST_TIMEOUT) $$(call sim_top_cmd,$(1),$(3),+TEST=$(2) $$(TB_PLUSARGS_$(2))) \
+	@cd $$(@D) && timeout $(or $(4),$(TEST_TIMEOUT)) $$(call sim_top_cmd,$(1),$(3),+TEST=$(2) $$(TB_PLUSARGS_$(2))) \
 		> $(2)-$(3).log 2>&1; echo $$$$? > $(2)-$(3).exit
 	@$$(call judge,$(TEST_DIR)/$(1)/$(2)-$(3).log,$(TEST_DIR)/$(1)/$(2)-$(3).exit,$$@)
 endef
@@ -271,13 +271,15 @@ FORCE:
 lock: $(MODEL_LIB)
 	python3 $(ROOT)/dv/unit/trk/lock.py $(MODEL_LIB)
 
-# Lock time and phase error of the RTL at the largest sizes, outside CI
+# Lock time and phase error of the RTL at the largest sizes, outside CI. A run
+# is 16 million cycles, so it gets a longer time limit than the CI tests.
+TRACK_FULL_TIMEOUT ?= 2400
 TRACK_FULL_cpe := $(TESTS_TRACK_FULL_CPE)
 TRACK_FULL_lc := $(TESTS_TRACK_FULL_LC)
 TRACK_FULL_RESULTS := $(foreach build,$(BUILDS),$(foreach entry,$(TRACK_FULL_$(build)),\
 	$(TEST_DIR)/$(build)/$(call test_name,$(entry))-$(call test_seed,$(entry)).result))
 $(foreach build,$(BUILDS),$(foreach entry,$(TRACK_FULL_$(build)),\
-	$(eval $(call top_test_rule,$(build),$(call test_name,$(entry)),$(call test_seed,$(entry))))))
+	$(eval $(call top_test_rule,$(build),$(call test_name,$(entry)),$(call test_seed,$(entry)),$(TRACK_FULL_TIMEOUT)))))
 
 .PHONY: track-full
 track-full: $(TRACK_FULL_RESULTS)
