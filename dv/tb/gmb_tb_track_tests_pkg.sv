@@ -599,12 +599,164 @@ package gmb_tb_track_tests_pkg;
     endtask
   endclass
 
+  // The loop's gears and registers in one short run at N = 512: loss of lock into each gear,
+  // both pilots alone, mix weights, capture lengths, re-references from bank switches and
+  // offsets, tracking off and on, a frame change and a soft reset. The model checks every word,
+  // request, slope and interrupt, and the registers at every quiescent point.
+  class gmb_test_track_gears extends gmb_test_track;
+    function new(gmb_tb_env env);
+      super.new(env);
+      line_log2n = 9;
+      line_ce = 40;
+      min_checks = 20_000;
+    endfunction
+
+    task read_status(output int gear, output bit lock_flag);
+      int status;
+      env.line_rd(0, reg_of("GMB_TRK_STATUS"), status);
+      gear = status & 7;
+      lock_flag = (status >> 3) & 1;
+    endtask
+
+    // Polled in traffic, with a limit in symbols
+    task wait_until(string what, int gear, int locked_value, int limit_symbols);
+      int seen_gear;
+      bit seen_lock;
+      int target = env.mon.fft_symbols[0] + limit_symbols;
+      forever begin
+        read_status(seen_gear, seen_lock);
+        if ((gear < 0 || seen_gear == gear) && (locked_value < 0 || seen_lock == locked_value)) break;
+        if (env.mon.fft_symbols[0] > target) begin
+          gmb_tb_log::error($sformatf(
+                            "%s: not reached within %0d symbols (GEAR %0d, LOCKED %0d)",
+                            what,
+                            limit_symbols,
+                            seen_gear,
+                            seen_lock
+                            ));
+          break;
+        end
+        env.cycles(400);
+      end
+      gmb_tb_log::note($sformatf("%s: GEAR %0d, LOCKED %0d", what, seen_gear, seen_lock));
+      gmb_tb_cover::hit($sformatf("track_gears_%s", what));
+    endtask
+
+    // Every loop register at a quiescent point, where the model compares them. The bins are left
+    // out while a pilot takes no part, because the specification does not say what its bins
+    // then show.
+    task snapshot(bit with_bins = 1);
+      int value;
+      env.drain();
+      for (int word = 16; word <= 25; word++)
+        env.line_rd(0, reg_of("GMB_TRK_PILOT0") + 4 * word, value);
+      if (with_bins)
+        for (int word = 44; word <= 51; word++)
+          env.line_rd(0, reg_of("GMB_TRK_PILOT0") + 4 * word, value);
+      env.afe.start(0, 0);
+    endtask
+
+    task lose_lock(string what, int gear_after);
+      env.line_wr(0, reg_of("GMB_TRK_LOSS_THRESH"), 0);
+      wait_until({what, "_lost"}, gear_after, 0, 30);
+      env.line_wr(0, reg_of("GMB_TRK_LOSS_THRESH"), 1 << 19);
+      wait_until({what, "_relocked"}, 5, 1, 80);
+    endtask
+
+    task write_pilots(bit pilot0, bit pilot1);
+      int size = 1 << line_log2n;
+      int enable = reg_of("GMB_TRK_PILOT_ENABLE_MASK");
+      env.line_wr(0, reg_of("GMB_TRK_PILOT0"), (size / 8) | (pilot0 ? enable : 0));
+      env.line_wr(0, reg_of("GMB_TRK_PILOT1"), (size / 4) | (pilot1 ? enable : 0));
+    endtask
+
+    task body();
+      int gear;
+      bit lock_flag;
+      setup_source(0, 100.0);
+      setup_tracker(0);
+      env.line_wr(0, reg_of("GMB_TRK_VCXO_START"), 300);
+      env.line_wr(0, reg_of("GMB_TRK_MIX"), 96);
+      env.line_wr(0, env.regs.line_irq_enable, 0);
+      env.write_teq(0, 1, env.teq_taps[0], env.teq_shift[0]);
+
+      // Reset gears from idle to lock
+      env.enable_line(0, env.regs.ctrl_track);
+      wait_until("first_lock", 5, 1, 90);
+      snapshot();
+
+      // Short gears from here on
+      env.line_wr(0, reg_of("GMB_TRK_GEAR"), 4 | (6 << 8));
+      env.line_wr(0, reg_of("GMB_TRK_LOCK"), 3 | (2 << 8));
+      env.line_wr(0, reg_of("GMB_TRK_CAPTURE"), 2);
+
+      // Loss of lock into acquisition, the wide gear and the narrow gear
+      lose_lock("loss_to_acquisition", 2);
+      env.line_wr(0, reg_of("GMB_TRK_GEAR"), 6 << 8);
+      lose_lock("loss_to_wide", 4);
+      env.line_wr(0, reg_of("GMB_TRK_GEAR"), 0);
+      lose_lock("loss_in_narrow", 5);
+      snapshot();
+
+      // Re-references in the narrow gear and in capture
+      gmb_tb_log::note("bank switch in the narrow gear");
+      env.command(0, env.regs.cmd_bank_switch);
+      env.wait_fft_symbols(0, 3);
+      gmb_tb_log::note("offset in the narrow gear");
+      env.held_write(0, env.regs.offset, 2);
+      env.wait_fft_symbols(0, 3);
+      env.line_wr(0, reg_of("GMB_TRK_GEAR"), 4 | (6 << 8));
+      env.line_wr(0, reg_of("GMB_TRK_CAPTURE"), 5);
+      write_pilots(1, 1);
+      wait_until("capture_long", 3, -1, 20);
+      env.command(0, env.regs.cmd_bank_switch);
+      wait_until("capture_long_done", 5, 1, 120);
+      snapshot();
+
+      // Each pilot alone, with the mix at both ends
+      env.line_wr(0, reg_of("GMB_TRK_CAPTURE"), 1);
+      env.line_wr(0, reg_of("GMB_TRK_MIX"), 256);
+      write_pilots(0, 1);
+      wait_until("pilot1_alone", 5, 1, 60);
+      snapshot(0);
+      env.line_wr(0, reg_of("GMB_TRK_MIX"), 0);
+      write_pilots(1, 0);
+      wait_until("pilot0_alone", 5, 1, 60);
+      snapshot(0);
+      write_pilots(0, 0);
+      env.wait_fft_symbols(0, 4);
+      write_pilots(1, 1);
+      wait_until("pilots_back", 5, 1, 60);
+
+      // Tracking off and on, then a start from idle with another VCXO word
+      env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable);
+      env.wait_fft_symbols(0, 3);
+      read_status(gear, lock_flag);
+      expect_field("STATUS.GEAR with TRACK clear", gear, 0);
+      env.line_wr(0, reg_of("GMB_TRK_VCXO_START"), -200 & 16'hFFFF);
+      env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable | env.regs.ctrl_track);
+      wait_until("track_again", 5, 1, 60);
+      snapshot();
+
+      // A frame change restarts the loop, and a soft reset idles it
+      env.line_wr(0, reg_of("GMB_TRK_KA"), gain_of(128.0, 1.0 / 2));
+      env.held_write(0, env.regs.frame, line_log2n | (8 << env.regs.frame_ce_shift));
+      env.log2n[0] = line_log2n;
+      env.ce[0] = 8;
+      wait_until("after_frame_change", 5, 1, 80);
+      env.command(0, env.regs.cmd_soft_reset);
+      env.wait_fft_symbols(0, 2);
+      snapshot();
+    endtask
+  endclass
+
   function automatic gmb_tb_test make_track_test(string name, gmb_tb_env env);
     gmb_test_track track;
     gmb_test_track_lines track_lines;
     gmb_test_track_full track_full;
     gmb_test_track_expiry track_expiry;
     gmb_test_track_drops track_drops;
+    gmb_test_track_gears track_gears;
     case (name)
       "track": begin
         track = new(env);
@@ -617,6 +769,10 @@ package gmb_tb_track_tests_pkg;
       "track_expiry": begin
         track_expiry = new(env);
         return track_expiry;
+      end
+      "track_gears": begin
+        track_gears = new(env);
+        return track_gears;
       end
       "track_drops": begin
         track_drops = new(env);
