@@ -663,11 +663,16 @@ package gmb_tb_track_tests_pkg;
       wait_until({what, "_relocked"}, 5, 1, 80);
     endtask
 
+    // A pilot write restarts the loop at once, and a symbol that ended within about 1,000 cycles
+    // before it may or may not become the start symbol. The line is held quiet for longer, so the
+    // next symbol is the start symbol in the RTL and in the model alike.
     task write_pilots(bit pilot0, bit pilot1);
       int size = 1 << line_log2n;
       int enable = reg_of("GMB_TRK_PILOT_ENABLE_MASK");
-      env.line_wr(0, reg_of("GMB_TRK_PILOT0"), (size / 8) | (pilot0 ? enable : 0));
-      env.line_wr(0, reg_of("GMB_TRK_PILOT1"), (size / 4) | (pilot1 ? enable : 0));
+      env.held_write(0, reg_of("GMB_TRK_PILOT0"), (size / 8) | (pilot0 ? enable : 0), 0, "PILOT0",
+                     2000);
+      env.held_write(0, reg_of("GMB_TRK_PILOT1"), (size / 4) | (pilot1 ? enable : 0), 0, "PILOT1",
+                     2000);
     endtask
 
     task body();
