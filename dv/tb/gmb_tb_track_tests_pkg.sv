@@ -218,12 +218,21 @@ package gmb_tb_track_tests_pkg;
             ));
     endtask
 
+    // The same number of symbols on every line, counted from one point
+    task wait_after_lock(int lines);
+      int target[4];
+      for (int line = 0; line < lines; line++)
+        target[line] = env.mon.dmp_symbols[line] + after_lock;
+      for (int line = 0; line < lines; line++)
+        while (env.mon.dmp_symbols[line] < target[line]) @(negedge env.vif.clk);
+    endtask
+
     task run_lines(int lines);
       for (int line = 0; line < lines; line++) setup_tracker(line);
       for (int line = 0; line < lines; line++) env.enable_line(line, env.regs.ctrl_track);
       watch_lock(lines, 100 + 4);
       retune(lines);
-      for (int line = 0; line < lines; line++) env.wait_dmp_symbols(line, after_lock);
+      wait_after_lock(lines);
       judge(lines);
     endtask
 
