@@ -20,6 +20,7 @@ package gmb_tb_track_tests_pkg;
     int  after_lock;
     bit  need_requests;
     bit  judge_phase;
+    bit  check_decisions;
     real offset_ppm    [4];
     int  lock_symbol   [4];
     bit  locked        [4];
@@ -31,6 +32,7 @@ package gmb_tb_track_tests_pkg;
       after_lock = 40;
       need_requests = 1;
       judge_phase = 1;
+      check_decisions = 1;
       min_checks = 50_000;
       foreach (lock_symbol[line]) begin
         lock_symbol[line] = -1;
@@ -140,8 +142,8 @@ package gmb_tb_track_tests_pkg;
         end
         gmb_tb_log::note($sformatf("line %0d: held delay %.4f sample", line, held));
         write_coefs(line, held);
-        env.mon.decision_track[line] = 1;
-        env.mon.decision_check[line] = 1;
+        env.mon.decision_track[line] = check_decisions;
+        env.mon.decision_check[line] = check_decisions;
         env.mon.decision_seq_base[line] = 0;
       end
       for (int line = 0; line < lines; line++) env.afe.start(line, 0);
@@ -195,7 +197,7 @@ package gmb_tb_track_tests_pkg;
                             ));
         if (lost != 0 || losses != 0)
           gmb_tb_log::error($sformatf("line %0d: lock lost after lock", line));
-        if (env.mon.line_decisions[line] == 0)
+        if (check_decisions && env.mon.line_decisions[line] == 0)
           gmb_tb_log::error($sformatf("line %0d: no decision was compared", line));
         env.line_rd(line, env.regs.line_irq_status, value);
         if (value & reg_of("GMB_LINE_IRQ_LOCK_LOST_MASK"))
@@ -296,6 +298,10 @@ package gmb_tb_track_tests_pkg;
       // At N = 512 the window drifts 0.055 sample per symbol and acquisition pulls it in before a
       // slip is due, so requests are only demanded at the large sizes
       need_requests = line_log2n >= 13;
+
+      // Without a cyclic extension the held window overlaps the next symbol by the held delay,
+      // a few samples, and data decisions see interference that the loop is not there to remove
+      check_decisions = line_ce != 0;
       run_lines(lines);
     endtask
   endclass
