@@ -681,6 +681,10 @@ package gmb_tb_track_tests_pkg;
     // A pilot write restarts the loop at once, and a symbol that ended within about 1,000 cycles
     // before it may or may not become the start symbol. The line is held quiet for longer, so the
     // next symbol is the start symbol in the RTL and in the model alike.
+    function int size_of();
+      return 1 << line_log2n;
+    endfunction
+
     task write_pilots(bit pilot0, bit pilot1);
       int size = 1 << line_log2n;
       int enable = reg_of("GMB_TRK_PILOT_ENABLE_MASK");
@@ -688,6 +692,48 @@ package gmb_tb_track_tests_pkg;
                      2000);
       env.held_write(0, reg_of("GMB_TRK_PILOT1"), (size / 4) | (pilot1 ? enable : 0), 0, "PILOT1",
                      2000);
+    endtask
+
+    function int word_addr(int word);
+      return env.regs.line_addr(0, reg_of("GMB_TRK_PILOT0") + 4 * word);
+    endfunction
+
+    // The tracker's own judgement of accesses, checked against the specification and the model
+    task register_accesses();
+      int value;
+      int rdata;
+      bit slverr;
+      int unlisted[7] = '{14, 15, 26, 28, 31, 52, 63};
+      env.apb.write_expect(word_addr(3), 257, 1, "MIX of 257");
+      env.apb.write_expect(word_addr(9), 8 << 8, 1, "LOCK_COUNT of 0");
+      env.apb.write_expect(word_addr(9), 8, 1, "LOSS_COUNT of 0");
+      env.apb.write_expect(word_addr(13), 6, 1, "CAPTURE of 6");
+      env.apb.write_expect(word_addr(16), 0, 1, "write to STATUS");
+      env.apb.write_expect(word_addr(27), 0, 1, "write to DROPS");
+      env.apb.write_expect(word_addr(44), 0, 1, "write to BIN0_RE");
+      foreach (unlisted[index]) begin
+        env.apb.write_expect(word_addr(unlisted[index]), 1, 1, "write to an unlisted word");
+        env.apb.read(word_addr(unlisted[index]), rdata, slverr);
+        if (!slverr || rdata != 0)
+          gmb_tb_log::error($sformatf(
+                            "read of unlisted word %0d: PSLVERR %0b, data 0x%08x",
+                            unlisted[index],
+                            slverr,
+                            rdata
+                            ));
+      end
+      env.apb.transfer(1, word_addr(3), 5, 4'b0011, rdata, slverr);
+      if (!slverr) gmb_tb_log::error("MIX write with pstrb 4'b0011 accepted");
+
+      // Bits outside the fields are ignored and read as 0
+      env.apb.write_expect(word_addr(3), 32'hFFFF_FE00 | 200, 0, "MIX with high bits");
+      env.line_rd(0, reg_of("GMB_TRK_MIX"), value);
+      expect_field("MIX read back", value, 200);
+      env.apb.write_expect(word_addr(13), 32'hFFFF_FFF8 | 3, 0, "CAPTURE with high bits");
+      env.line_rd(0, reg_of("GMB_TRK_CAPTURE"), value);
+      expect_field("CAPTURE read back", value, 3);
+      for (int word = 0; word <= 13; word++) env.line_rd(0, reg_of("GMB_TRK_PILOT0") + 4 * word, value);
+      for (int word = 32; word <= 43; word++) env.line_rd(0, reg_of("GMB_TRK_PILOT0") + 4 * word, value);
     endtask
 
     task body();
@@ -758,12 +804,37 @@ package gmb_tb_track_tests_pkg;
       wait_until("track_again", 5, 1, 60);
       snapshot();
 
-      // A frame change restarts the loop, and a soft reset idles it
-      env.line_wr(0, reg_of("GMB_TRK_KA"), gain_of(128.0, 1.0 / 2));
+      // Register accesses at a quiescent point
+      env.drain();
+      register_accesses();
+      env.line_wr(0, reg_of("GMB_TRK_MIX"), 96);
+      env.line_wr(0, reg_of("GMB_TRK_CAPTURE"), 1);
+      env.afe.start(0, 0);
+
+      // Starts from idle at both ends of the VCXO word, where W and the integrator saturate
+      gmb_tb_log::note("start from idle at VCXO_START 0x7FFF");
+      env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable);
+      env.line_wr(0, reg_of("GMB_TRK_VCXO_START"), 16'h7FFF);
+      env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable | env.regs.ctrl_track);
+      env.wait_fft_symbols(0, 12);
+      env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable);
+      gmb_tb_log::note("start from idle at VCXO_START 0x8000");
+      env.line_wr(0, reg_of("GMB_TRK_VCXO_START"), 16'h8000);
+      env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable | env.regs.ctrl_track);
+      env.wait_fft_symbols(0, 12);
+      snapshot();
+
+      env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable);
+      env.line_wr(0, reg_of("GMB_TRK_VCXO_START"), 0);
+      env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable | env.regs.ctrl_track);
+      wait_until("after_saturation", 5, 1, 90);
+
+      // A frame change restarts the loop, and a soft reset idles it. The source keeps its own
+      // extension, so the window then takes parts of two symbols and the loop is not asked to lock.
       env.held_write(0, env.regs.frame, line_log2n | (8 << env.regs.frame_ce_shift));
-      env.log2n[0] = line_log2n;
       env.ce[0] = 8;
-      wait_until("after_frame_change", 5, 1, 80);
+      wait_until("frame_change_restart", -1, 0, 10);
+      env.wait_fft_symbols(0, 8);
       env.command(0, env.regs.cmd_soft_reset);
       env.wait_fft_symbols(0, 2);
       snapshot();

@@ -53,6 +53,7 @@ TESTS_TRACK := \
 # take up to 104 symbols and 40 more are judged after it, so the tracking tests
 # need about 7.9 million cycles at worst.
 TB_PLUSARGS_track := +MAX_CYCLES=9000000
+TB_PLUSARGS_track_gears := +MAX_CYCLES=5000000
 
 # Lock target on the RTL at the largest sizes, run by make track-full and kept
 # out of CI. A symbol at N = 16,384 lasts about 97,000 cycles.
