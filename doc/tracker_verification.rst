@@ -182,6 +182,110 @@ fails on its check count), and ``+TRK_ERRORS=<n>`` shows more than the first
 if every check passed. ``make unit-trk`` runs it in the simulator and in
 Verilator, in about two minutes each.
 
+Top-level tests
+---------------
+
+The top-level testbench runs the tracker inside the whole block. The block
+model contains the tracker model, so every VCXO strobe, request, slope and
+interrupt is compared bit for bit, and a request that went astray shows in the
+framer, FEQ and demapper outputs at once. Register reads at a quiescent point
+are compared as well. In traffic the model leaves the tracker's read-only words
+to the test, because their values depend on when the update ran, and it never
+predicts ``DROPS``, because the Goertzel queue drops beats on cycle timing that
+the model does not see.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Frame
+     - Stimulus
+     - Checks of its own
+   * - ``track``
+     - N = 4,096, CE = 640
+     - +-100 ppm, 30 dB, reset gears
+     - lock target (see the test plan)
+   * - ``track_expiry``
+     - N = 2,048, CE = 64
+     - gains 0, no acquisition or wide gear, one capture symbol, line 0 at
+       +171 ppm, a correlation job of about 14 periods on line 0 after
+       8 symbols. In the line card line 1 runs at -171 ppm beside it.
+     - timing of every request, below
+   * - ``track_drops``
+     - N = 512, CE = 0
+     - a noiseless periodic signal, gears of 0 and 1 symbol, beats every
+       8 cycles (CPE) or 2 cycles (line card) for 40 or 6 symbols, then a
+       restart of the loop from idle
+     - ``DROPS``, ``SYMBOLS`` and the bins, below
+   * - ``track_gears``
+     - N = 512, CE = 40
+     - +100 ppm, 30 dB, ``VCXO_START`` = 300, ``MIX`` = 96, reset gears to
+       lock, then gears of 4 and 6 symbols and the steps listed below
+     - each gear and lock state is reached within its symbol limit
+
+``track_expiry`` watches the requests through the registers. It reads
+``SYMBOLS``, the tracker's ``STATUS``, the line's ``STATUS`` and
+``COR_STATUS`` in a loop and keeps the reads only when ``SYMBOLS`` did not
+change between its two reads. A request made by the update of symbol q
+raises the tracker's pending bit with ``SYMBOLS`` = s. Because the update of
+a symbol runs about 250 cycles after its last kept sample, the period start
+of symbol q + 2 comes before the update of q + 1. This gives the rules the
+test checks:
+
+* A request that control took (the line's pending bit of the same kind was
+  seen) clears with ``SYMBOLS`` still at s, and the next request comes no
+  earlier than s + 2.
+* A request that control dropped clears with ``SYMBOLS`` = s + 1, at the
+  period start of q + 3, and the next request comes no earlier than s + 3.
+* A request is dropped only while ``COR_STATUS.BUSY`` is set.
+
+Line 0 must show at least three taken and two dropped requests, and line 1
+of the line card at least five taken and none dropped. In the runs so far
+line 0 showed 6 taken and 4 dropped requests in both builds, and line 1 took
+10 of 10.
+
+``track_drops`` runs a signal whose symbols are all the same, so every
+measured symbol gives the same bins, T stays 0, the VCXO word never changes
+and no request is made. Whether a symbol was measured is then visible only
+in ``SYMBOLS``, and the model can count every symbol without drifting from
+the block. After the burst the test checks that ``DROPS`` is not 0 and not
+above the kept samples of the burst, that at least one symbol was not
+measured, that each unmeasured symbol lost at least one beat, and that the
+bins equal those before the burst, which shows that the states started again
+from zero. In the CPE each symbol end adds four cycles of bin work at a beat
+every 8 cycles and a dropped beat frees eight, so the queue overflows at most
+once per symbol. There ``DROPS`` must be exactly two samples for each
+unmeasured symbol. The loop is then restarted from idle (``TRACK`` cleared
+and set), which clears ``SYMBOLS`` in block and model alike, and six more
+symbols are compared with the model, with ``DROPS`` unchanged.
+
+``track_gears`` drives the gear and lock registers at N = 512, where a
+symbol lasts 3,036 cycles in the CPE. It waits for each state by polling
+``STATUS`` with a limit in symbols, and reads every loop register at a
+quiescent point after each group, where the model compares them:
+
+#. Lock with the reset gears from a start from idle.
+#. With ``LOSS_THRESH`` = 0 the loop loses lock and goes to acquisition,
+   then with ``ACQ_LEN`` = 0 to the wide gear, then with both lengths 0 it
+   stays in the narrow gear. Each time it must lock again once
+   ``LOSS_THRESH`` is back at 2^19.
+#. A bank switch and an ``OFFSET`` write of 2 in the narrow gear, and a bank
+   switch during a 32-symbol capture (``CAPTURE`` = 5), each of which takes
+   a new reference.
+#. Pilot 1 alone with ``MIX`` = 256, pilot 0 alone with ``MIX`` = 0, both
+   pilots off for four symbols, then both on again.
+#. ``TRACK`` cleared (``GEAR`` must read 0) and set again with
+   ``VCXO_START`` = -200.
+#. A frame change to CE = 8, which restarts the loop, and a soft reset of the
+   line.
+
+The pilot registers are written with the line held quiet for 2,000 cycles.
+A pilot write restarts the loop at once, and a symbol that ended within
+about four updates before it may or may not become the start symbol, which
+the model cannot tell. While a pilot takes no part the test does not read the
+bins, because the specification does not say what they show then (see the
+results below).
+
 Lock figures
 ------------
 
