@@ -89,7 +89,7 @@ package gmb_trk_pkg;
   // Reset values of the loop registers (N = 16,384, CE = 1,280)
   localparam logic [GearLenWidth-1:0] AcqLenReset = 8'd8;
   localparam logic [GearLenWidth-1:0] WideLenReset = 8'd32;
-  localparam logic [CaptureLog2Width-1:0] CaptureLog2Reset = 3'd4;
+  localparam logic [CaptureLog2Width-1:0] CaptureLog2Reset = 3'd5;
   localparam logic [GainWidth-1:0] KaReset = 24'd362319;
   localparam logic [GainWidth-1:0] KpWideReset = 24'd362319;
   localparam logic [GainWidth-1:0] KiWideReset = 24'd362319;
@@ -212,6 +212,69 @@ package gmb_trk_pkg;
     bin_t [PilotsMax-1:0] re;
     bin_t [PilotsMax-1:0] im;
   } trk_bins_t;
+
+  // Loop state of one line, and the working copy that an update steps through
+  typedef struct packed {
+    trk_gear_e                                 gear;
+    timing_t                                   timing;
+    logic signed [FreqWidth-1:0]               freq;
+    logic signed [VcxoWidth-1:0]               word;
+    phase_t [PilotsMax-1:0]                    ref_phase;
+    logic [PilotsMax-1:0]                      ref_valid;
+    logic [PilotsMax-1:0][CaptureSumWidth-1:0] capture_sum;
+    logic [GearLenWidth-1:0]                   count;
+    logic [LockCountWidth-1:0]                 lock_run;
+    logic                                      locked;
+    logic                                      averaged;
+    logic [SymbolsWidth-1:0]                   symbols;
+    logic [Log2nWidth-1:0]                     log2n;
+    logic [SeqWidth-1:0]                       timing_seq;
+    phase_t [PilotsMax-1:0]                    phase;
+    logic [PilotsMax-1:0][ErrorWidth-1:0]      error;
+    trk_bins_t                                 sym_bins;
+  } trk_loop_state_t;
+
+  // Fields of the loop state that the gear step writes
+  typedef struct packed {
+    trk_gear_e                                 gear;
+    timing_t                                   timing;
+    logic [PilotsMax-1:0][CaptureSumWidth-1:0] capture_sum;
+    logic [GearLenWidth-1:0]                   count;
+    logic [LockCountWidth-1:0]                 lock_run;
+    logic                                      locked;
+    logic                                      averaged;
+    logic [SymbolsWidth-1:0]                   symbols;
+    logic [Log2nWidth-1:0]                     log2n;
+  } trk_gear_state_t;
+
+  // Steps of one update
+  typedef enum logic [4:0] {
+    SqIdle,
+    SqPhase,
+    SqPhaseWait,
+    SqPredict,
+    SqPhaseOfTiming,
+    SqPhaseOfTimingWait,
+    SqReference,
+    SqResidual,
+    SqError,
+    SqErrorWait,
+    SqMix,
+    SqMixWait,
+    SqTiming,
+    SqClip,
+    SqIntegrate,
+    SqIntegrateWait,
+    SqProportional,
+    SqProportionalWait,
+    SqWord,
+    SqGear,
+    SqLock,
+    SqAverage,
+    SqAverageApply,
+    SqRequest,
+    SqWrite
+  } trk_step_e;
 
   // atan(2^-i) in 2^-48 turn
   function automatic logic [AngleWidth-1:0] rot_angle(input logic [5:0] step);
