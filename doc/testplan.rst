@@ -620,8 +620,8 @@ every decision must equal the transmitted point.
        must be under 0.01 sample, LOCK_LOST must stay clear, at least one
        tracker slip or stuff must apply, ``AFE_OVERRUN_COUNT`` must stay 0,
        and every decision of the 40 symbols after the retune must be right.
-       It prints ``GMB-TRK line=<l> offset_ppm=<p> lock_symbols=<n>
-       rms_phase=<x>``.
+       It prints ``GMB-TRK n=<N> ce=<CE> line=<l> offset_ppm=<p>
+       lock_symbols=<n> rms_phase=<x>``.
      - ``vcxo_update``, ``decision_against_transmitter``
      - lock target, DR-4, DR-10
    * - ``track_lines``
@@ -633,11 +633,29 @@ every decision must equal the transmitted point.
        at 100 ppm only.
      - ``track_with_correlator``
      - DR-1 (correlator and tracker)
+   * - ``track_expiry``
+     - Tracker requests that control drops while a correlation job runs,
+       timed through ``SYMBOLS`` and both ``STATUS`` registers, see the pilot
+       tracker verification document.
+     - ``track_request_forgotten``
+     - interface, meeting requests
+   * - ``track_drops``
+     - Beats at the TEQ's fastest rate until the Goertzel queue drops some.
+       ``DROPS``, ``SYMBOLS`` and the bins are judged by the test.
+     - ``track_goertzel_drop``
+     - tracker throughput
+   * - ``track_gears``
+     - Every gear after a loss of lock, re-references, single pilots, mix and
+       capture lengths, refused accesses, starts at both ends of the VCXO
+       word, a frame change and a soft reset.
+     - ``track_gears_*``
+     - tracker registers, coverage
 
-The lock target itself is stated at N = 16,384. A hundred symbols at that size
-take too long in the simulator, so the top level runs a smaller frame with the
-same loop gains per symbol. The tracker's unit testbench runs N = 16,384 at
-+-100 ppm on the RTL, and ``make lock`` runs 64 closed loops on the model.
+The lock target itself is stated at N = 16,384. ``make track-full`` runs it on
+the RTL outside CI: the CPE at N = 16,384 with CE = 0 and 1,280, the line card
+at N = 8,192 and CE = 640 with all four lines tracking, and both builds at
+N = 512 and CE = 40, each at +100 and -100 ppm. Each run takes up to 16
+million cycles. ``make lock`` runs 64 closed loops on the model.
 
 Results of ``make test`` on seed 1 and 2 with both the tracker and the solver
 in the core:
