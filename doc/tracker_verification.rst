@@ -210,8 +210,8 @@ the model does not see.
    * - ``track_expiry``
      - N = 2,048, CE = 64
      - gains 0, no acquisition or wide gear, one capture symbol, line 0 at
-       +171 ppm, a correlation job of about 14 periods on line 0 after
-       8 symbols. In the line card line 1 runs at -171 ppm beside it.
+       +171 ppm, a correlation job on line 0 from symbol 14 that outlasts
+       the test. In the line card line 1 runs at -171 ppm beside it.
      - timing of every request, below
    * - ``track_drops``
      - N = 512, CE = 0
@@ -242,9 +242,12 @@ test checks:
 * A request is dropped only while ``COR_STATUS.BUSY`` is set.
 
 Line 0 must show at least three taken and two dropped requests, and line 1
-of the line card at least five taken and none dropped. In the runs so far
-line 0 showed 6 taken and 4 dropped requests in both builds, and line 1 took
-10 of 10.
+of the line card at least five taken and none dropped. Line 0 showed 4 taken
+and 4 dropped requests in both builds, and line 1 took 8 (a ninth was still
+pending at the end). The job is started with the line held quiet for 2,000
+cycles, so every request before it has reached control, and it never ends
+during the test. The model cannot tell on which side of a job's end a request
+lands, and a request there would make the run depend on it.
 
 ``track_drops`` runs a signal whose symbols are all the same, so every
 measured symbol gives the same bins, T stays 0, the VCXO word never changes

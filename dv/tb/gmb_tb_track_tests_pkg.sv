@@ -424,19 +424,6 @@ package gmb_tb_track_tests_pkg;
       end
     endtask
 
-    task wait_cor_idle(int line, int limit_symbols);
-      int cor;
-      int target = env.mon.fft_symbols[line] + limit_symbols;
-      do begin
-        env.cycles(200);
-        env.line_rd(line, env.regs.cor_status, cor);
-        if (env.mon.fft_symbols[line] > target) begin
-          gmb_tb_log::error($sformatf("line %0d: correlation job still busy after %0d symbols",
-                                      line, limit_symbols));
-          break;
-        end
-      end while (cor & env.regs.cor_status_busy);
-    endtask
 
     task body();
       int lines = (env.build.num_lines > 1) ? 2 : 1;
@@ -451,16 +438,17 @@ package gmb_tb_track_tests_pkg;
         watch_requests(lines);
       join_none
       for (int line = 0; line < lines; line++) env.enable_line(line, env.regs.ctrl_track);
-      env.wait_fft_symbols(0, 8);
+      env.wait_fft_symbols(0, 14);
 
-      // A job of about 14 periods on line 0, the other line left alone
+      // A job on line 0 that outlasts the test. The model cannot tell on which side of the job's
+      // end a request lands, so the end is never reached. The start is written with the line
+      // quiet for longer than an update, so every request before it has reached control.
       cfg0 = 8 | (16 << env.regs.cor_cfg0_window_shift) | (4 << env.regs.cor_cfg0_delays_shift);
-      cfg1 = 2 << env.regs.cor_cfg1_periods_log2_shift;
+      cfg1 = 6 << env.regs.cor_cfg1_periods_log2_shift;
       env.line_wr(0, env.regs.cor_cfg0, cfg0);
       env.line_wr(0, env.regs.cor_cfg1, cfg1);
-      env.line_wr(0, env.regs.cor_cmd, env.regs.cor_cmd_start);
-      wait_cor_idle(0, 40);
-      env.wait_fft_symbols(0, 10);
+      env.held_write(0, env.regs.cor_cmd, env.regs.cor_cmd_start, 0, "COR_CMD.START", 2000);
+      env.wait_fft_symbols(0, 14);
       stop_watch = 1;
       env.cycles(400);
 
