@@ -116,6 +116,8 @@ void gmb_track_result(int line, int *lock_symbols, int *after_lock, double *rms_
                       double *mean_error, int *lost);
 void gmb_track_counts(int line, int *updates, int *requests, int *locks, int *lock_losses);
 double gmb_track_held_delay(int line);
+void gmb_track_rtl_meter(int line, int lock_symbol, int capture_first, int capture_count,
+                         int *after, double *rms_error, double *mean_error);
 
 /* Implementation noise against a double-precision copy of the chain */
 void gmb_noise_reset(void);

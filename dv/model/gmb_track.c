@@ -36,8 +36,24 @@ typedef struct {
 
 static track_line_t track[GMB_M_LINES_MAX];
 
+/* True delay and moves of every symbol the pilot source sent, for a lock figure anchored to the
+   block's own lock symbol rather than the tracker model's */
+#define METER_SYMBOLS 8192
+typedef struct {
+  double delay[METER_SYMBOLS];
+  int moves[METER_SYMBOLS];
+  int own[METER_SYMBOLS];
+  int tracked[METER_SYMBOLS];
+  int first_tracked;
+  int frame_seen;
+  int count;
+} symbol_log_t;
+
+static symbol_log_t symbol_log[GMB_M_LINES_MAX];
+
 void gmb_track_reset(void) {
   memset(track, 0, sizeof track);
+  memset(symbol_log, 0, sizeof symbol_log);
   gmb_trk_init(gmb_m.num_lines);
   for (int line = 0; line < gmb_m.num_lines; line++) gmb_trk_frame(line, gmb_m.log2n_max);
 }
@@ -106,8 +122,12 @@ void gmb_track_sample(int line, int flags, int pos, int log2n, int seq, int gen,
   int gear;
   int out;
 
-  if ((flags & GMB_TRK_TAG_FIRST_KEPT) && gmb_trs_active(line))
+  /* A symbol whose tags show a frame change is never measured, so it gets no number */
+  if (flags & GMB_TRK_TAG_EV_FRAME) symbol_log[line].frame_seen = 1;
+  if ((flags & GMB_TRK_TAG_FIRST_KEPT) && gmb_trs_active(line)) {
     mine->first_time = gmb_trs_time(line, index);
+    symbol_log[line].first_tracked = tracking(line);
+  }
 
   gear = gmb_trk_gear(line);
   out = gmb_trk_sample(line, log2n, pos, flags, seq, gen, epoch, value);
@@ -115,7 +135,23 @@ void gmb_track_sample(int line, int flags, int pos, int log2n, int seq, int gen,
   /* Held delay: the mean over the capture symbols of the true delay less the moves since the first */
   if ((flags & GMB_TRK_TAG_LAST_KEPT) && gmb_trs_active(line)) {
     double last_time = gmb_trs_time(line, index);
+    symbol_log_t *log = &symbol_log[line];
     gmb_trk_meter_symbol(line, mine->first_time, last_time, mine->moves);
+    if (log->frame_seen) {
+      log->frame_seen = 0;
+    } else if (log->count < METER_SYMBOLS) {
+      double size = (double)(1 << log2n);
+      double period = size + gmb_m.line[line].ce;
+      double offset = (mine->first_time + last_time) / 2.0 - (gmb_m.line[line].ce + (size - 1.0) / 2.0);
+      log->delay[log->count] = offset - period * floor(offset / period + 0.5);
+      log->moves[log->count] = mine->moves;
+      log->tracked[log->count] = log->first_tracked;
+      log->own[log->count] = (flags & GMB_TRK_TAG_EV_SLIP) ? 1
+                             : ((flags & GMB_TRK_TAG_EV_STUFF) && !(flags & GMB_TRK_TAG_EV_STUFF_REFUSED))
+                                 ? -1
+                                 : 0;
+      log->count++;
+    }
     if ((out & GMB_TRK_OUT_UPDATE) && gear == GEAR_CAPTURE) {
       double size = (double)(1 << log2n);
       double period = size + gmb_m.line[line].ce;
@@ -240,3 +276,40 @@ double gmb_track_held_delay(int line) {
 }
 
 int gmb_track_errors(void) { return gmb_trk_errors(); }
+
+/* Lock figure of the block. Symbol k (from 1) is the k-th symbol whose first kept sample came
+   after the loop last started, which is the block's SYMBOLS = k when every symbol is measured.
+   The held delay averages the capture symbols less the moves since the first of them, and the
+   error of every later symbol after the lock symbol is its true delay less the held delay. */
+void gmb_track_rtl_meter(int line, int lock_symbol, int capture_first, int capture_count,
+                         int *after, double *rms_error, double *mean_error) {
+  const symbol_log_t *log = &symbol_log[line & 3];
+  double held = 0.0;
+  double sum = 0.0;
+  double square = 0.0;
+  int start = log->count;
+  int base;
+
+  *after = 0;
+  *rms_error = 1.0;
+  *mean_error = 0.0;
+  while (start > 0 && log->tracked[start - 1]) start--;
+  if (capture_first < 1 || capture_count < 1 ||
+      start + capture_first + capture_count - 1 > log->count || lock_symbol < capture_first)
+    return;
+  base = log->moves[start + capture_first - 1] - log->own[start + capture_first - 1];
+  for (int k = capture_first; k < capture_first + capture_count; k++)
+    held += log->delay[start + k - 1] - (log->moves[start + k - 1] - base);
+  held /= capture_count;
+  for (int k = lock_symbol + 1; start + k <= log->count; k++) {
+    double error = log->delay[start + k - 1] - held;
+    sum += error;
+    square += error * error;
+    (*after)++;
+  }
+  if (*after > 0) {
+    *rms_error = sqrt(square / *after);
+    *mean_error = sum / *after;
+  }
+}
+

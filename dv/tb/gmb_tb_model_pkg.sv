@@ -182,6 +182,15 @@ package gmb_tb_model_pkg;
     output int lock_losses
   );
   import "DPI-C" function real gmb_track_held_delay(input int line);
+  import "DPI-C" function void gmb_track_rtl_meter(
+    input  int  line,
+    input  int  lock_symbol,
+    input  int  capture_first,
+    input  int  capture_count,
+    output int  after_lock,
+    output real rms_error,
+    output real mean_error
+  );
 
   // Tracking source
   import "DPI-C" function void gmb_trs_config(

@@ -164,19 +164,40 @@ package gmb_tb_track_tests_pkg;
       longint total_requests = 0;
 
       for (int line = 0; line < lines; line++) begin
-        gmb_track_result(line, model_lock, after, rms, mean, lost);
+        int gear;
+        int capture;
+        int capture_first;
+        real model_rms;
+        gmb_track_result(line, model_lock, after, model_rms, mean, lost);
         gmb_track_counts(line, updates, requests, locks, losses);
         total_requests += requests;
-        $display("GMB-TRK n=%0d ce=%0d line=%0d offset_ppm=%0.1f lock_symbols=%0d rms_phase=%.4f",
-                 1 << line_log2n, line_ce, line, offset_ppm[line], lock_symbol[line], rms);
         gmb_tb_log::note($sformatf(
-                         "line %0d: model lock at %0d, %0d symbols after it, mean error %.4f, %0d updates, %0d requests",
+                         "line %0d: model lock at %0d, %0d symbols after it, RMS %.4f, mean error %.4f, %0d updates, %0d requests",
                          line,
                          model_lock,
                          after,
+                         model_rms,
                          mean,
                          updates,
                          requests
+                         ));
+
+        // The figure is taken from the block's own lock symbol and its gear lengths, so it stays
+        // valid where the block and the tracker model part ways
+        env.line_rd(line, reg_of("GMB_TRK_GEAR"), gear);
+        env.line_rd(line, reg_of("GMB_TRK_CAPTURE"), capture);
+        capture_first = 2 + (gear & 255);
+        gmb_track_rtl_meter(line, lock_symbol[line], capture_first, 1 << (capture & 7), after, rms,
+                            mean);
+        $display("GMB-TRK n=%0d ce=%0d line=%0d offset_ppm=%0.1f lock_symbols=%0d rms_phase=%.4f",
+                 1 << line_log2n, line_ce, line, offset_ppm[line], lock_symbol[line], rms);
+        gmb_tb_log::note($sformatf(
+                         "line %0d: capture symbols %0d to %0d, %0d symbols after lock, mean error %.4f",
+                         line,
+                         capture_first,
+                         capture_first + (1 << (capture & 7)) - 1,
+                         after,
+                         mean
                          ));
         if (!locked[line] || lock_symbol[line] > int'(LockTarget))
           gmb_tb_log::error($sformatf(
