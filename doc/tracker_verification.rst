@@ -356,3 +356,48 @@ Every coefficient, reciprocal, register access, bin, phase, VCXO word, request
 and slope matches bit for bit. ``make unit-trk`` passes all 11,189 checks in
 the simulator and in Verilator. Its lock figures for ``cpe_plus_100ppm`` and
 ``cpe_minus_100ppm`` are quoted in `Lock figures`_.
+
+At the top level the tracker's CI tests pass, except ``track_drops``, which is
+listed as a known failure. These cases are open:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+     - Seen
+   * - Measured symbol with a dropped beat
+     - ``track_drops``, CPE: N = 512, CE = 0, a beat every 8 cycles for 40
+       symbols
+     - no symbol with a dropped sample is measured, so with one dropped beat
+       per symbol end ``DROPS`` = 2 x the unmeasured symbols
+     - ``DROPS`` = 28 with 13 symbols unmeasured of 40, and the tracker's own
+       assertion ``dropped_symbol_not_measured`` fires four times
+   * - The same in the line card
+     - ``track_drops``, line card: a beat every 2 cycles for 6 symbols
+     - no assertion
+     - ``SYMBOLS`` does not advance during the burst (as specified), but the
+       assertion fires three times in the burst and once more on the first
+       symbol after the restart from idle
+   * - Acquisition at CE = 0
+     - ``track_n16k_ce0``, CPE: N = 16,384, CE = 0, +100 or -100 ppm, reset
+       gears
+     - every VCXO word as the model makes it
+     - the framer output agrees, but the fifth word differs (0xE234 against
+       0xE41B at +100 ppm, 0x13BB against 0x21F5 at -100 ppm), before and
+       after the 32-symbol capture was merged
+   * - Bins of a pilot that takes no part
+     - ``track_gears`` with pilot 0 switched off while tracking
+     - bins of 0 (the model's reading above)
+     - ``BIN0`` keeps a value (0xFFFF1A1B, 0xFFFFFFFF). The specification does
+       not say what the bins of such a pilot show, so the test leaves them
+       out.
+   * - Pilot on the highest tone
+     - a probe of ``track_gears`` with pilot 1 moved to k = 255 at N = 512
+       (a tone without signal) for 8 symbols, then back and a start from
+       idle
+     - every VCXO word as the model makes it
+     - a word differs from the model (0xE548 against 0xB963) in the symbols
+       after the move. This step is not in the test.
+

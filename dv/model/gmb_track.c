@@ -37,7 +37,8 @@ typedef struct {
 static track_line_t track[GMB_M_LINES_MAX];
 
 /* True delay and moves of every symbol the pilot source sent, for a lock figure anchored to the
-   block's own lock symbol rather than the tracker model's */
+   block's own lock symbol. The symbol boundaries and moves are the block model's, so the figure
+   holds only while the block model follows the block, which the same run checks. */
 #define METER_SYMBOLS 8192
 typedef struct {
   double delay[METER_SYMBOLS];

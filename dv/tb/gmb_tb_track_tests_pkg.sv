@@ -182,8 +182,8 @@ package gmb_tb_track_tests_pkg;
                          requests
                          ));
 
-        // The figure is taken from the block's own lock symbol and its gear lengths, so it stays
-        // valid where the block and the tracker model part ways
+        // The figure starts after the block's own lock symbol and takes the capture symbols from
+        // the block's gear lengths. Symbol boundaries and moves still come from the block model.
         env.line_rd(line, reg_of("GMB_TRK_GEAR"), gear);
         env.line_rd(line, reg_of("GMB_TRK_CAPTURE"), capture);
         capture_first = 2 + (gear & 255);
