@@ -332,6 +332,107 @@ are the ones whose capture symbols happened to be noisy. The unit testbench
 measures the same way on the RTL's own words (``cpe_plus_100ppm`` 0.0028 and
 ``cpe_minus_100ppm`` 0.0067 sample, over the 30 symbols after lock).
 
+On the RTL at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make track-full`` runs the ``track`` test's procedure on the RTL at the
+sizes below, outside CI, and collects the ``GMB-TRK`` lines in
+``build/test/track-full.txt``. Every line starts at +100 or -100 ppm (line 0
+takes the sign of the seed and the sign alternates from line to line), with
+the reset gears, the gains of the tracker document for the line's N and CE,
+and 30 dB pilot SNR. A run fails if lock comes after symbol 100, if the RMS
+error over the 40 symbols after lock is 0.01 sample or more, or if any check
+against the model fails. The lock symbol is ``SYMBOLS`` read at the block's
+lock interrupt. The RMS error is taken from the symbol after it, with the
+capture symbols given by the block's ``GEAR`` and ``CAPTURE`` registers, and
+equals the model meter's figure whenever the model locks on the same symbol.
+The symbol boundaries and moves come from the block model, so a run in which
+the block model parts from the block cannot be judged. At CE = 0 no data
+decisions are checked, because the held window then overlaps the next symbol
+by a few samples. Each run at N = 16,384 or 8,192 takes about 16 million
+cycles.
+
+These figures are from the RTL with the 32-symbol capture:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - N, CE
+     - Offset of each line (ppm)
+     - Lock symbol
+     - RMS error after lock (sample)
+     - Result
+   * - CPE
+     - 16,384, 1,280
+     - +100
+     - 80
+     - 0.0088
+     - passes
+   * - CPE
+     - 16,384, 1,280
+     - -100
+     - 80
+     - 0.0123
+     - misses the phase target
+   * - CPE
+     - 16,384, 0
+     - +100
+     - 80
+     - not measured
+     - fails, the block departs from the model
+   * - CPE
+     - 16,384, 0
+     - -100
+     - 80
+     - not measured
+     - fails, the block departs from the model
+   * - line card
+     - 8,192, 640
+     - +100, -100, +100, -100
+     - 80 on every line
+     - 0.0047, 0.0022, 0.0042, 0.0052
+     - passes
+   * - line card
+     - 8,192, 640
+     - -100, +100, -100, +100
+     - 80 on every line
+     - 0.0032, 0.0035, 0.0045, 0.0077
+     - passes
+   * - CPE
+     - 512, 40
+     - +100
+     - 80
+     - 0.0042
+     - passes
+   * - CPE
+     - 512, 40
+     - -100
+     - 80
+     - 0.0044
+     - passes
+   * - line card
+     - 512, 40
+     - +100, -100, +100, -100
+     - 80 on every line
+     - 0.0042, 0.0067, 0.0033, 0.0061
+     - passes
+   * - line card
+     - 512, 40
+     - -100, +100, -100, +100
+     - 80 on every line
+     - 0.0045, 0.0055, 0.0073, 0.0044
+     - passes
+
+The lock target is met in every run. The miss at CE = 1,280 and -100 ppm is
+almost all a fixed offset (mean error -0.0116 sample), the same kind of error
+as the model runs near the limit, on a noise seed that ``make lock`` does not
+run. At CE = 0 the block's fifth VCXO word already differs from the model's,
+while the framer output still agrees (see the results below), so the meter,
+which follows the block model's symbols and moves, has nothing valid to
+measure there. Before the 32-symbol capture was merged the same runs gave
+0.0070 and 0.0116 sample at CE = 1,280.
+
 Readings of the specification
 -----------------------------
 
@@ -357,8 +458,8 @@ and slope matches bit for bit. ``make unit-trk`` passes all 11,189 checks in
 the simulator and in Verilator. Its lock figures for ``cpe_plus_100ppm`` and
 ``cpe_minus_100ppm`` are quoted in `Lock figures`_.
 
-At the top level the tracker's CI tests pass, except ``track_drops``, which is
-listed as a known failure. These cases are open:
+At the top level the tracker's CI tests pass in the simulator, except
+``track_drops``, which is listed as a known failure. These cases are open:
 
 .. list-table::
    :header-rows: 1
@@ -398,6 +499,35 @@ listed as a known failure. These cases are open:
        (a tone without signal) for 8 symbols, then back and a start from
        idle
      - every VCXO word as the model makes it
-     - a word differs from the model (0xE548 against 0xB963) in the symbols
-       after the move. This step is not in the test.
+     - a word differs from the model (0xE548 against 0xB963) about ten
+       symbols later, after the pilot was moved back and the loop started
+       again from idle. The step was taken out of the test, and the cause is
+       not known.
+
+Coverage
+--------
+
+``make coverage`` counts the tracker's lines and branches over the top-level
+tests in Verilator. A run that fails writes no coverage, so ``track_drops``,
+which is a known failure, adds nothing. We measured the CPE build only,
+because the line-card coverage build did not finish in time, and on the
+tracker before the 32-symbol capture was merged. The run of all CPE tests but
+``noise_trained`` (which does not enable tracking) gave the first row, and
+``track_gears`` added to it the second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Tracker lines
+     - Tracker branches
+   * - existing CPE tests
+     - 952 of 1,021 (93.2%)
+     - 454 of 512 (88.7%)
+   * - with ``track_gears``
+     - 996 of 1,021 (97.6%)
+     - 484 of 512 (94.5%)
+
+No exclusion was added. The figures for the merged tracker and for the line
+card are still to be measured with ``make coverage``.
 
