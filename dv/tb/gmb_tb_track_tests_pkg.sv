@@ -21,9 +21,9 @@ package gmb_tb_track_tests_pkg;
     bit  need_requests;
     bit  judge_phase;
     bit  check_decisions;
-    real offset_ppm    [4];
-    int  lock_symbol   [4];
-    bit  locked        [4];
+    real offset_ppm      [4];
+    int  lock_symbol     [4];
+    bit  locked          [4];
 
     function new(gmb_tb_env env);
       super.new(env);
@@ -164,9 +164,9 @@ package gmb_tb_track_tests_pkg;
       longint total_requests = 0;
 
       for (int line = 0; line < lines; line++) begin
-        int gear;
-        int capture;
-        int capture_first;
+        int  gear;
+        int  capture;
+        int  capture_first;
         real model_rms;
         gmb_track_result(line, model_lock, after, model_rms, mean, lost);
         gmb_track_counts(line, updates, requests, locks, losses);
@@ -307,7 +307,7 @@ package gmb_tb_track_tests_pkg;
     endfunction
 
     task body();
-      int lines = env.build.num_lines;
+      int  lines = env.build.num_lines;
       real sign = ((env.seed >>> 1) & 1) ? 1.0 : -1.0;
       void'($value$plusargs("TRACK_LOG2N=%d", line_log2n));
       void'($value$plusargs("TRACK_CE=%d", line_ce));
@@ -318,7 +318,7 @@ package gmb_tb_track_tests_pkg;
       end
       // At N = 512 the window drifts 0.055 sample per symbol and acquisition pulls it in before a
       // slip is due, so requests are only demanded at the large sizes
-      need_requests = line_log2n >= 13;
+      need_requests   = line_log2n >= 13;
 
       // Without a cyclic extension the held window overlaps the next symbol by the held delay,
       // a few samples, and data decisions see interference that the loop is not there to remove
@@ -332,9 +332,9 @@ package gmb_tb_track_tests_pkg;
   // symbols.
   class gmb_test_track_expiry extends gmb_test_track;
     bit stop_watch;
-    int accepted [4];
-    int dropped  [4];
-    int requests [4];
+    int accepted[4];
+    int dropped[4];
+    int requests[4];
 
     function new(gmb_tb_env env);
       super.new(env);
@@ -366,8 +366,11 @@ package gmb_tb_track_tests_pkg;
     // at the period start of q + 3, before the update of q + 2. The poll sleeps between rounds so
     // that the test's own accesses get the bus.
     task watch_requests(int lines);
-      int pending_mask = reg_of("GMB_TRK_STATUS_SLIP_PENDING_MASK") | reg_of(
-          "GMB_TRK_STATUS_STUFF_PENDING_MASK");
+      int pending_mask = reg_of(
+          "GMB_TRK_STATUS_SLIP_PENDING_MASK"
+      ) | reg_of(
+          "GMB_TRK_STATUS_STUFF_PENDING_MASK"
+      );
       int slip_mask = reg_of("GMB_TRK_STATUS_SLIP_PENDING_MASK");
       int previous[4] = '{0, 0, 0, 0};
       int rise_symbols[4] = '{0, 0, 0, 0};
@@ -487,9 +490,9 @@ package gmb_tb_track_tests_pkg;
         if (accepted[line] < 5)
           gmb_tb_log::error($sformatf("line %0d: fewer than 5 accepted requests", line));
         if (dropped[line] != 0)
-          gmb_tb_log::error($sformatf(
-                            "line %0d: %0d requests dropped by another line's job", line, dropped[line]
-                            ));
+          gmb_tb_log::error(
+              $sformatf("line %0d: %0d requests dropped by another line's job", line, dropped[line]
+              ));
       end
     endtask
   endclass
@@ -581,9 +584,9 @@ package gmb_tb_track_tests_pkg;
                        ));
       if (drops_after == 0) gmb_tb_log::error("DROPS stayed 0 with the Goertzel queue overrun");
       if (drops_after > kept_samples)
-        gmb_tb_log::error($sformatf(
-                          "DROPS %0d exceeds the %0d kept samples of the burst", drops_after, kept_samples
-                          ));
+        gmb_tb_log::error(
+            $sformatf(
+            "DROPS %0d exceeds the %0d kept samples of the burst", drops_after, kept_samples));
       if (lost < 1) gmb_tb_log::error("every symbol of the burst was measured despite the drops");
       if (drops_after < lost * env.build.samples_per_beat)
         gmb_tb_log::error($sformatf(
@@ -619,7 +622,8 @@ package gmb_tb_track_tests_pkg;
       read_bins(0, bins_after);
       env.line_rd(0, reg_of("GMB_TRK_DROPS"), drops_end);
       expect_field("DROPS after the contracted rate resumed", drops_end, drops_after);
-      if (symbols_after < 4) gmb_tb_log::error("the loop measured fewer than 4 symbols after its restart");
+      if (symbols_after < 4)
+        gmb_tb_log::error("the loop measured fewer than 4 symbols after its restart");
     endtask
   endclass
 
@@ -649,7 +653,8 @@ package gmb_tb_track_tests_pkg;
       int target = env.mon.fft_symbols[0] + limit_symbols;
       forever begin
         read_status(seen_gear, seen_lock);
-        if ((gear < 0 || seen_gear == gear) && (locked_value < 0 || seen_lock == locked_value)) break;
+        if ((gear < 0 || seen_gear == gear) && (locked_value < 0 || seen_lock == locked_value))
+          break;
         if (env.mon.fft_symbols[0] > target) begin
           gmb_tb_log::error($sformatf(
                             "%s: not reached within %0d symbols (GEAR %0d, LOCKED %0d)",
@@ -724,12 +729,10 @@ package gmb_tb_track_tests_pkg;
         env.apb.write_expect(word_addr(unlisted[index]), 1, 1, "write to an unlisted word");
         env.apb.read(word_addr(unlisted[index]), rdata, slverr);
         if (!slverr || rdata != 0)
-          gmb_tb_log::error($sformatf(
-                            "read of unlisted word %0d: PSLVERR %0b, data 0x%08x",
-                            unlisted[index],
-                            slverr,
-                            rdata
-                            ));
+          gmb_tb_log::error(
+              $sformatf(
+              "read of unlisted word %0d: PSLVERR %0b, data 0x%08x", unlisted[index], slverr, rdata
+              ));
       end
       env.apb.transfer(1, word_addr(3), 5, 4'b0011, rdata, slverr);
       if (!slverr) gmb_tb_log::error("MIX write with pstrb 4'b0011 accepted");
@@ -741,8 +744,10 @@ package gmb_tb_track_tests_pkg;
       env.apb.write_expect(word_addr(13), 32'hFFFF_FFF8 | 3, 0, "CAPTURE with high bits");
       env.line_rd(0, reg_of("GMB_TRK_CAPTURE"), value);
       expect_field("CAPTURE read back", value, 3);
-      for (int word = 0; word <= 13; word++) env.line_rd(0, reg_of("GMB_TRK_PILOT0") + 4 * word, value);
-      for (int word = 32; word <= 43; word++) env.line_rd(0, reg_of("GMB_TRK_PILOT0") + 4 * word, value);
+      for (int word = 0; word <= 13; word++)
+        env.line_rd(0, reg_of("GMB_TRK_PILOT0") + 4 * word, value);
+      for (int word = 32; word <= 43; word++)
+        env.line_rd(0, reg_of("GMB_TRK_PILOT0") + 4 * word, value);
     endtask
 
     task body();
