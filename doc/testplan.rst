@@ -646,10 +646,13 @@ every decision must equal the transmitted point.
      - tracker throughput
    * - ``track_gears``
      - Every gear after a loss of lock, re-references, single pilots, mix and
-       capture lengths, refused accesses, starts at both ends of the VCXO
-       word, a frame change and a soft reset.
+       capture lengths, refused accesses, a frame change and a soft reset.
      - ``track_gears_*``
      - tracker registers, coverage
+   * - ``track_limits``
+     - Starts from idle at both ends of the VCXO word.
+     - ``track_gears_after_saturation``
+     - tracker registers
 
 The lock target itself is stated at N = 16,384. ``make track-full`` runs it on
 the RTL outside CI: the CPE at N = 16,384 with CE = 0 and 1,280, the line card

@@ -224,6 +224,11 @@ the model does not see.
      - +100 ppm, 30 dB, ``VCXO_START`` = 300, ``MIX`` = 96, reset gears to
        lock, then gears of 4 and 6 symbols and the steps listed below
      - each gear and lock state is reached within its symbol limit
+   * - ``track_limits``
+     - N = 512, CE = 40
+     - +100 ppm, 30 dB, reset gears, starts from idle with ``VCXO_START`` =
+       0x7FFF and 0x8000 for 12 symbols each, then 0
+     - the loop locks again after the last start
 
 ``track_expiry`` watches the requests through the registers. It reads
 ``SYMBOLS``, the tracker's ``STATUS``, the line's ``STATUS`` and
@@ -280,7 +285,12 @@ quiescent point after each group, where the model compares them:
 #. Pilot 1 alone with ``MIX`` = 256, pilot 0 alone with ``MIX`` = 0, both
    pilots off for four symbols, then both on again.
 #. ``TRACK`` cleared (``GEAR`` must read 0) and set again with
-   ``VCXO_START`` = -200.
+   ``VCXO_START`` = -200 and the reset gears.
+#. The tracker's own refusals at a quiescent point: ``MIX`` = 257,
+   ``LOCK_COUNT`` or ``LOSS_COUNT`` of 0, ``CAPTURE`` = 6, writes to
+   ``STATUS``, ``DROPS``, a bin and seven unlisted words, reads of those
+   words (PSLVERR and 0), a write with ``pstrb`` = 4'b0011, and bits
+   outside the fields, which read as 0.
 #. A frame change to CE = 8, which restarts the loop, and a soft reset of the
    line.
 
@@ -459,7 +469,8 @@ the simulator and in Verilator. Its lock figures for ``cpe_plus_100ppm`` and
 ``cpe_minus_100ppm`` are quoted in `Lock figures`_.
 
 At the top level the tracker's CI tests pass in the simulator, except
-``track_drops``, which is listed as a known failure. These cases are open:
+``track_drops`` and ``track_limits``, which are listed as known failures.
+These cases are open:
 
 .. list-table::
    :header-rows: 1
@@ -488,6 +499,13 @@ At the top level the tracker's CI tests pass in the simulator, except
      - the framer output agrees, but the fifth word differs (0xE234 against
        0xE41B at +100 ppm, 0x13BB against 0x21F5 at -100 ppm), before and
        after the 32-symbol capture was merged
+   * - Start from idle at the lowest VCXO word
+     - ``track_limits``: ``VCXO_START`` = 0x8000, so I starts at -2^31, at
+       +100 ppm with the reset gears
+     - the first acquisition update adds rs(e x KA, 11) > 0 to I, and W
+       moves up (0xD31D in the CPE, 0xD345 in the line card)
+     - W stays at 0x8000 in both builds, and the loop then runs apart from
+       the model
    * - Bins of a pilot that takes no part
      - ``track_gears`` with pilot 0 switched off while tracking
      - bins of 0 (the model's reading above)

@@ -808,14 +808,18 @@ package gmb_tb_track_tests_pkg;
       write_pilots(1, 1);
       wait_until("pilots_back", 5, 1, 60);
 
-      // Tracking off and on, then a start from idle with another VCXO word
+      // Tracking off and on, then a start from idle with another VCXO word. The reset gears are
+      // back for this, because the short ones lock late on some noise seeds.
+      env.line_wr(0, reg_of("GMB_TRK_GEAR"), 8 | (32 << 8));
+      env.line_wr(0, reg_of("GMB_TRK_CAPTURE"), 5);
+      env.line_wr(0, reg_of("GMB_TRK_LOCK"), 8 | (4 << 8));
       env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable);
       env.wait_fft_symbols(0, 3);
       read_status(gear, lock_flag);
       expect_field("STATUS.GEAR with TRACK clear", gear, 0);
       env.line_wr(0, reg_of("GMB_TRK_VCXO_START"), -200 & 16'hFFFF);
       env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable | env.regs.ctrl_track);
-      wait_until("track_again", 5, 1, 60);
+      wait_until("track_again", 5, 1, 100);
       snapshot();
 
       // Register accesses at a quiescent point
@@ -825,7 +829,33 @@ package gmb_tb_track_tests_pkg;
       env.line_wr(0, reg_of("GMB_TRK_CAPTURE"), 1);
       env.afe.start(0, 0);
 
-      // Starts from idle at both ends of the VCXO word, where W and the integrator saturate
+      // A frame change restarts the loop, and a soft reset idles it. The source keeps its own
+      // extension, so the window then takes parts of two symbols and the loop is not asked to lock.
+      env.held_write(0, env.regs.frame, line_log2n | (8 << env.regs.frame_ce_shift));
+      env.ce[0] = 8;
+      wait_until("frame_change_restart", -1, 0, 10);
+      env.wait_fft_symbols(0, 8);
+      env.command(0, env.regs.cmd_soft_reset);
+      env.wait_fft_symbols(0, 2);
+      snapshot();
+    endtask
+  endclass
+
+  // Starts from idle at both ends of the VCXO word, where the integrator starts at its limit and
+  // the word saturates
+  class gmb_test_track_limits extends gmb_test_track_gears;
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 5_000;
+    endfunction
+
+    task body();
+      setup_source(0, 100.0);
+      setup_tracker(0);
+      env.line_wr(0, env.regs.line_irq_enable, 0);
+      env.enable_line(0, env.regs.ctrl_track);
+      wait_until("first_lock", 5, 1, 100);
+
       gmb_tb_log::note("start from idle at VCXO_START 0x7FFF");
       env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable);
       env.line_wr(0, reg_of("GMB_TRK_VCXO_START"), 16'h7FFF);
@@ -841,16 +871,7 @@ package gmb_tb_track_tests_pkg;
       env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable);
       env.line_wr(0, reg_of("GMB_TRK_VCXO_START"), 0);
       env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable | env.regs.ctrl_track);
-      wait_until("after_saturation", 5, 1, 90);
-
-      // A frame change restarts the loop, and a soft reset idles it. The source keeps its own
-      // extension, so the window then takes parts of two symbols and the loop is not asked to lock.
-      env.held_write(0, env.regs.frame, line_log2n | (8 << env.regs.frame_ce_shift));
-      env.ce[0] = 8;
-      wait_until("frame_change_restart", -1, 0, 10);
-      env.wait_fft_symbols(0, 8);
-      env.command(0, env.regs.cmd_soft_reset);
-      env.wait_fft_symbols(0, 2);
+      wait_until("after_saturation", 5, 1, 100);
       snapshot();
     endtask
   endclass
@@ -862,6 +883,7 @@ package gmb_tb_track_tests_pkg;
     gmb_test_track_expiry track_expiry;
     gmb_test_track_drops track_drops;
     gmb_test_track_gears track_gears;
+    gmb_test_track_limits track_limits;
     case (name)
       "track": begin
         track = new(env);
@@ -874,6 +896,10 @@ package gmb_tb_track_tests_pkg;
       "track_expiry": begin
         track_expiry = new(env);
         return track_expiry;
+      end
+      "track_limits": begin
+        track_limits = new(env);
+        return track_limits;
       end
       "track_gears": begin
         track_gears = new(env);

@@ -47,7 +47,8 @@ TESTS_TRACK := \
 	track:2 \
 	track_expiry:1 \
 	track_drops:1 \
-	track_gears:1
+	track_gears:1 \
+	track_limits:1
 
 # A line-card symbol at N = 4,096 and CE = 640 lasts 52,096 cycles. Lock may
 # take up to 104 symbols and 40 more are judged after it, so the tracking tests
