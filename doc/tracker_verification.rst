@@ -531,7 +531,9 @@ which is a known failure, adds nothing. We measured the CPE build only,
 because the line-card coverage build did not finish in time, and on the
 tracker before the 32-symbol capture was merged. The run of all CPE tests but
 ``noise_trained`` (which does not enable tracking) gave the first row, and
-``track_gears`` added to it the second.
+``track_gears`` added to it the second. That version of ``track_gears`` still
+held the starts at both ends of the VCXO word, which are now ``track_limits``
+and count only once that test passes.
 
 .. list-table::
    :header-rows: 1
