@@ -526,28 +526,28 @@ Coverage
 --------
 
 ``make coverage`` counts the tracker's lines and branches over the top-level
-tests in Verilator. A run that fails writes no coverage, so ``track_drops``,
-which is a known failure, adds nothing. We measured the CPE build only,
-because the line-card coverage build did not finish in time, and on the
-tracker before the 32-symbol capture was merged. The run of all CPE tests but
-``noise_trained`` (which does not enable tracking) gave the first row, and
-``track_gears`` added to it the second. That version of ``track_gears`` still
-held the starts at both ends of the VCXO word, which are now ``track_limits``
-and count only once that test passes.
+tests in Verilator. A run that fails writes no coverage, so ``track_drops``
+and ``track_limits``, which are known failures, add nothing. We measured the
+CPE build only, because the line-card coverage build did not finish in time.
+On the tracker before the 32-symbol capture was merged, all CPE tests but
+``noise_trained`` gave the same tracker figures as ``track`` on seeds 1 and 2
+alone, so on the merged tracker we ran those two for the first row and added
+``track_gears`` and ``track_expiry`` for the second.
 
 .. list-table::
    :header-rows: 1
 
-   * - Tests
+   * - Tests (CPE, merged tracker)
      - Tracker lines
      - Tracker branches
-   * - existing CPE tests
-     - 952 of 1,021 (93.2%)
-     - 454 of 512 (88.7%)
-   * - with ``track_gears``
-     - 996 of 1,021 (97.6%)
-     - 484 of 512 (94.5%)
+   * - ``track`` seeds 1 and 2
+     - 1,018 of 1,086 (93.7%)
+     - 475 of 533 (89.1%)
+   * - with ``track_gears`` and ``track_expiry``
+     - 1,061 of 1,086 (97.7%)
+     - 505 of 533 (94.7%)
 
-No exclusion was added. The figures for the merged tracker and for the line
-card are still to be measured with ``make coverage``.
-
+On the tracker before the merge the figures were 93.2% and 88.7% for all CPE
+tests, and 97.6% and 94.5% with an earlier ``track_gears`` that still held
+the starts now in ``track_limits``. No exclusion was added. The line card is
+still to be measured with ``make coverage``.
