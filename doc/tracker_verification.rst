@@ -184,6 +184,123 @@ fails on its check count), and ``+TRK_ERRORS=<n>`` shows more than the first
 if every check passed. ``make unit-trk`` runs it in the simulator and in
 Verilator, in about two minutes each.
 
+Top-level tests
+---------------
+
+The top-level testbench runs the tracker inside the whole block. The block
+model contains the tracker model, so every VCXO strobe, request, slope and
+interrupt is compared bit for bit, and a request that went astray shows in the
+framer, FEQ and demapper outputs at once. Register reads at a quiescent point
+are compared as well. In traffic the model leaves the tracker's read-only words
+to the test, because their values depend on when the update ran, and it never
+predicts ``DROPS``, because the Goertzel queue drops beats on cycle timing that
+the model does not see.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Frame
+     - Stimulus
+     - Checks of its own
+   * - ``track``
+     - N = 4,096, CE = 640
+     - +-100 ppm, 30 dB, reset gears
+     - lock target (see the test plan)
+   * - ``track_expiry``
+     - N = 2,048, CE = 64
+     - gains 0, no acquisition or wide gear, one capture symbol, line 0 at
+       +171 ppm, a correlation job on line 0 from symbol 14 that outlasts
+       the test. In the line card line 1 runs at -171 ppm beside it.
+     - timing of every request, below
+   * - ``track_drops``
+     - N = 512, CE = 0
+     - a noiseless periodic signal, gears of 0 and 1 symbol, beats every
+       8 cycles (CPE) or 2 cycles (line card) for 40 or 6 symbols, then a
+       restart of the loop from idle
+     - ``DROPS``, ``SYMBOLS`` and the bins, below
+   * - ``track_gears``
+     - N = 512, CE = 40
+     - +100 ppm, 30 dB, ``VCXO_START`` = 300, ``MIX`` = 96, reset gears to
+       lock, then gears of 4 and 6 symbols and the steps listed below
+     - each gear and lock state is reached within its symbol limit
+   * - ``track_limits``
+     - N = 512, CE = 40
+     - +100 ppm, 30 dB, reset gears, starts from idle with ``VCXO_START`` =
+       0x7FFF and 0x8000 for 12 symbols each, then 0
+     - the loop locks again after the last start
+
+``track_expiry`` watches the requests through the registers. It reads
+``SYMBOLS``, the tracker's ``STATUS``, the line's ``STATUS`` and
+``COR_STATUS`` in a loop and keeps the reads only when ``SYMBOLS`` did not
+change between its two reads. A request made by the update of symbol q
+raises the tracker's pending bit with ``SYMBOLS`` = s. Because the update of
+a symbol runs about 250 cycles after its last kept sample, the period start
+of symbol q + 2 comes before the update of q + 1. This gives the rules the
+test checks:
+
+* A request that control took (the line's pending bit of the same kind was
+  seen) clears with ``SYMBOLS`` still at s, and the next request comes no
+  earlier than s + 2.
+* A request that control dropped clears with ``SYMBOLS`` = s + 1, at the
+  period start of q + 3, and the next request comes no earlier than s + 3.
+* A request is dropped only while ``COR_STATUS.BUSY`` is set.
+
+Line 0 must show at least three taken and two dropped requests, and line 1
+of the line card at least five taken and none dropped. Line 0 showed 4 taken
+and 4 dropped requests in both builds, and line 1 took 8 (a ninth was still
+pending at the end). The job is started with the line held quiet for 2,000
+cycles, so every request before it has reached control, and it never ends
+during the test. The model cannot tell on which side of a job's end a request
+lands, and a request there would make the run depend on it.
+
+``track_drops`` runs a signal whose symbols are all the same, so every
+measured symbol gives the same bins, T stays 0, the VCXO word never changes
+and no request is made. Whether a symbol was measured is then visible only
+in ``SYMBOLS``, and the model can count every symbol without drifting from
+the block. After the burst the test checks that ``DROPS`` is not 0 and not
+above the kept samples of the burst, that at least one symbol was not
+measured, that each unmeasured symbol lost at least one beat, and that the
+bins equal those before the burst, which shows that the states started again
+from zero. In the CPE each symbol end adds four cycles of bin work at a beat
+every 8 cycles and a dropped beat frees eight, so the queue overflows at most
+once per symbol. There ``DROPS`` must be exactly two samples for each
+unmeasured symbol. The loop is then restarted from idle (``TRACK`` cleared
+and set), which clears ``SYMBOLS`` in block and model alike, and six more
+symbols are compared with the model, with ``DROPS`` unchanged.
+
+``track_gears`` drives the gear and lock registers at N = 512, where a
+symbol lasts 3,036 cycles in the CPE. It waits for each state by polling
+``STATUS`` with a limit in symbols, and reads every loop register at a
+quiescent point after each group, where the model compares them:
+
+#. Lock with the reset gears from a start from idle.
+#. With ``LOSS_THRESH`` = 0 the loop loses lock and goes to acquisition,
+   then with ``ACQ_LEN`` = 0 to the wide gear, then with both lengths 0 it
+   stays in the narrow gear. Each time it must lock again once
+   ``LOSS_THRESH`` is back at 2^19.
+#. A bank switch and an ``OFFSET`` write of 2 in the narrow gear, and a bank
+   switch during a 32-symbol capture (``CAPTURE`` = 5), each of which takes
+   a new reference.
+#. Pilot 1 alone with ``MIX`` = 256, pilot 0 alone with ``MIX`` = 0, both
+   pilots off for four symbols, then both on again.
+#. ``TRACK`` cleared (``GEAR`` must read 0) and set again with
+   ``VCXO_START`` = -200 and the reset gears.
+#. The tracker's own refusals at a quiescent point: ``MIX`` = 257,
+   ``LOCK_COUNT`` or ``LOSS_COUNT`` of 0, ``CAPTURE`` = 6, writes to
+   ``STATUS``, ``DROPS``, a bin and seven unlisted words, reads of those
+   words (PSLVERR and 0), a write with ``pstrb`` = 4'b0011, and bits
+   outside the fields, which read as 0.
+#. A frame change to CE = 8, which restarts the loop, and a soft reset of the
+   line.
+
+The pilot registers are written with the line held quiet for 2,000 cycles.
+A pilot write restarts the loop at once, and a symbol that ended within
+about four updates before it may or may not become the start symbol, which
+the model cannot tell. While a pilot takes no part the test does not read the
+bins, because the specification does not say what they show then (see the
+results below).
+
 Lock figures
 ------------
 
@@ -225,6 +342,107 @@ are the ones whose capture symbols happened to be noisy. The unit testbench
 measures the same way on the RTL's own words (``cpe_plus_100ppm`` 0.0028 and
 ``cpe_minus_100ppm`` 0.0067 sample, over the 30 symbols after lock).
 
+On the RTL at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make track-full`` runs the ``track`` test's procedure on the RTL at the
+sizes below, outside CI, and collects the ``GMB-TRK`` lines in
+``build/test/track-full.txt``. Every line starts at +100 or -100 ppm (line 0
+takes the sign of the seed and the sign alternates from line to line), with
+the reset gears, the gains of the tracker document for the line's N and CE,
+and 30 dB pilot SNR. A run fails if lock comes after symbol 100, if the RMS
+error over the 40 symbols after lock is 0.01 sample or more, or if any check
+against the model fails. The lock symbol is ``SYMBOLS`` read at the block's
+lock interrupt. The RMS error is taken from the symbol after it, with the
+capture symbols given by the block's ``GEAR`` and ``CAPTURE`` registers, and
+equals the model meter's figure whenever the model locks on the same symbol.
+The symbol boundaries and moves come from the block model, so a run in which
+the block model parts from the block cannot be judged. At CE = 0 no data
+decisions are checked, because the held window then overlaps the next symbol
+by a few samples. Each run at N = 16,384 or 8,192 takes about 16 million
+cycles.
+
+These figures are from the RTL with the 32-symbol capture:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - N, CE
+     - Offset of each line (ppm)
+     - Lock symbol
+     - RMS error after lock (sample)
+     - Result
+   * - CPE
+     - 16,384, 1,280
+     - +100
+     - 80
+     - 0.0088
+     - passes
+   * - CPE
+     - 16,384, 1,280
+     - -100
+     - 80
+     - 0.0123
+     - misses the phase target
+   * - CPE
+     - 16,384, 0
+     - +100
+     - 80
+     - not measured
+     - fails, the block departs from the model
+   * - CPE
+     - 16,384, 0
+     - -100
+     - 80
+     - not measured
+     - fails, the block departs from the model
+   * - line card
+     - 8,192, 640
+     - +100, -100, +100, -100
+     - 80 on every line
+     - 0.0047, 0.0022, 0.0042, 0.0052
+     - passes
+   * - line card
+     - 8,192, 640
+     - -100, +100, -100, +100
+     - 80 on every line
+     - 0.0032, 0.0035, 0.0045, 0.0077
+     - passes
+   * - CPE
+     - 512, 40
+     - +100
+     - 80
+     - 0.0042
+     - passes
+   * - CPE
+     - 512, 40
+     - -100
+     - 80
+     - 0.0044
+     - passes
+   * - line card
+     - 512, 40
+     - +100, -100, +100, -100
+     - 80 on every line
+     - 0.0042, 0.0067, 0.0033, 0.0061
+     - passes
+   * - line card
+     - 512, 40
+     - -100, +100, -100, +100
+     - 80 on every line
+     - 0.0045, 0.0055, 0.0073, 0.0044
+     - passes
+
+The lock target is met in every run. The miss at CE = 1,280 and -100 ppm is
+almost all a fixed offset (mean error -0.0116 sample), the same kind of error
+as the model runs near the limit, on a noise seed that ``make lock`` does not
+run. At CE = 0 the block's fifth VCXO word already differs from the model's,
+while the framer output still agrees (see the results below), so the meter,
+which follows the block model's symbols and moves, has nothing valid to
+measure there. Before the 32-symbol capture was merged the same runs gave
+0.0070 and 0.0116 sample at CE = 1,280.
+
 Readings of the specification
 -----------------------------
 
@@ -249,3 +467,87 @@ Every coefficient, reciprocal, register access, bin, phase, VCXO word, request
 and slope matches bit for bit. ``make unit-trk`` passes all 11,189 checks in
 the simulator and in Verilator. Its lock figures for ``cpe_plus_100ppm`` and
 ``cpe_minus_100ppm`` are quoted in `Lock figures`_.
+
+At the top level the tracker's CI tests pass in the simulator, except
+``track_drops`` and ``track_limits``, which are listed as known failures.
+These cases are open:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+     - Seen
+   * - Measured symbol with a dropped beat
+     - ``track_drops``, CPE: N = 512, CE = 0, a beat every 8 cycles for 40
+       symbols
+     - no symbol with a dropped sample is measured, so with one dropped beat
+       per symbol end ``DROPS`` = 2 x the unmeasured symbols
+     - ``DROPS`` = 28 with 13 symbols unmeasured of 40, and the tracker's own
+       assertion ``dropped_symbol_not_measured`` fires four times
+   * - The same in the line card
+     - ``track_drops``, line card: a beat every 2 cycles for 6 symbols
+     - no assertion
+     - ``SYMBOLS`` does not advance during the burst (as specified), but the
+       assertion fires three times in the burst and once more on the first
+       symbol after the restart from idle
+   * - Acquisition at CE = 0
+     - ``track_n16k_ce0``, CPE: N = 16,384, CE = 0, +100 or -100 ppm, reset
+       gears
+     - every VCXO word as the model makes it
+     - the framer output agrees, but the fifth word differs (0xE234 against
+       0xE41B at +100 ppm, 0x13BB against 0x21F5 at -100 ppm), before and
+       after the 32-symbol capture was merged
+   * - Start from idle at the lowest VCXO word
+     - ``track_limits``: ``VCXO_START`` = 0x8000, so I starts at -2^31, at
+       +100 ppm with the reset gears
+     - the first acquisition update adds rs(e x KA, 11) > 0 to I, and W
+       moves up (0xD31D in the CPE, 0xD345 in the line card)
+     - W stays at 0x8000 in both builds, and the loop then runs apart from
+       the model
+   * - Bins of a pilot that takes no part
+     - ``track_gears`` with pilot 0 switched off while tracking
+     - bins of 0 (the model's reading above)
+     - ``BIN0`` keeps a value (0xFFFF1A1B, 0xFFFFFFFF). The specification does
+       not say what the bins of such a pilot show, so the test leaves them
+       out.
+   * - Pilot on the highest tone
+     - a probe of ``track_gears`` with pilot 1 moved to k = 255 at N = 512
+       (a tone without signal) for 8 symbols, then back and a start from
+       idle
+     - every VCXO word as the model makes it
+     - a word differs from the model (0xE548 against 0xB963) about ten
+       symbols later, after the pilot was moved back and the loop started
+       again from idle. The step was taken out of the test, and the cause is
+       not known.
+
+Coverage
+--------
+
+``make coverage`` counts the tracker's lines and branches over the top-level
+tests in Verilator. A run that fails writes no coverage, so ``track_drops``
+and ``track_limits``, which are known failures, add nothing. We measured the
+CPE build only, because the line-card coverage build did not finish in time.
+On the tracker before the 32-symbol capture was merged, all CPE tests but
+``noise_trained`` gave the same tracker figures as ``track`` on seeds 1 and 2
+alone, so on the merged tracker we ran those two for the first row and added
+``track_gears`` and ``track_expiry`` for the second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests (CPE, merged tracker)
+     - Tracker lines
+     - Tracker branches
+   * - ``track`` seeds 1 and 2
+     - 1,018 of 1,086 (93.7%)
+     - 475 of 533 (89.1%)
+   * - with ``track_gears`` and ``track_expiry``
+     - 1,061 of 1,086 (97.7%)
+     - 505 of 533 (94.7%)
+
+On the tracker before the merge the figures were 93.2% and 88.7% for all CPE
+tests, and 97.6% and 94.5% with an earlier ``track_gears`` that still held
+the starts now in ``track_limits``. No exclusion was added. The line card is
+still to be measured with ``make coverage``.
