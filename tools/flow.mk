@@ -33,9 +33,16 @@ sim_elab_top_cmd = $(SIM) elab -F $(RTL_LIST_$(1)) -F $(MEM_SIM_LIST) -F $(CHK_L
 sim_elab_unit_cmd = $(SIM) elab -F $(1) --top $(2)
 
 # Synthesis of one build: $(call synth_cmd,TOP,FILE_LIST,OUT_DIR)
-synth_cmd = $(SYNTH) $(ROOT)/tools/gmb_synth.tcl $(1) $(2) $(SDC_FILE) $(3) $(JOBS) $(SYNTH_LIBS)
+synth_cmd = $(SYNTH) $(ROOT)/tools/gmb_synth.tcl $(1) $(2) $(SDC_FILE) $(3) $(JOBS) "$(UNIT_MODULES)" $(SYNTH_LIBS)
 
 # Tool versions as they print them, failing on a missing tool
 tool_versions_cmd = for tool in $(TOOL_VERSIONS); do \
 	command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }; \
 	$$tool --version 2>&1 | head -n 1; done
+
+# Layout of one unit in the stock OpenROAD flow, run in the unit's folder.
+# The flow's stages must run one after another.
+# $(call pnr_cmd,BUILD,UNIT)
+PNR_EXE := /usr/local/bin/laypnr
+pnr_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	GMB_BUILD=$(1) GMB_UNIT=$(2) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)

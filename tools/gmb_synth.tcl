@@ -1,9 +1,11 @@
 # Synthesis of one build
-# gatesyn tools/gmb_synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS LIBERTY...
-# The standard-cell Liberty comes first because it sets the units.
+# gatesyn tools/gmb_synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS UNITS LIBERTY...
+# UNITS is one word of module names that keep their ports, so that each can
+# be laid out alone and counted apart. The standard-cell Liberty comes first
+# because it sets the units.
 
-lassign $argv top file_list sdc_file out_dir threads
-set liberty_files [lrange $argv 5 end]
+lassign $argv top file_list sdc_file out_dir threads units
+set liberty_files [lrange $argv 6 end]
 
 # Source files of a list, with nested lists expanded
 # Lists take one word a line, comments, and -F (relative to the list) or -f.
@@ -35,6 +37,7 @@ foreach liberty $liberty_files {
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
+set_keep_hierarchy -ports {*}$units
 read_rtl -top $top {*}[list_sources $file_list]
 set_design_rules -same_polarity
 set_thread_count $threads
