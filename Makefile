@@ -47,6 +47,9 @@ FLOW_HOME ?= /opt/orfs/flow
 PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
 LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
 SDC_FILE := $(ROOT)/syn/gmb_eq.sdc
+
+# Units that keep their ports in synthesis, each laid out alone
+UNIT_MODULES := gmb_afe_fifo gmb_frm_timing gmb_frm_buffer gmb_teq gmb_cor gmb_slv gmb_trk gmb_feq gmb_ctl
 SYNTH_LIBS := \
 	$(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	$(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -253,8 +256,31 @@ accuracy: $(MODEL_LIB)
 mutants:
 	$(ROOT)/scripts/mutants/run.sh
 
-pnr:
-	@echo "layout is run by hand from syn/cpe/config.mk and syn/lc/config.mk"; exit 1
+# Layout, unit by unit from syn/config.mk, after synthesis of both builds.
+# make pnr-BUILD-UNIT lays out one unit from the netlist already there.
+PNR_DIR := $(BUILD)/pnr
+PNR_UNITS := $(patsubst gmb_%,%,$(UNIT_MODULES))
+PNR_CORES ?= 2
+PNR_RESULTS := $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(build)/$(unit)/layout.exit))
+
+pnr: synth
+	@$(MAKE) --no-print-directory pnr-report
+
+.PHONY: pnr-report
+pnr-report: $(PNR_RESULTS)
+	python3 $(ROOT)/scripts/pnr/gmb_pnr_report.py $(PNR_DIR) --builds $(BUILDS) --units $(PNR_UNITS) \
+		| tee $(PNR_DIR)/summary.txt
+
+define pnr_rule
+.PHONY: pnr-$(1)-$(2)
+pnr-$(1)-$(2): $(PNR_DIR)/$(1)/$(2)/layout.exit
+
+$(PNR_DIR)/$(1)/$(2)/layout.exit: FORCE
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@cd $$(@D) && $$(call pnr_cmd,$(1),$(2)) > layout.log 2>&1; echo $$$$? > layout.exit
+endef
+
+$(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(build),$(unit)))))
 
 tool-versions:
 	@$(tool_versions_cmd)

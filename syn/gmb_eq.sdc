@@ -22,9 +22,11 @@ set_output_delay -clock clk -min $output_delay_min [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
 
-# Reset untimed before placement
+# Reset recovery and removal untimed before placement
 # The synchronized reset reaches every control flop and has no buffer tree
-# until layout builds one, so only data pins are timed here. The layout steps
-# must drop the exception on the asynchronous pins once that tree exists.
-set_false_path -from [get_ports rst_n]
+# until placement repairs it, so only data pins are timed in synthesis and
+# placement. The layout drops this exception before the clock tree is built
+# (syn/gmb_reset_timed.tcl), so the tree, the repairs and the sign-off time
+# the reset pins. At the top level this also covers the external rst_n, which
+# reaches only the synchronizer's asynchronous pins.
 set_false_path -to [all_registers -async_pins]

@@ -1,0 +1,38 @@
+# Layout of one unit of one build on ASAP7, from the synthesized netlist
+# Both builds are too large to lay out whole, so the flow takes one unit at a
+# time: make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk GMB_BUILD=cpe GMB_UNIT=teq
+
+GMB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+GMB_BUILD ?= cpe
+GMB_UNIT ?= teq
+
+export PLATFORM = asap7
+export DESIGN_NAME = gmb_$(GMB_UNIT)
+export DESIGN_NICKNAME = $(GMB_BUILD)_$(GMB_UNIT)
+
+# Netlist of the whole build, in which every unit keeps its ports
+export SYNTH_NETLIST_FILES = $(GMB_ROOT)/build/synth/$(GMB_BUILD)/gmb_eq_$(GMB_BUILD).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(GMB_ROOT)/syn/gmb_eq.sdc
+
+# SRAM macros
+GMB_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34
+export ADDITIONAL_LEFS = $(foreach macro,$(GMB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(GMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.60
+
+# Reset pins timed from the clock tree on, and the sign-off figures
+export PRE_CTS_TCL = $(GMB_ROOT)/syn/gmb_reset_timed.tcl
+export POST_FINAL_REPORT_TCL = $(GMB_ROOT)/syn/gmb_signoff.tcl
