@@ -46,3 +46,16 @@ tool_versions_cmd = for tool in $(TOOL_VERSIONS); do \
 PNR_EXE := /usr/local/bin/laypnr
 pnr_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	GMB_BUILD=$(1) GMB_UNIT=$(2) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+
+# Equivalence of one routed unit with its RTL, run in the unit's folder of
+# build/eq with the inputs one folder below, as the checker requires:
+# $(call eq_cmd,UNIT_MODULE,PARAMETERS,ROUTED_NETLIST,FILE_LIST)
+EQ_DIR_INPUTS := in
+eq_cmd = rm -rf $(EQ_DIR_INPUTS) && mkdir -p $(EQ_DIR_INPUTS) && cp $(3) $(EQ_DIR_INPUTS)/net.v && \
+	$(SYNTH) ref --top $(1) $(foreach param,$(2),-G $(param)) \
+	$(foreach macro,$(MACROS),--blackbox $(macro)) -F $(4) \
+	-o $(EQ_DIR_INPUTS)/ref.v --findings $(EQ_DIR_INPUTS)/findings.txt && \
+	python3 $(ROOT)/tools/gmb_eq_job.py --top $(1) --reference $(EQ_DIR_INPUTS)/ref.v \
+	--netlist $(EQ_DIR_INPUTS)/net.v \
+	$(filter-out $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib),$(SYNTH_LIBS)) > job.yaml && \
+	eqcheck --config job.yaml
