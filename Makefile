@@ -282,6 +282,35 @@ endef
 
 $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(build),$(unit)))))
 
+# Equivalence of a routed unit with its RTL: make eq-BUILD-UNIT after its
+# layout. The reference takes the parameters that the core gives the unit.
+EQ_DIR := $(BUILD)/eq
+EQ_PARAMS_cpe := NUM_LINES=1 LOG2N_MAX=14 SAMPLES_PER_BEAT=2 MULTS=8 LANES=8 DESC_DEPTH=8
+EQ_PARAMS_lc := NUM_LINES=4 LOG2N_MAX=13 SAMPLES_PER_BEAT=1 MULTS=16 LANES=16 DESC_DEPTH=8
+EQ_UNIT_PARAMS_afe_fifo := NUM_LINES SAMPLES_PER_BEAT
+EQ_UNIT_PARAMS_frm_timing := NUM_LINES LOG2N_MAX SAMPLES_PER_BEAT
+EQ_UNIT_PARAMS_frm_buffer := NUM_LINES LOG2N_MAX
+EQ_UNIT_PARAMS_teq := NUM_LINES SAMPLES_PER_BEAT MULTS
+EQ_UNIT_PARAMS_cor := NUM_LINES LOG2N_MAX SAMPLES_PER_BEAT LANES
+EQ_UNIT_PARAMS_slv := NUM_LINES
+EQ_UNIT_PARAMS_trk := NUM_LINES LOG2N_MAX SAMPLES_PER_BEAT
+EQ_UNIT_PARAMS_feq := NUM_LINES LOG2N_MAX DESC_DEPTH
+EQ_UNIT_PARAMS_ctl := NUM_LINES LOG2N_MAX SAMPLES_PER_BEAT
+eq_params = $(filter $(addsuffix =%,$(EQ_UNIT_PARAMS_$(2))),$(EQ_PARAMS_$(1)))
+
+define eq_rule
+.PHONY: eq-$(1)-$(2)
+eq-$(1)-$(2):
+	@mkdir -p $(EQ_DIR)/$(1)/$(2)
+	@cd $(EQ_DIR)/$(1)/$(2) && start=$$$$(date +%s) && \
+		{ $$(call eq_cmd,gmb_$(2),$$(call eq_params,$(1),$(2)),$(PNR_DIR)/$(1)/$(2)/results/asap7/$(1)_$(2)/base/6_final.v,$(RTL_LIST_$(1))) \
+		> eq.log 2>&1; echo $$$$? > eq.exit; } ; \
+		echo "$(1) $(2): exit $$$$(cat eq.exit) after $$$$(( $$$$(date +%s) - start )) s" | tee eq.summary; \
+		[[ "$$$$(cat eq.exit)" == 0 ]]
+endef
+
+$(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call eq_rule,$(build),$(unit)))))
+
 tool-versions:
 	@$(tool_versions_cmd)
 
