@@ -41,11 +41,13 @@ tool_versions_cmd = for tool in $(TOOL_VERSIONS); do \
 	$$tool --version 2>&1 | head -n 1; done
 
 # Layout of one unit in the stock OpenROAD flow, run in the unit's folder.
-# The flow's stages must run one after another.
+# The flow's stages must run one after another. The virtual port clock of the
+# SDC follows the unit's clock tree by a hook after the floorplan.
 # $(call pnr_cmd,BUILD,UNIT)
 PNR_EXE := /usr/local/bin/laypnr
 pnr_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-	GMB_BUILD=$(1) GMB_UNIT=$(2) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+	GMB_BUILD=$(1) GMB_UNIT=$(2) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	POST_FLOORPLAN_TCL=$(ROOT)/tools/gmb_port_clock.tcl
 
 # Equivalence of one routed unit with its RTL, run in the unit's folder of
 # build/eq with the inputs one folder below, as the checker requires:
