@@ -303,7 +303,7 @@ define eq_rule
 eq-$(1)-$(2):
 	@mkdir -p $(EQ_DIR)/$(1)/$(2)
 	@cd $(EQ_DIR)/$(1)/$(2) && start=$$$$(date +%s) && \
-		{ $$(call eq_cmd,gmb_$(2),$$(call eq_params,$(1),$(2)),$(PNR_DIR)/$(1)/$(2)/results/asap7/$(1)_$(2)/base/6_final.v,$(RTL_LIST_$(1))) \
+		{ ( $$(call eq_cmd,gmb_$(2),$$(call eq_params,$(1),$(2)),$(PNR_DIR)/$(1)/$(2)/results/asap7/$(1)_$(2)/base/6_final.v,$(RTL_LIST_$(1))) ) \
 		> eq.log 2>&1; echo $$$$? > eq.exit; } ; \
 		echo "$(1) $(2): exit $$$$(cat eq.exit) after $$$$(( $$$$(date +%s) - start )) s" | tee eq.summary; \
 		[[ "$$$$(cat eq.exit)" == 0 ]]
