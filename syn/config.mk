@@ -36,3 +36,11 @@ export PLACE_DENSITY = 0.60
 # Reset pins timed from the clock tree on, and the sign-off figures
 export PRE_CTS_TCL = $(GMB_ROOT)/syn/gmb_reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(GMB_ROOT)/syn/gmb_signoff.tcl
+
+# The FEQ's clock tree spans its 34 macros and is wide, and one output of the
+# line-card FEQ missed hold at the fast corner by 5 ps after routing, because
+# the repairs before routing run on estimated wires. Aim the hold repairs
+# 20 ps past zero there.
+ifeq ($(GMB_UNIT),feq)
+export HOLD_SLACK_MARGIN = 20
+endif
