@@ -257,17 +257,21 @@ mutants:
 	$(ROOT)/scripts/mutants/run.sh
 
 # Layout, unit by unit from syn/config.mk, after synthesis of both builds.
-# make pnr-BUILD-UNIT lays out one unit from the netlist already there.
+# make pnr-BUILD-UNIT lays out one unit from the netlist already there, and
+# make pnr-report reads the layouts in place.
 PNR_DIR := $(BUILD)/pnr
 PNR_UNITS := $(patsubst gmb_%,%,$(UNIT_MODULES))
 PNR_CORES ?= 2
 PNR_RESULTS := $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(build)/$(unit)/layout.exit))
 
 pnr: synth
+	@$(MAKE) --no-print-directory pnr-layouts
 	@$(MAKE) --no-print-directory pnr-report
 
-.PHONY: pnr-report
-pnr-report: $(PNR_RESULTS)
+.PHONY: pnr-layouts pnr-report
+pnr-layouts: $(PNR_RESULTS)
+
+pnr-report:
 	python3 $(ROOT)/scripts/pnr/gmb_pnr_report.py $(PNR_DIR) --builds $(BUILDS) --units $(PNR_UNITS) \
 		| tee $(PNR_DIR)/summary.txt
 
