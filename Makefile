@@ -267,6 +267,7 @@ PNR_RESULTS := $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(PNR_DIR)/
 pnr: synth
 	@$(MAKE) --no-print-directory pnr-layouts
 	@$(MAKE) --no-print-directory pnr-report
+	@$(MAKE) --no-print-directory -k pnr-eq
 
 .PHONY: pnr-layouts pnr-report
 pnr-layouts: $(PNR_RESULTS)
@@ -314,6 +315,9 @@ eq-$(1)-$(2):
 endef
 
 $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call eq_rule,$(build),$(unit)))))
+
+.PHONY: pnr-eq
+pnr-eq: $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),eq-$(build)-$(unit)))
 
 tool-versions:
 	@$(tool_versions_cmd)
