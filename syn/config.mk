@@ -37,10 +37,10 @@ export PLACE_DENSITY = 0.60
 export PRE_CTS_TCL = $(GMB_ROOT)/syn/gmb_reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(GMB_ROOT)/syn/gmb_signoff.tcl
 
-# The FEQ's clock tree spans its 34 macros and is wide, and one output of the
-# line-card FEQ missed hold at the fast corner by 5 ps after routing, because
-# the repairs before routing run on estimated wires. Aim the hold repairs
-# 20 ps past zero there.
-ifeq ($(GMB_UNIT),feq)
+# The FEQ and the framer's buffer hold 34 and 40 macros on the line card, and
+# their clock trees are wide. An output of each missed hold at the fast corner
+# by 4 to 5 ps after routing, because the repairs before routing run on
+# estimated wires. Aim their hold repairs 20 ps past zero.
+ifneq ($(filter feq frm_buffer,$(GMB_UNIT)),)
 export HOLD_SLACK_MARGIN = 20
 endif
