@@ -37,10 +37,11 @@ export PLACE_DENSITY = 0.60
 export PRE_CTS_TCL = $(GMB_ROOT)/syn/gmb_reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(GMB_ROOT)/syn/gmb_signoff.tcl
 
-# The FEQ and the framer's buffer hold 34 and 40 macros on the line card, and
-# their clock trees are wide. An output of each missed hold at the fast corner
-# by 4 to 5 ps after routing, because the repairs before routing run on
-# estimated wires. Aim their hold repairs 20 ps past zero.
-ifneq ($(filter feq frm_buffer,$(GMB_UNIT)),)
+# The FEQ's clock tree spans its macros and is wide, and one output of the
+# line-card FEQ missed hold at the fast corner by 5 ps after routing, because
+# the repairs before routing run on estimated wires. Aim its hold repairs
+# 20 ps past zero. The same margin made the framer buffer's miss worse, so
+# that unit keeps none.
+ifeq ($(GMB_UNIT),feq)
 export HOLD_SLACK_MARGIN = 20
 endif
