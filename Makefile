@@ -47,6 +47,9 @@ FLOW_HOME ?= /opt/orfs/flow
 PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
 LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
 SDC_FILE := $(ROOT)/syn/gmb_eq.sdc
+
+# Units that keep their ports in synthesis, each laid out alone
+UNIT_MODULES := gmb_afe_fifo gmb_frm_timing gmb_frm_buffer gmb_teq gmb_cor gmb_slv gmb_trk gmb_feq gmb_ctl
 SYNTH_LIBS := \
 	$(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	$(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -311,8 +314,68 @@ $(GATE_DIR)/reset_x.result: FORCE
 		tb_reset_x_build.sv tb_reset_x.sv),tb_reset_x) > reset_x.log 2>&1; echo $$? > reset_x.exit
 	@$(call judge,$(@D)/reset_x.log,$(@D)/reset_x.exit,$@)
 
-pnr:
-	@echo "layout is run by hand from syn/cpe/config.mk and syn/lc/config.mk"; exit 1
+# Layout, unit by unit from syn/config.mk, after synthesis of both builds.
+# make pnr-BUILD-UNIT lays out one unit from the netlist already there, and
+# make pnr-report reads the layouts in place.
+PNR_DIR := $(BUILD)/pnr
+PNR_UNITS := $(patsubst gmb_%,%,$(UNIT_MODULES))
+PNR_CORES ?= 2
+PNR_RESULTS := $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(build)/$(unit)/layout.exit))
+
+pnr: synth
+	@$(MAKE) --no-print-directory pnr-layouts
+	@$(MAKE) --no-print-directory pnr-report
+	@$(MAKE) --no-print-directory -k pnr-eq
+
+.PHONY: pnr-layouts pnr-report
+pnr-layouts: $(PNR_RESULTS)
+
+pnr-report:
+	python3 $(ROOT)/scripts/pnr/gmb_pnr_report.py $(PNR_DIR) --builds $(BUILDS) --units $(PNR_UNITS) \
+		| tee $(PNR_DIR)/summary.txt
+
+define pnr_rule
+.PHONY: pnr-$(1)-$(2)
+pnr-$(1)-$(2): $(PNR_DIR)/$(1)/$(2)/layout.exit
+
+$(PNR_DIR)/$(1)/$(2)/layout.exit: FORCE
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@cd $$(@D) && $$(call pnr_cmd,$(1),$(2)) > layout.log 2>&1; echo $$$$? > layout.exit
+endef
+
+$(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(build),$(unit)))))
+
+# Equivalence of a routed unit with its RTL: make eq-BUILD-UNIT after its
+# layout. The reference takes the parameters that the core gives the unit.
+EQ_DIR := $(BUILD)/eq
+EQ_PARAMS_cpe := NUM_LINES=1 LOG2N_MAX=14 SAMPLES_PER_BEAT=2 MULTS=8 LANES=8 DESC_DEPTH=8
+EQ_PARAMS_lc := NUM_LINES=4 LOG2N_MAX=13 SAMPLES_PER_BEAT=1 MULTS=16 LANES=16 DESC_DEPTH=8
+EQ_UNIT_PARAMS_afe_fifo := NUM_LINES SAMPLES_PER_BEAT
+EQ_UNIT_PARAMS_frm_timing := NUM_LINES LOG2N_MAX SAMPLES_PER_BEAT
+EQ_UNIT_PARAMS_frm_buffer := NUM_LINES LOG2N_MAX
+EQ_UNIT_PARAMS_teq := NUM_LINES SAMPLES_PER_BEAT MULTS
+EQ_UNIT_PARAMS_cor := NUM_LINES LOG2N_MAX SAMPLES_PER_BEAT LANES
+EQ_UNIT_PARAMS_slv := NUM_LINES
+EQ_UNIT_PARAMS_trk := NUM_LINES LOG2N_MAX SAMPLES_PER_BEAT
+EQ_UNIT_PARAMS_feq := NUM_LINES LOG2N_MAX DESC_DEPTH
+EQ_UNIT_PARAMS_ctl := NUM_LINES LOG2N_MAX SAMPLES_PER_BEAT
+eq_params = $(filter $(addsuffix =%,$(EQ_UNIT_PARAMS_$(2))),$(EQ_PARAMS_$(1)))
+
+define eq_rule
+.PHONY: eq-$(1)-$(2)
+eq-$(1)-$(2):
+	@mkdir -p $(EQ_DIR)/$(1)/$(2)
+	@cd $(EQ_DIR)/$(1)/$(2) && start=$$$$(date +%s) && \
+		{ ( $$(call eq_cmd,gmb_$(2),$$(call eq_params,$(1),$(2)),$(PNR_DIR)/$(1)/$(2)/results/asap7/$(1)_$(2)/base/6_final.v,$(RTL_LIST_$(1))) ) \
+		> eq.log 2>&1; echo $$$$? > eq.exit; } ; \
+		echo "$(1) $(2): exit $$$$(cat eq.exit) after $$$$(( $$$$(date +%s) - start )) s" | tee eq.summary; \
+		[[ "$$$$(cat eq.exit)" == 0 ]]
+endef
+
+$(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call eq_rule,$(build),$(unit)))))
+
+.PHONY: pnr-eq
+pnr-eq: $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),eq-$(build)-$(unit)))
 
 tool-versions:
 	@$(tool_versions_cmd)

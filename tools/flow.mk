@@ -33,7 +33,7 @@ sim_elab_top_cmd = $(SIM) elab -F $(RTL_LIST_$(1)) -F $(MEM_SIM_LIST) -F $(CHK_L
 sim_elab_unit_cmd = $(SIM) elab -F $(1) --top $(2)
 
 # Synthesis of one build: $(call synth_cmd,TOP,FILE_LIST,OUT_DIR)
-synth_cmd = $(SYNTH) $(ROOT)/tools/gmb_synth.tcl $(1) $(2) $(SDC_FILE) $(3) $(JOBS) $(SYNTH_LIBS)
+synth_cmd = $(SYNTH) $(ROOT)/tools/gmb_synth.tcl $(1) $(2) $(SDC_FILE) $(3) $(JOBS) "$(UNIT_MODULES)" $(SYNTH_LIBS)
 
 # Tool versions as they print them, failing on a missing tool
 tool_versions_cmd = for tool in $(TOOL_VERSIONS); do \
@@ -47,3 +47,26 @@ GATE_CELL_DIR := $(PLATFORM_DIR)/verilog/stdcell
 GATE_CELL_MODELS := $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_CELL_DIR)/empty.v
 sim_gate_cmd = $(SIM) sim -nospecify $(GATE_CELL_MODELS) -F $(MEM_SIM_LIST) $(ROOT)/rtl/pkg/gmb_pkg.sv \
 	$(1) --top $(2) $(if $(MODEL_LIB),-sv_lib $(MODEL_LIB)) $(3)
+
+# Layout of one unit in the stock OpenROAD flow, run in the unit's folder.
+# The flow's stages must run one after another. The virtual port clock of the
+# SDC follows the unit's clock tree by a hook after the floorplan.
+# $(call pnr_cmd,BUILD,UNIT)
+PNR_EXE := /usr/local/bin/laypnr
+pnr_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	GMB_BUILD=$(1) GMB_UNIT=$(2) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	POST_FLOORPLAN_TCL=$(ROOT)/tools/gmb_port_clock.tcl
+
+# Equivalence of one routed unit with its RTL, run in the unit's folder of
+# build/eq with the inputs one folder below, as the checker requires. The
+# macros are boxes, declared by their simulation models:
+# $(call eq_cmd,UNIT_MODULE,PARAMETERS,ROUTED_NETLIST,FILE_LIST)
+EQ_DIR_INPUTS := in
+eq_cmd = rm -rf $(EQ_DIR_INPUTS) && mkdir -p $(EQ_DIR_INPUTS) && cp $(3) $(EQ_DIR_INPUTS)/net.v && \
+	$(SYNTH) ref --top $(1) $(foreach param,$(2),-G $(param)) \
+	$(foreach macro,$(MACROS),--blackbox $(macro)) -F $(4) -F $(MEM_SIM_LIST) \
+	-o $(EQ_DIR_INPUTS)/ref.v --findings $(EQ_DIR_INPUTS)/findings.txt && \
+	python3 $(ROOT)/tools/gmb_eq_job.py --top $(1) --reference $(EQ_DIR_INPUTS)/ref.v \
+	--netlist $(EQ_DIR_INPUTS)/net.v \
+	$(filter-out $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib),$(SYNTH_LIBS)) > job.yaml && \
+	eqcheck --config job.yaml
