@@ -295,6 +295,9 @@ module gmb_ctl_chk
   c_teq_write_held :
   cover property (teq_bank_setup ##1 !pready [* 25]);
 
+  // Job fields that a refused write must keep
+  gmb_slv_pkg::gmb_slv_job_t [NUM_LINES-1:0] job_settings;
+
   // Command pulses legal when issued
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
     gmb_line_cmd_t   cmd;
@@ -348,16 +351,16 @@ module gmb_ctl_chk
     a_load_swap_legal :
     assert property (cmd.load_swap_arm |-> !feq_ctl_load_armed[line]);
 
-    // The job's generation follows the line, the rest is firmware's
-    gmb_slv_pkg::gmb_slv_job_t job_settings;
-
+    // The generation follows the line, the rest is firmware's. Keep this copy
+    // indexed by line and out of the block, because Verilator 5.052 gives every
+    // line's $stable of a block-local variable the one $past register of line 0.
     always_comb begin
-      job_settings     = line_slv_job[line];
-      job_settings.gen = '0;
+      job_settings[line]     = line_slv_job[line];
+      job_settings[line].gen = '0;
     end
 
     a_refused_keeps_job :
-    assert property (apb_done && pslverr && pwrite |=> $stable(job_settings));
+    assert property (apb_done && pslverr && pwrite |=> $stable(job_settings[line]));
 
     // The tracker's words keep coming while its line tracks
     a_refused_keeps_vcxo :
