@@ -401,6 +401,15 @@ counts as the function's entries minus the arm that follows.
    * - ``gmb_frm_buffer_write.sv``, words released by a sent symbol
      - 1,559
 
+Verilator 5.052 also mishandles one assertion form, which matters for the
+checkers in every run of this target. Inside a generate loop, a ``$past`` or
+``$stable`` of a variable declared in the loop's own block, or a ``|=>``
+whose antecedent uses one, gets a single sampling register for all
+iterations, and that register follows iteration 0. So the checkers apply
+these operators only to module-level arrays indexed by the loop variable
+(``job_settings[line]`` in the control checker, for example). The simulator
+samples each iteration on its own.
+
 The uncovered code that matters is the following:
 
 * TEQ output saturation (``gmb_teq_mac.sv``, both arms). No test drives the
