@@ -4,7 +4,9 @@ Gambrel-EQ design review
 The architecture plan was reviewed before any design work by reviewers who
 had only the requirements and the plan. They worked concrete cases through
 it and reported twelve faults, each with a failing case. A second review of
-the plan found five more (DR-13 to DR-17). The plan carries every fix below.
+the plan found five more (DR-13 to DR-17), and three came up while the
+training sequence and the tracker were closed (DR-18 to DR-20). The plan
+carries every fix below.
 The last column names the test or run that covers the case, as listed in the
 Gambrel-EQ test plan.
 
@@ -106,15 +108,19 @@ Gambrel-EQ test plan.
      - A frequency-acquisition gear uses a pilot below the aliasing bound to
        move the VCXO first, then the PI loop and slips take over.
      - ``track`` at +-100 ppm on both builds (N = 4,096), the tracker's unit
-       testbench and ``make lock`` at N = 16,384.
+       testbench, ``make lock`` at N = 16,384 on the model, and
+       ``make track-full`` on the RTL at N = 16,384 (CPE), 8,192 (line card,
+       four lines) and 512.
    * - DR-11
      - Using the diagonal loading as the iteration shift left the MSE 0.71 dB
        high after 24 iterations for close eigenvalues.
      - missed requirement
      - A separate small power-of-two shift, raised by a fixed factor at most
        three times when conditioning trips.
-     - the 200-loop accuracy run of the model and the solver's unit
-       testbench (retry path). No top-level test raises the shift.
+     - the 200-loop accuracy run of the model (``make accuracy``), 24 of its
+       loops on the RTL (``make accuracy-rtl``) and the solver's unit
+       testbench (retry path and failed delays). No top-level test raises
+       the shift.
    * - DR-12
      - The solver's memory lost R_delta before its Rayleigh quotient and the
        winner's Z to later delays, so the wrong delay could win.
@@ -142,8 +148,8 @@ Gambrel-EQ test plan.
      - The conditioning test runs on the unloaded Ryy, and only the
        factorization that is used carries the loading.
      - ``train_singular`` (silent and DC-only lines through the sequencer)
-       and the solver's unit testbench. The top-level test still fails on
-       the DONE bit of the failed sequence, which is a separate question.
+       and the solver's unit testbench, and ``tseq_fail`` (SOLVE fails on a
+       silent line).
    * - DR-15
      - A stuff refused at D = 0 left its request pending, so the next slip
        or stuff was refused as well and the tracker waited for good.
@@ -169,5 +175,37 @@ Gambrel-EQ test plan.
      - data corruption
      - The training sequence waits for pilot lock, holds slips and stuffs
        while it correlates, and restarts correlation on a loss of lock.
-     - not covered, because the tracker's lock does not reach control yet.
-       ``train_lock`` is planned.
+     - ``tseq_lock`` (LOCK waits for the tracker, a real loss of lock and a
+       TRACK change during CORRELATE each restart the job once) and
+       ``tseq_full`` (the whole sequence with tracking on).
+   * - DR-18
+     - The FFT engine loses the reference symbol of a running sequence, or
+       returns it with a wrong tag. The FEQ never sets TRAIN_DONE, and the
+       REFERENCE step waited with no event until firmware disabled the
+       line.
+     - hang
+     - REFERENCE fails when TRAIN_DONE has not come 16 of the line's periods
+       after the request, with its STEP_FAILED bit and TSEQ_FAILED.
+     - ``tseq_ref_lost``, ``tseq_ref_tag`` and ``tseq_ref_lost_full`` on both
+       builds, and ``tseq_fail``.
+   * - DR-19
+     - A TEQ bank write to a line that was just disabled was accepted while
+       up to 18 of the line's samples were still in the TEQ pipeline, so the
+       last samples of a complete symbol could be filtered with a
+       half-written bank.
+     - data corruption
+     - The write is held with PREADY low until none of the line's samples is
+       in the TEQ (at most 40 cycles from its setup phase).
+     - ``teq_disable_write`` (writes 3 and 33 cycles after the last sample,
+       the finished symbol bit for bit), the control proof's bound at one
+       line and the checker's twin.
+   * - DR-20
+     - A lock declared by a symbol from before a soft reset or a frame change
+       reached control after the clear and set the line's lock flag again,
+       so training could start on an unlocked loop.
+     - degraded performance
+     - The tracker tags its lock with the symbol's sequence number, and
+       control ignores locks from before a floor set by the soft reset or
+       frame change for 16 periods.
+     - not covered. No test makes a stale lock arrive, and the README's
+       known issues list it.
