@@ -33,6 +33,9 @@ TB_DEFINES_cpe ?= -D GMB_BUILD_CPE
 TB_DEFINES_lc ?= -D GMB_BUILD_LC
 TB_PASS_LINE ?= GMB-RESULT PASS
 TEST_TIMEOUT ?= 480
+# Verilator runs the longer unit testbenches several times slower than the
+# simulator, so its runs get a limit of their own, as coverage runs do.
+UNIT_VERILATOR_TIMEOUT ?= 1200
 include $(ROOT)/dv/tests/tests.mk
 
 # Reference model, built once with the project's floating-point flags
@@ -149,7 +152,7 @@ $(UNIT_DIR)/$(1)/verilator.result: $(call unit_libs,$(1)) FORCE
 	@mkdir -p $$(@D) && rm -f $$@
 	@cd $$(@D) && { $(VERILATOR_SIM) -Mdir obj -F $(ROOT)/dv/unit/$(1)/unit.f --top-module tb_$(1) \
 		$(foreach lib,$(call unit_libs,$(1)),$(lib) -LDFLAGS -Wl$$(comma)-rpath$$(comma)$(dir $(lib))) \
-		&& timeout $(TEST_TIMEOUT) ./obj/Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+$(call unit_seed,$(1)); \
+		&& timeout $(UNIT_VERILATOR_TIMEOUT) ./obj/Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+$(call unit_seed,$(1)); \
 		} > verilator.log 2>&1; echo $$$$? > verilator.exit
 	@$$(call judge,$(UNIT_DIR)/$(1)/verilator.log,$(UNIT_DIR)/$(1)/verilator.exit,$$@)
 endef
