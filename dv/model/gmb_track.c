@@ -68,8 +68,13 @@ static int tracking(int line) {
 
 /* A record committed around a change of TRACK may take either slope */
 void gmb_track_ctrl(int line, uint32_t old_ctrl, uint32_t new_ctrl) {
+  uint32_t both = GMB_CTRL_ENABLE_MASK | GMB_CTRL_TRACK_MASK;
+
   gmb_trk_config(line, (new_ctrl & GMB_CTRL_ENABLE_MASK) != 0,
                  (new_ctrl & GMB_CTRL_TRACK_MASK) != 0);
+  /* Words the port never showed die when tracking stops or starts, because the
+     port takes the VCXO register meanwhile and the next start strobes afresh. */
+  if (((old_ctrl & both) == both) != ((new_ctrl & both) == both)) track[line].word_count = 0;
   if (((old_ctrl ^ new_ctrl) & GMB_CTRL_TRACK_MASK) && !gmb_m.quiescent)
     track[line].slope_unsure = 1;
 }
