@@ -67,6 +67,7 @@ module gmb_trk_chk
     input logic                                                   record_ready,
     input logic                                                   record_pop,
     input trk_sym_end_t                                           record,
+    input trk_sym_end_t                                           record_in,
     input logic                                                   bins_push,
     input logic                                                   bins_ready,
     input logic            [      FILL_WIDTH-1:0]                 record_fill,
@@ -128,16 +129,17 @@ module gmb_trk_chk
   end
 
   // A symbol that lost a sample is never measured, and one that lost its last
-  // sample has no bins and so no record
+  // sample has no bins and so no record. We judge the record being pushed, as
+  // the queue head is an older symbol.
   dropped_symbol_not_measured :
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid && beat_last && beat_symbol_lost |=>
-      !(record_push && record.ended && record.measured))
+      !(record_push && record_in.ended && record_in.measured))
   else $error("a symbol with a dropped sample was measured");
 
   dropped_last_no_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid && beat_last && beat_dropped |=> !(record_push && record.ended))
+      beat_valid && beat_last && beat_dropped |=> !(record_push && record_in.ended))
   else $error("a symbol whose last sample was dropped sent a record");
 
   drop_needs_kept_sample :
@@ -309,6 +311,7 @@ bind gmb_trk gmb_trk_chk #(
     .record_ready       (record_ready),
     .record_pop         (record_pop),
     .record             (record),
+    .record_in          (watch_end_record),
     .bins_push          (bins_push_q),
     .bins_ready         (bins_in_ready),
     .record_fill        (record_fill),
