@@ -592,8 +592,11 @@ package gmb_tb_track_tests_pkg;
         gmb_tb_log::error($sformatf(
                           "%0d symbols not measured, but DROPS is only %0d", lost, drops_after));
       // In the CPE every symbol end adds four cycles of bin work and a dropped beat frees eight,
-      // so the queue overflows at most once per symbol and each lost symbol lost one beat
-      if (env.build.samples_per_beat == 2 && drops_after != 2 * lost)
+      // so the queue overflows at most once per symbol and each lost symbol lost one beat. The
+      // hold can stop the AFE inside a symbol that has already lost its beat, and that symbol
+      // only ends after the restart below, so it may add one beat to DROPS here.
+      if (env.build.samples_per_beat == 2 && drops_after != 2 * lost &&
+          drops_after != 2 * (lost + 1))
         gmb_tb_log::error($sformatf(
                           "DROPS %0d, but %0d symbols were not measured, each should lose one beat",
                           drops_after,
