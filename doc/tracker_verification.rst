@@ -468,9 +468,27 @@ and slope matches bit for bit. ``make unit-trk`` passes all 11,189 checks in
 the simulator and in Verilator. Its lock figures for ``cpe_plus_100ppm`` and
 ``cpe_minus_100ppm`` are quoted in `Lock figures`_.
 
-At the top level the tracker's CI tests pass in the simulator, except
-``track_drops`` and ``track_limits``, which are listed as known failures.
-These cases are open:
+At the top level the tracker's CI tests pass in the simulator. These cases
+were handed back from the top-level tests and have been resolved:
+
+* ``track_limits`` at ``VCXO_START`` = 0x8000 showed W staying at 0x8000. The
+  block was right. The start update leaves W at ``VCXO_START`` and the first
+  acquisition update then moves it as the model does. The block model still
+  held two words of the locked loop that had not changed the port (a strobe
+  marks a change only), and compared the new start against them. The block
+  model now forgets such words when tracking stops or starts, because the
+  port takes the ``VCXO`` register in between.
+* ``track_drops`` fired ``dropped_symbol_not_measured`` in both builds. The
+  block measured no symbol with a dropped sample. The checker judged the
+  record at the head of the record queue instead of the record being pushed,
+  and now judges the pushed one. In the CPE the burst drops one beat every
+  second symbol (DROPS = 28, 14 beats at sequence numbers 20 to 46), and each
+  dropped beat spoils exactly its own symbol. The last one falls in the
+  symbol that is still open when the test reads the counters after its hold,
+  so only 13 unmeasured symbols had ended by then. The test allows that one
+  open symbol.
+
+This case is open:
 
 .. list-table::
    :header-rows: 1
@@ -479,33 +497,19 @@ These cases are open:
      - Stimulus
      - Expected
      - Seen
-   * - Measured symbol with a dropped beat
-     - ``track_drops``, CPE: N = 512, CE = 0, a beat every 8 cycles for 40
-       symbols
-     - no symbol with a dropped sample is measured, so with one dropped beat
-       per symbol end ``DROPS`` = 2 x the unmeasured symbols
-     - ``DROPS`` = 28 with 13 symbols unmeasured of 40, and the tracker's own
-       assertion ``dropped_symbol_not_measured`` fires four times
-   * - The same in the line card
-     - ``track_drops``, line card: a beat every 2 cycles for 6 symbols
-     - no assertion
-     - ``SYMBOLS`` does not advance during the burst (as specified), but the
-       assertion fires three times in the burst and once more on the first
-       symbol after the restart from idle
    * - Acquisition at CE = 0
      - ``track_n16k_ce0``, CPE: N = 16,384, CE = 0, +100 or -100 ppm, reset
        gears
      - every VCXO word as the model makes it
-     - the framer output agrees, but the fifth word differs (0xE234 against
-       0xE41B at +100 ppm, 0x13BB against 0x21F5 at -100 ppm), before and
-       after the 32-symbol capture was merged
-   * - Start from idle at the lowest VCXO word
-     - ``track_limits``: ``VCXO_START`` = 0x8000, so I starts at -2^31, at
-       +100 ppm with the reset gears
-     - the first acquisition update adds rs(e x KA, 11) > 0 to I, and W
-       moves up (0xD31D in the CPE, 0xD345 in the line card)
-     - W stays at 0x8000 in both builds, and the loop then runs apart from
-       the model
+     - the fifth word differs (0xE234 against 0xE41B at +100 ppm, 0x13BB
+       against 0x21F5 at -100 ppm). The model is the side that departs. The
+       test writes both pilot registers and sets TRACK within about 60
+       cycles, and at CE = 0 the first symbol's first kept sample comes
+       before the coefficient jobs end (the second job ends about 860 ns after
+       the last pilot write). The block therefore takes no pilot in symbol 0
+       and starts on symbol 1, as `Coefficients` in the pilot tracker document
+       requires, while the model runs its jobs at once and starts on symbol
+       0. The model has no cycle time, so it can't yet tell this race.
    * - Bins of a pilot that takes no part
      - ``track_gears`` with pilot 0 switched off while tracking
      - bins of 0 (the model's reading above)
@@ -527,7 +531,8 @@ Coverage
 
 ``make coverage`` counts the tracker's lines and branches over the top-level
 tests in Verilator. A run that fails writes no coverage, so ``track_drops``
-and ``track_limits``, which are known failures, add nothing. We measured the
+and ``track_limits``, which were known failures when these figures were
+taken, add nothing. We measured the
 CPE build only, because the line-card coverage build did not finish in time.
 On the tracker before the 32-symbol capture was merged, all CPE tests but
 ``noise_trained`` gave the same tracker figures as ``track`` on seeds 1 and 2
