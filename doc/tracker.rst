@@ -105,7 +105,7 @@ the ``log2n`` in the symbol's tags.
 
 A job that is overtaken by a newer request still runs to its end before the
 next one starts. Writing ``PILOT0`` and then ``PILOT1`` therefore takes two
-jobs, about 340 cycles, and a symbol whose first kept sample comes before they
+jobs, about 330 cycles, and a symbol whose first kept sample comes before they
 end takes no pilot. At CE = 0 that can be the first symbol after TRACK is set,
 so firmware should let the jobs finish before it sets TRACK.
 

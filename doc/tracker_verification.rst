@@ -505,7 +505,7 @@ This case is open:
        against 0x21F5 at -100 ppm). The model is the side that departs. The
        test writes both pilot registers and sets TRACK within about 60
        cycles, and at CE = 0 the first symbol's first kept sample comes
-       before the coefficient jobs end (the second job ends about 860 ns after
+       before the coefficient jobs end (the second job ends about 845 ns after
        the last pilot write). The block therefore takes no pilot in symbol 0
        and starts on symbol 1, as `Coefficients` in the pilot tracker document
        requires, while the model runs its jobs at once and starts on symbol
