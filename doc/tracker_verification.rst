@@ -377,13 +377,13 @@ These figures are from the RTL with the 32-symbol capture:
      - 16,384, 1,280
      - +100
      - 80
-     - 0.0088
+     - 0.0090
      - passes
    * - CPE
      - 16,384, 1,280
      - -100
      - 80
-     - 0.0123
+     - 0.0124
      - misses the phase target
    * - CPE
      - 16,384, 0
@@ -510,6 +510,15 @@ This case is open:
        and starts on symbol 1, as `Coefficients` in the pilot tracker document
        requires, while the model runs its jobs at once and starts on symbol
        0. The model has no cycle time, so it can't yet tell this race.
+   * - Phase error at CE = 1,280
+     - ``track_n16k_ce1280`` seed 2, CPE: N = 16,384, -100 ppm
+     - RMS error after lock under 0.01 sample
+     - 0.0124 sample. The block does not depart from the model here. Every
+       one of the run's 1,041,693 checks against the model passes, so the
+       model gives the same figure for this stimulus. Most of the error is
+       the offset of the reference held from the 32 capture symbols. The 64
+       model runs of ``make lock`` (at most 0.0087) do not include this
+       noise draw.
    * - Bins of a pilot that takes no part
      - ``track_gears`` with pilot 0 switched off while tracking
      - bins of 0 (the model's reading above)
