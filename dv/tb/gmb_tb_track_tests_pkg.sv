@@ -250,8 +250,13 @@ package gmb_tb_track_tests_pkg;
         while (env.mon.dmp_symbols[line] < target[line]) @(negedge env.vif.clk);
     endtask
 
+    // Pilot coefficient jobs of every line run one after another, about 170
+    // cycles each, and TRACK waits for them as the tracker document asks of firmware
+    localparam int CoefJobsCycles = 2000;
+
     task run_lines(int lines);
       for (int line = 0; line < lines; line++) setup_tracker(line);
+      repeat (CoefJobsCycles) @(negedge env.vif.clk);
       for (int line = 0; line < lines; line++) env.enable_line(line, env.regs.ctrl_track);
       watch_lock(lines, 100 + 4);
       retune(lines);
