@@ -389,14 +389,14 @@ These figures are from the RTL with the 32-symbol capture:
      - 16,384, 0
      - +100
      - 80
-     - not measured
-     - fails, the block departs from the model
+     - 0.0068
+     - passes
    * - CPE
      - 16,384, 0
      - -100
      - 80
-     - not measured
-     - fails, the block departs from the model
+     - 0.0050
+     - passes
    * - line card
      - 8,192, 640
      - +100, -100, +100, -100
@@ -437,10 +437,9 @@ These figures are from the RTL with the 32-symbol capture:
 The lock target is met in every run. The miss at CE = 1,280 and -100 ppm is
 almost all a fixed offset (mean error -0.0116 sample), the same kind of error
 as the model runs near the limit, on a noise seed that ``make lock`` does not
-run. At CE = 0 the block's fifth VCXO word already differs from the model's,
-while the framer output still agrees (see the results below), so the meter,
-which follows the block model's symbols and moves, has nothing valid to
-measure there. Before the 32-symbol capture was merged the same runs gave
+run. At CE = 0 the tests first let the pilots' coefficient jobs finish before
+they set TRACK, as the pilot tracker document asks of firmware (see the
+results below). Before the 32-symbol capture was merged the same runs gave
 0.0070 and 0.0116 sample at CE = 1,280.
 
 Readings of the specification
@@ -488,7 +487,14 @@ were handed back from the top-level tests and have been resolved:
   so only 13 unmeasured symbols had ended by then. The test allows that one
   open symbol.
 
-This case is open:
+A test that set TRACK within about 60 cycles of its two pilot writes made
+the block and the model part at CE = 0 and N = 16,384. At CE = 0 the first
+symbol's first kept sample came before the coefficient jobs ended, so the
+block rightly took no pilot in symbol 0 and started on symbol 1, while the
+model, which has no cycle time, runs the jobs at once. The tracking tests now
+wait 2,000 cycles after the pilot writes, and both runs pass.
+
+These cases are open:
 
 .. list-table::
    :header-rows: 1
@@ -497,19 +503,6 @@ This case is open:
      - Stimulus
      - Expected
      - Seen
-   * - Acquisition at CE = 0
-     - ``track_n16k_ce0``, CPE: N = 16,384, CE = 0, +100 or -100 ppm, reset
-       gears
-     - every VCXO word as the model makes it
-     - the fifth word differs (0xE234 against 0xE41B at +100 ppm, 0x13BB
-       against 0x21F5 at -100 ppm). The model is the side that departs. The
-       test writes both pilot registers and sets TRACK within about 60
-       cycles, and at CE = 0 the first symbol's first kept sample comes
-       before the coefficient jobs end (the second job ends about 845 ns after
-       the last pilot write). The block therefore takes no pilot in symbol 0
-       and starts on symbol 1, as `Coefficients` in the pilot tracker document
-       requires, while the model runs its jobs at once and starts on symbol
-       0. The model has no cycle time, so it can't yet tell this race.
    * - Phase error at CE = 1,280
      - ``track_n16k_ce1280`` seed 2, CPE: N = 16,384, -100 ppm
      - RMS error after lock under 0.01 sample
@@ -533,7 +526,8 @@ This case is open:
      - a word differs from the model (0xE548 against 0xB963) about ten
        symbols later, after the pilot was moved back and the loop started
        again from idle. The step was taken out of the test, and the cause is
-       not known.
+       not known. It may be the coefficient-job race above, which was not
+       checked.
 
 Coverage
 --------
