@@ -351,10 +351,10 @@ Results
      - 23 of 23 (100.0%)
    * - cor
      - 426 of 438 (97.3%)
-     - 196 of 206 (95.1%)
+     - 197 of 206 (95.6%)
    * - ctl
-     - 773 of 780 (99.1%)
-     - 378 of 388 (97.4%)
+     - 867 of 873 (99.3%)
+     - 423 of 427 (99.1%)
    * - feq
      - 2,077 of 2,084 (99.7%)
      - 1,670 of 1,683 (99.2%)
@@ -362,28 +362,24 @@ Results
      - 380 of 381 (99.7%)
      - 191 of 192 (99.5%)
    * - slv
-     - 1,206 of 1,243 (97.0%)
-     - 471 of 498 (94.6%)
+     - 1,212 of 1,241 (97.7%)
+     - 496 of 521 (95.2%)
    * - teq
-     - 209 of 209 (100.0%)
-     - 93 of 93 (100.0%)
+     - 222 of 222 (100.0%)
+     - 98 of 98 (100.0%)
    * - top
      - 17 of 17 (100.0%)
      - 4 of 4 (100.0%)
    * - trk
-     - 954 of 1,021 (93.4%)
-     - 456 of 512 (89.1%)
+     - 1,068 of 1,090 (98.0%)
+     - 520 of 543 (95.8%)
    * - total
-     - 6,083 of 6,214 (97.9%)
-     - 3,482 of 3,599 (96.7%)
+     - 6,310 of 6,387 (98.8%)
+     - 3,622 of 3,697 (98.0%)
 
-These figures come from the 106 runs of ``make coverage`` in CI (52 on the
-CPE build and 54 on the line card), of which 92 passed and left their data.
-The other 14 are line card runs that stop at the control checker's
-``a_refused_keeps_job`` in Verilator, while the same tests pass in the
-simulator. Verilator writes no data for a run that stops, so those runs are
-missing from the figures, and ``make coverage`` fails until they pass. All 57
-cover points were hit. The feq figures include the rotor table, whose 1,025
+These figures come from ``make coverage`` as ``.ci/run`` runs it, over every
+top-level test of both builds, all of which passed and left their data. All
+57 cover points were hit. The feq figures include the rotor table, whose 1,025
 case items make up most of the unit's branches.
 
 Two limits of Verilator 5.052 matter when reading these numbers. Continuous
