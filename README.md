@@ -9,6 +9,10 @@ eigen-solver, and a Goertzel pilot tracker keeps the sampling clock locked. It
 comes in a one-line CPE build and a four-line line-card build, both at
 388.608 MHz on ASAP7.
 
+This is release 1.0. Every feature of the requirements is built and tested at
+the top level. The targets that are still missed, the waivers and the checks
+that were not run are in the known issues below.
+
 ```
               +------------------------------ gmb_eq_core --------------------------------+
   AFE ------->| input FIFO -> framer timing -> TEQ filter -> framer buffer -> read side ---|--> FFT engine
@@ -19,7 +23,7 @@ comes in a one-line CPE build and a four-line line-card build, both at
               |                        eigen-solver                           v           |
   FFT engine->|-----------------------------------------------> FEQ: match, coefficient,  |--> demapper
               |                                                 gain, rotor, slicer, LMS  |
-  APB ------->| control: registers, table windows, interrupts, timing records, sequencer |--> irq, VCXO
+  APB ------->| control: registers, tables, interrupts, records, training sequencer      |--> irq, VCXO
               +---------------------------------------------------------------------------+
 ```
 
@@ -28,37 +32,42 @@ comes in a one-line CPE build and a four-line line-card build, both at
 | Feature | State |
 |---|---|
 | CPE build (1 line, 2 samples per AFE beat, N up to 16,384) and line-card build (4 lines, N up to 8,192) from one source | built, tested at the top level |
-| Framer: FFT sizes 512 to the build's largest, cyclic extension 0 to 1,280, symbol offset, slip and stuff, shadowed frame configuration, sample tags with sequence, generation and TEQ epoch | built, tested at the top level |
-| Framer buffer: whole-symbol admission and drop with counters, commit order across lines, reference symbol per line | built, tested at the top level |
-| TEQ filter: 32 taps, two banks per line switched only at a period start, 8 or 16 pipelined multipliers, staged solver taps committed in one cycle | built, tested at the top level |
-| FEQ data path: one tone every two cycles, coefficient with per-tone shift, per-loading gain, rotor, slicer for 0 to 15 bits, descriptor matching with recovery from return-stream faults, timing records | built, tested at the top level |
-| FEQ adaptation and training: decision-directed LMS, error power over 2^E symbols, training average over 2^A symbols of a named TEQ epoch, initial coefficients through a pipelined reciprocal | built, tested at the top level |
+| Framer: FFT sizes 512 to the build's largest, cyclic extension 0 to 1,280, symbol offset, slip and stuff, shadowed frame configuration, sample tags with sequence, generation and TEQ epoch | built, tested at the top level, proved at small sizes |
+| Framer buffer: whole-symbol admission and drop with counters, commit order across lines, reference symbol per line | built, tested at the top level, write side proved |
+| TEQ filter: 32 taps, two banks per line switched only at a period start, 8 or 16 pipelined multipliers, staged solver taps committed in one cycle, bank writes held while a disabled line drains | built, tested at the top level, bank change proved |
 | Correlator: ryy, cross-correlation and rxx over 40 lags per pass, 48-bit saturating sums, hold on slips and stuffs during a pass | built, tested at the top level |
-| Eigen-solver: binary32 with four multiply and four add lanes, divider and square root, Cholesky with the pivot test on the unloaded Ryy, shifted inverse iteration with bounded retry, best delay, 18-bit taps, four-entry job queue | built, tested bit for bit in its own testbench and at the top level |
-| TEQ training sequence per line: lock, correlation, solver job, bank switch with the offset of the chosen delay | built, tested at the top level |
-| Pilot tracker: Goertzel bins, phase detector, acquisition, capture, wide and narrow PI gears, VCXO word, slip and stuff requests, rotor slope, lock | built, tested bit for bit in its own testbench and at the top level |
-| Control: APB4 registers, table windows with bounded wait, two-word snapshot and staging, per-line soft reset, interrupts, C register header | built, tested at the top level |
+| Eigen-solver: binary32 with four multiply and four add lanes, divider and square root, Cholesky with the pivot test on the unloaded Ryy, shifted inverse iteration with bounded retry, best delay, 18-bit taps, four-entry job queue | built, bit for bit against the model in its own testbench (24 accuracy loops on the RTL) and at the top level, queue order and loop bounds proved |
+| Pilot tracker: Goertzel bins, phase detector, acquisition, capture over 32 symbols, wide and narrow PI gears, VCXO word, slip and stuff requests with expiry and a hold after a refused stuff, rotor slope, lock tagged with its symbol | built, bit for bit in its own testbench and tested at the top level |
+| FEQ data path: one tone every two cycles, coefficient with per-tone shift, per-loading gain, rotor, slicer for 0 to 15 bits, descriptor matching with recovery from return-stream faults, timing records | built, tested at the top level, framing proved |
+| FEQ adaptation and training: decision-directed LMS, error power over 2^E symbols, training average over 2^A symbols of a named TEQ epoch, initial coefficients through a pipelined reciprocal | built, tested at the top level |
+| Training sequencer per line: lock, correlation with restart on loss of lock, solver job, bank switch with the offset of the chosen delay, FEQ averaging, reference symbol (failing after 16 periods if it is lost), data mode with cyclic extension, loading swap and LMS; any range of steps, done and failed interrupts per step | built, tested at the top level on both builds |
+| Control: APB4 registers, table windows with bounded wait, two-word snapshot and staging, per-line soft reset, interrupts with status, enable and write-one-to-clear, C register header | built, tested at the top level, refusals proved |
 
 The interface, registers and numerics are specified in `doc/interface.rst`.
 The unit documents in `doc/` explain the design, `doc/testplan.rst` lists the
-tests and `doc/design_review.rst` the review findings with their tests.
+tests, `doc/verification.rst` the coverage, checkers and mutant table,
+`doc/formal.rst` the proofs, `doc/design_review.rst` the review findings with
+their tests, and `syn/README.rst` synthesis and layout.
 
 ## Using it
 
 | Command | What it does |
 |---|---|
-| `make lint elab test` | the CI checks: lint of both builds, elaboration by synthesis, the model's selftests, unit and top-level tests |
-| `make mutants` | deliberate RTL faults from `dv/mutants/table.tsv`, each run on a copy against its test (also in CI) |
-| `make synth` | full-size synthesis of both builds at the slow corner |
+| `make lint elab test coverage formal` | the test command: lint of both builds, elaboration by synthesis, the model's selftests, unit and top-level tests, line and branch coverage in Verilator with its floors and cover points, and the formal proofs |
+| `make mutants` | deliberate RTL faults from `dv/mutants/table.tsv`, each run on a copy against its test |
+| `make synth` | full-size synthesis of both builds at the slow corner, cells and area per unit |
+| `make pnr` | synthesis, layout of every unit of both builds, the sign-off table, and equivalence of each routed unit with its RTL |
+| `make gate` | synthesis, then the smoke test on each build's netlist and the reset check from unknown values |
 | `make noise` | implementation noise per FFT size |
-| `make accuracy` | the solver model against SciPy on 200 synthesized loops |
-| `make lock` | lock time and phase error of the pilot loop on the model |
-| `make coverage`, `make formal` | line and branch coverage in Verilator, SymbiYosys proofs |
-| `make unit-NAME` | one unit testbench (`common`, `fpu`, `slv`, `goertzel`, `trk`) |
+| `make accuracy`, `make accuracy-rtl` | the solver model against SciPy on 200 synthesized loops, and 24 of them through the RTL solver |
+| `make lock`, `make track-full` | lock time and phase error of the pilot loop on the tracker model (64 runs), and on the RTL at the largest sizes |
+| `make bringup` | power-up training of the four line-card lines at the largest job |
+| `make unit-NAME` | one unit testbench (`common`, `fpu`, `slv`, `goertzel`, `trk`, `ctl`, `reset_x`) |
 
-The test command is `make lint elab test`. `.ci/run` installs what the
-machine lacks and runs it, then the mutant table. The tools that run each
-step, and their versions, are listed in `tools/README.rst`.
+`.ci/run` installs what the machine lacks, runs the test command (building
+the coverage models first, because they start the longest chain), then the
+mutant table, and ends with one count of the whole run. The tools that run
+each step, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -66,36 +75,43 @@ step, and their versions, are listed in `tools/README.rst`.
 |---|---|---|---|
 | Implementation noise below signal, worst loaded tone, CPE, N = 512 to 16,384, loaded coefficients | at least 60 dB at every size | 66.7 dB (N = 16,384) to 69.6 dB | `make noise` |
 | Same, line card, N = 512 to 8,192 | at least 60 dB at every size | 69.0 dB (N = 4,096) to 75.3 dB | `make noise` |
-| Same, coefficients trained by the FEQ, then adapting, both builds | at least 60 dB at every size | 67.8 dB (N = 1,024 and 16,384, adapting) to 71.7 dB | `make noise` |
-| Shortening SNR of the solver model against SciPy's double-precision solution, 200 loops at 8, 16 and 32 taps and windows of 16 to 128 | within 0.5 dB | 199 of 200 within, worst 0.512 dB (loop 126, 8 taps, window 108) | `make accuracy` |
+| Same, coefficients trained by the FEQ, then adapting, both builds | at least 60 dB at every size | 67.8 dB to 71.7 dB | `make noise` |
+| Shortening SNR of the solver against SciPy's double-precision solution, 200 loops at 8, 16 and 32 taps and windows of 16 to 128 | within 0.5 dB | 199 of 200 within, worst 0.512 dB (loop 126) | `make accuracy` |
+| Same, 24 of the loops (loop 126 among them) through the RTL solver | bit for bit with the model | 24 of 24 bit for bit in MSE, delay, residual and taps, unit norm and residual bound checked on every job | `make accuracy-rtl` |
 | Solver cycles per delay candidate, 32 taps, window 128, 24 iterations, on the RTL | at most 2,000,000 | 677,722 | `make unit-slv` |
-| Lock at ±100 ppm, 30 dB pilot SNR, N = 16,384, CE 0 and 1,280, 64 runs of the tracker model | within 100 symbols | 64 symbols in every run | `make lock` |
-| RMS sampling-phase error after lock, same runs | under 0.01 sample | 0.0029 to 0.0104, 2 of 64 runs above (CE = 0) | `make lock` |
-| Lock and phase error in the block, ±100 ppm, N = 4,096, both builds | within 100 symbols, under 0.01 sample | 64 symbols, 0.0031 to 0.0091 sample | `make test` (`track`) |
-| Clock, CPE, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | met, 45 ps to spare, 337,181 cells | `make synth` |
-| Clock, line card, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | met, 86 ps to spare, 475,471 cells | `make synth` |
-| Clock, netlist before buffering (no wires, no fanout repair) | 2,573 ps | worst slack -281 ps (CPE), -267 ps (line card) | `make synth` |
-| Line and branch coverage of the RTL over the top-level tests | 90% | 97.7% of lines, 96.6% of branches (tracker alone 88.9% of branches) | `make coverage` |
-| Mutant table | every row killed, proved equivalent, or waived with a reason (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Lock at ±100 ppm, 30 dB pilot SNR, N = 16,384, CE 0 and 1,280, 64 runs of the tracker model | within 100 symbols | 80 symbols in every run | `make lock` |
+| RMS sampling-phase error after lock, same runs | under 0.01 sample | 0.0034 to 0.0087, none above | `make lock` |
+| Lock and RMS phase error on the RTL, ±100 ppm, 30 dB pilot SNR: N = 16,384 (CPE, CE 0 and 1,280), N = 8,192 (line card, four lines), N = 512 (both builds) | within 100 symbols, under 0.01 sample | lock at 80 symbols in every run; 0.0021 to 0.0090 sample in 23 of 24 line runs, 0.0124 at N = 16,384, CE = 1,280, -100 ppm | `make track-full` |
+| Lock and phase error in the block, ±100 ppm, N = 4,096, both builds, and four lines | within 100 symbols, under 0.01 sample | 80 symbols, 0.0030 to 0.0055 sample | `make test` (`track`, `track_lines`) |
+| Bring-up of the four line-card lines from reset, N = 8,192, 32 taps, window 128, 32 delays | | last bank switch after 275.4 ms, last line in data mode after 276.9 ms | `make bringup` |
+| Clock, whole build, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | misses by 16 ps (CPE) and 97 ps (line card), on the FEQ adaptation's 44-bit subtract (see known issues) | `make synth` |
+| Layout of each unit, every net routed, no router DRC violation, setup (WC) and hold (BC and WC) | no negative slack | 17 of 18 units met; line-card framer buffer hold at the fast corner -3.8 ps | `make pnr` |
+| Equivalence of each routed unit with its RTL | proved | 18 of 18 units proved | `make pnr` (`eq-BUILD-UNIT`) |
+| Gate level: each build's synthesized netlist | passes a top-level test and leaves reset from X with every control output known | smoke test passes on both netlists, every control output known from the second cycle of reset | `make gate` |
+| Line and branch coverage of the RTL over the top-level tests | 90% of lines and branches, every cover point | 98.8% of lines and 98.0% of branches over both builds, every unit above 95% of branches (tracker 98.0% and 95.8%), 57 of 57 cover points | `make coverage` |
+| Formal proofs | every set proved, bounded depths stated | 9 sets proved, unbounded except the line-card TEQ bank-done latency (32 cycles) | `make formal` |
+| Mutant table (deliberate test bugs) | every row killed or proved equivalent, at most two waived, half in control logic | 38 rows, 20 in control logic: 34 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Whole CI run, 8 cores | within half an hour | 24 min 21 s, with the machine also running equivalence jobs for part of it | `.ci/run` |
 
-The lock and phase figures at N = 16,384 come from the tracker's bit-exact
-model, which the tracker's unit testbench shows equal to the RTL. The netlist
-figures before buffering come from high-fanout nets (multiplier operands in
-the FEQ and the tracker, the TEQ accumulator's carry chain). The synthesis
-estimate includes the buffers that layout adds. Layout has not been run.
+Cells, area and macros per unit of each build are in `syn/README.rst`
+(`make synth`): 343,298 cells and 203,683 um2 with 50 macros in the CPE,
+479,872 cells and 361,340 um2 with 87 macros in the line card. Both builds
+are far past 40,000 cells, so `make pnr` lays them out unit by unit from one
+`syn/config.mk` and one SDC.
 
 ## Known issues
 
 | Item | State |
 |---|---|
-| Solver accuracy | one loop of 200 misses the 0.5 dB target by 0.012 dB (the model picks another delay than SciPy); 18 of 2,022 eigenpairs end over 0.5 dB above the smallest eigenvalue, in the double-precision path too, because 24 iterations do not separate close eigenvalue clusters |
-| Phase error after lock | 2 of 64 model runs at CE = 0 reach 0.0104 sample, above the 0.01 target, from the fixed offset of the averaged reference |
-| Training sequence and pilot lock | the sequencer's lock step and the restart of correlation on loss of lock are built but no test drives them, and the reference model has no lock step; a lock pulse from a symbol before a soft reset or frame change can set control's lock flag again after it was cleared |
-| Tracker request expiry and sample drops | built, but no test fills the tracker's queue or makes control drop a tracker request, and the tracker model does not yet follow the expiry rule |
-| Full line training | the sequencer covers the TEQ steps; FEQ averaging, the reference symbol and the switch to data mode are separate firmware steps |
-| Mutant table balance | 12 of the 30 rows are in control logic, short of half |
-| Coverage | outside CI; the tracker's branches reach 88.9% (loop paths and gear registers that no test drives), and the solver's floating-point special cases, failed delays and the sequencer's lock wait and restart are not reached |
-| Formal | four proof sets outside CI, all proved; the framer buffer's write side and the FEQ tone framing after a match are not proved, and the control proof's solver and sequencer refusal properties have no SVA twin in the simulation checker yet |
-| Layout (`make pnr`), equivalence of the routed netlist, gate-level test from X | not run |
-| Raw netlist slack before buffering | negative on high-fanout nets (see above), met only by the synthesis estimate |
-| A TEQ bank write to the bank of a line just disabled | accepted at once while up to 18 of the line's samples are still in the TEQ pipeline, which can filter them with a half-written bank; those samples mostly belong to a symbol that is abandoned anyway |
+| Tracking on the RTL at N = 16,384, CE = 1,280, -100 ppm | RMS sampling-phase error after lock 0.0124 sample, above the 0.01 target (`make track-full`, `track_n16k_ce1280` seed 2). The block is bit for bit with the tracker model in this run, and the error is mostly the offset of the reference averaged over the 32 capture symbols at this noise draw. The 64 model runs of `make lock` stay at or below 0.0087. Two design passes on the reference averaging were made; the miss is listed with its best figure |
+| Solver accuracy | 1 of 200 loops misses the 0.5 dB target by 0.012 dB (loop 126, where the solver picks another delay than SciPy), so `make accuracy` reports a failure. 18 of 2,022 eigenpairs end over 0.5 dB above the smallest eigenvalue, in the double-precision path too, because 24 iterations do not separate close eigenvalue clusters. 3 delays that were not chosen (loops 111 and 177) report residuals up to 0.028, above the 2^-6 bound that the specification states for the chosen delay |
+| Solver job bound | the cycle bound of a whole job is derived by hand. The proofs cover the queue's bound with an abstract engine and every loop counter of the sequencer, not the whole job |
+| Clock, whole-build estimate | the synthesis estimate misses 2,573 ps by 16 ps (CPE) and 97 ps (line card) on the FEQ adaptation's 44-bit subtract between two product registers, with the estimate's long wires across the whole build. The netlist before buffering is worst at -369 ps (CPE) and -436 ps (line card) on paths between units (control's command register and the AFE FIFO into the framer timing stage). Each unit's layout meets setup at the slow corner |
+| Layout, line-card framer buffer | hold at the fast corner misses by 3.8 ps on `m_fft_tdata`, whose registers sit early on a clock tree spread over 40 macros. A 20 ps hold margin made it -12 ps. Listed after two attempts |
+| Tables in flops | in the line card the TEQ coefficient banks (4,608 bits, every tap of a group read in every cycle) and the correlator's accumulators (7,680 bits, a read-modify-write for every item) stay in flops, because a one-port macro behind the RAM wrapper cannot serve them without a redesign |
+| Formal bounds | the line-card TEQ bank-done latency is proved for 32 cycles only, the bound of a held TEQ bank write for one line only, and the FEQ's progress while it waits for a timing record is not proved. A framer region room check one word short is caught by the proof but by no simulation test |
+| Untested at the top level | a stale lock event meeting the lock floor (DR-20), the training sequence at 100 ppm, DATA with ADAPT but without SWAP, a wrap of SEQ during the REFERENCE wait. The model cannot time a REFERENCE time-out when a period starts within 8 samples of the request, so the tests avoid that case |
+| Tracker probes | with pilot 0 switched off while tracking, `BIN0` keeps a nonzero value where the model reads 0, and the specification does not say which is right, so no test reads it. A probe with pilot 1 on the highest tone (k = 255 at N = 512) departed from the model at a later VCXO word, cause not found; the full-scale pilot on the highest tone is covered in the tracker's unit testbench only |
+| Drop test | `track_drops` accepts one more dropped beat than the unmeasured symbols account for, because the symbol open at the read may hold the burst's last dropped beat. The checker's assertions judge every record |
+| Pilot coefficient jobs | two pilot writes take two coefficient jobs, about 330 cycles, and a symbol that starts before they end takes no pilot. Firmware should let them finish before it sets TRACK, and the tracker model does not model that race, so the tests wait 2,000 cycles |
+| Mutant table | two rows stay waived with their reasons (m013, m014) |
