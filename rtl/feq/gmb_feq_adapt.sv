@@ -47,8 +47,10 @@ module gmb_feq_adapt
   localparam int unsigned StageErrorSum = StageErrorProduct + 1;
   localparam int unsigned StageStepLength = StageErrorSum + 1;
   localparam int unsigned StageStep = StageStepLength + 1;
-  localparam int unsigned StageUpdateProduct = StageStep + 4;
-  localparam int unsigned StageUpdate = StageUpdateProduct + 1;
+  localparam int unsigned StageMultiply = StageErrorSum + 1;
+  localparam int unsigned StageUpdateProduct = StageMultiply + 4;
+  localparam int unsigned StageUpdateLow = StageUpdateProduct + 1;
+  localparam int unsigned StageUpdate = StageUpdateLow + 1;
   localparam int unsigned StageRounded = StageUpdate + 1;
   localparam int unsigned StageDifference = StageRounded + 1;
   localparam int unsigned StageSaturated = StageDifference + 1;
@@ -67,6 +69,8 @@ module gmb_feq_adapt
   localparam int unsigned ShiftWidth = 5;
   localparam int unsigned UpdateProductWidth = ErrorSumWidth + FeqCoefWidth;
   localparam int unsigned UpdateWidth = UpdateProductWidth + 1;
+  localparam int unsigned UpdateLowWidth = UpdateProductWidth / 2;
+  localparam int unsigned UpdateHighWidth = UpdateWidth - UpdateLowWidth;
   localparam int unsigned DifferenceWidth = UpdateWidth + 2;
   localparam int unsigned WideWidth = 64;
   localparam int signed StepOffset = 2;
@@ -124,8 +128,8 @@ module gmb_feq_adapt
   logic          [             SquareWidth-1:0] square_di_q;
   logic          [         ErrorPowerWidth-1:0] square_er_q;
   logic          [         ErrorPowerWidth-1:0] square_ei_q;
-  logic signed   [           ErrorSumWidth-1:0] p_re_q            [     StageStep:StageErrorSum];
-  logic signed   [           ErrorSumWidth-1:0] p_im_q            [     StageStep:StageErrorSum];
+  logic signed   [           ErrorSumWidth-1:0] p_re_q            [ StageMultiply:StageErrorSum];
+  logic signed   [           ErrorSumWidth-1:0] p_im_q            [ StageMultiply:StageErrorSum];
   logic          [      DecisionPowerWidth-1:0] decision_power_q;
   logic          [           ErrorPowerWidth:0] error_power_q     [StageSaturated:StageErrorSum];
   logic          [StageWrite:StageErrorProduct] loaded_q;
@@ -139,6 +143,14 @@ module gmb_feq_adapt
   logic          [      UpdateProductWidth-1:0] product_ci_pi;
   logic          [      UpdateProductWidth-1:0] product_cr_pi;
   logic          [      UpdateProductWidth-1:0] product_ci_pr;
+  logic          [            UpdateLowWidth:0] g_re_low_q;
+  logic          [            UpdateLowWidth:0] g_im_low_q;
+  logic signed   [         UpdateHighWidth-1:0] cr_pr_high_q;
+  logic signed   [         UpdateHighWidth-1:0] ci_pi_high_q;
+  logic signed   [         UpdateHighWidth-1:0] cr_pi_high_q;
+  logic signed   [         UpdateHighWidth-1:0] ci_pr_high_q;
+  logic          [         UpdateHighWidth-1:0] g_re_high;
+  logic          [         UpdateHighWidth-1:0] g_im_high;
   logic signed   [             UpdateWidth-1:0] g_re_q;
   logic signed   [             UpdateWidth-1:0] g_im_q;
   logic signed   [             UpdateWidth-1:0] g_re_half;
@@ -288,7 +300,7 @@ module gmb_feq_adapt
     end
   end
 
-  for (genvar stage = StageErrorSum + 1; stage <= StageStep; stage++) begin : g_p
+  for (genvar stage = StageErrorSum + 1; stage <= StageMultiply; stage++) begin : g_p
     always_ff @(posedge clk) begin
       if (valid_q[stage-1]) begin
         p_re_q[stage] <= p_re_q[stage-1];
@@ -314,9 +326,9 @@ module gmb_feq_adapt
     slot_coef   = '0;
     slot_acc    = '0;
     for (int slot = 0; slot < Slots; slot++) begin
-      slot_top_re = slot_top_re | ({FeqCoefWidth{side_q[StageStepLength].slot == SlotWidth'(slot)}} &
+      slot_top_re = slot_top_re | ({FeqCoefWidth{side_q[StageErrorSum].slot == SlotWidth'(slot)}} &
                                    slot_q[slot].coef.re[CoefExtWidth-1:GuardBits]);
-      slot_top_im = slot_top_im | ({FeqCoefWidth{side_q[StageStepLength].slot == SlotWidth'(slot)}} &
+      slot_top_im = slot_top_im | ({FeqCoefWidth{side_q[StageErrorSum].slot == SlotWidth'(slot)}} &
                                    slot_q[slot].coef.im[CoefExtWidth-1:GuardBits]);
       slot_coef = slot_coef | ({CoefEntryWidth{side_q[StageUpdate].slot == SlotWidth'(slot)}} &
                                slot_q[slot].coef);
@@ -336,6 +348,11 @@ module gmb_feq_adapt
     if (valid_q[StageStepLength]) begin
       step_shift_q[StageStep] <= ShiftWidth'(decision_length_q) +
           ShiftWidth'(side_q[StageStepLength].flags.step) - ShiftWidth'(StepOffset);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StageErrorSum]) begin
       c_top_re_q <= slot_top_re;
       c_top_im_q <= slot_top_im;
     end
@@ -350,14 +367,17 @@ module gmb_feq_adapt
   end
 
   // G = C P with the 18-bit view of C
+  // The products start one stage ahead of s, so that the sum of G can take
+  // two stages and still be ready at StageUpdate with the write-back kept in
+  // the second cycle of the slot.
   gmb_feq_mul #(
       .A_WIDTH(ErrorSumWidth),
       .B_WIDTH(FeqCoefWidth)
   ) u_mul_cr_pr (
       .clk        (clk),
       .rst_n      (rst_n),
-      .mul_start  (valid_q[StageStep]),
-      .mul_a      (p_re_q[StageStep]),
+      .mul_start  (valid_q[StageMultiply]),
+      .mul_a      (p_re_q[StageMultiply]),
       .mul_b      (c_top_re_q),
       .mul_product(product_cr_pr)
   );
@@ -368,8 +388,8 @@ module gmb_feq_adapt
   ) u_mul_ci_pi (
       .clk        (clk),
       .rst_n      (rst_n),
-      .mul_start  (valid_q[StageStep]),
-      .mul_a      (p_im_q[StageStep]),
+      .mul_start  (valid_q[StageMultiply]),
+      .mul_a      (p_im_q[StageMultiply]),
       .mul_b      (c_top_im_q),
       .mul_product(product_ci_pi)
   );
@@ -380,8 +400,8 @@ module gmb_feq_adapt
   ) u_mul_cr_pi (
       .clk        (clk),
       .rst_n      (rst_n),
-      .mul_start  (valid_q[StageStep]),
-      .mul_a      (p_im_q[StageStep]),
+      .mul_start  (valid_q[StageMultiply]),
+      .mul_a      (p_im_q[StageMultiply]),
       .mul_b      (c_top_re_q),
       .mul_product(product_cr_pi)
   );
@@ -392,16 +412,35 @@ module gmb_feq_adapt
   ) u_mul_ci_pr (
       .clk        (clk),
       .rst_n      (rst_n),
-      .mul_start  (valid_q[StageStep]),
-      .mul_a      (p_re_q[StageStep]),
+      .mul_start  (valid_q[StageMultiply]),
+      .mul_a      (p_re_q[StageMultiply]),
       .mul_b      (c_top_im_q),
       .mul_product(product_ci_pr)
   );
 
+  // G in two halves, low half and its carry first
   always_ff @(posedge clk) begin
     if (valid_q[StageUpdateProduct]) begin
-      g_re_q <= UpdateWidth'($signed(product_cr_pr)) - UpdateWidth'($signed(product_ci_pi));
-      g_im_q <= UpdateWidth'($signed(product_cr_pi)) + UpdateWidth'($signed(product_ci_pr));
+      g_re_low_q <= {1'b0, product_cr_pr[UpdateLowWidth-1:0]} +
+          {1'b0, ~product_ci_pi[UpdateLowWidth-1:0]} + (UpdateLowWidth + 1)'(1);
+      g_im_low_q <= {1'b0, product_cr_pi[UpdateLowWidth-1:0]} +
+          {1'b0, product_ci_pr[UpdateLowWidth-1:0]};
+      cr_pr_high_q <= UpdateHighWidth'($signed(product_cr_pr[UpdateProductWidth-1:UpdateLowWidth]));
+      ci_pi_high_q <= UpdateHighWidth'($signed(product_ci_pi[UpdateProductWidth-1:UpdateLowWidth]));
+      cr_pi_high_q <= UpdateHighWidth'($signed(product_cr_pi[UpdateProductWidth-1:UpdateLowWidth]));
+      ci_pr_high_q <= UpdateHighWidth'($signed(product_ci_pr[UpdateProductWidth-1:UpdateLowWidth]));
+    end
+  end
+
+  assign g_re_high = cr_pr_high_q + ~ci_pi_high_q +
+      {(UpdateHighWidth - 1)'(0), g_re_low_q[UpdateLowWidth]};
+  assign g_im_high = cr_pi_high_q + ci_pr_high_q +
+      {(UpdateHighWidth - 1)'(0), g_im_low_q[UpdateLowWidth]};
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StageUpdateLow]) begin
+      g_re_q <= {g_re_high, g_re_low_q[UpdateLowWidth-1:0]};
+      g_im_q <= {g_im_high, g_im_low_q[UpdateLowWidth-1:0]};
     end
   end
 
