@@ -12,6 +12,7 @@ package gmb_tb_tseq_tests_pkg;
   import gmb_tb_slv_tests_pkg::*;
 
   import "DPI-C" function void gmb_train_line_held(input int line);
+  import "DPI-C" function real gmb_vcxo_ppm(input int line);
 
   localparam real ClockMhz = 388.608;
   localparam int SequenceIterations = 24;
@@ -436,10 +437,29 @@ package gmb_tb_tseq_tests_pkg;
   // Whole sequence on one line with tracking on: TEQ training, switch with the offset, FEQ
   // average, reference symbol and data mode with a new CE, the other loading bank and LMS
   class gmb_test_tseq_full extends gmb_tseq_test;
+    bit  data_swap;
+    real line_ppm;
+    bit  drifting;
+
     function new(gmb_tb_env env);
       super.new(env);
       min_checks = 20 * 256;
+      data_swap = 1;
+      line_ppm = 0.0;
+      drifting = 0;
     endfunction
+
+    // Samples of a far end whose clock is off by line_ppm, with pilots at N/8 and N/4. The
+    // training source has no clock of its own, so the tracking source replaces it once the
+    // reference symbol has been loaded from the training source.
+    task drifting_source(int line);
+      int line_log2n = small_size().log2n;
+      int size = 1 << line_log2n;
+      gmb_vcxo_config(line, line_ppm);
+      gmb_trs_config(line, line_log2n, 0, 2, size / 8, size / 4, 30.0, env.seed * 13 + line);
+      env.afe.track_source[line] = 1;
+      env.afe.update_period(line);
+    endtask
 
     task body();
       int line = env.build.line_card ? 2 : 0;
@@ -448,8 +468,9 @@ package gmb_tb_tseq_tests_pkg;
       longint cycles;
       longint start;
 
-      full_setup(line, 16, 1, 1);
+      full_setup(line, 16, data_swap, 1);
       track_setup(line, 9, 0);
+      if (drifting) drifting_source(line);
       env.line_wr(line, env.regs.line_irq_enable,
                   hdr("LINE_IRQ_TSEQ_DONE_MASK") | hdr("LINE_IRQ_TSEQ_FAILED_MASK"));
       env.line_wr(line, hdr("TSEQ_IRQ_ENABLE"), hdr("TSEQ_IRQ_ALL_MASK"));
@@ -469,6 +490,13 @@ package gmb_tb_tseq_tests_pkg;
       gmb_tb_log::note($sformatf("line %0d locked %0d cycles after the start", line,
                                  env.state.cycle - start));
       wait_step(line, hdr("TSEQ_STEP_SOLVE"), "SOLVE");
+      if (drifting) begin
+        gmb_tb_log::note($sformatf("line %0d: far end at %0.1f ppm, %0.2f ppm left after lock",
+                                   line, line_ppm, gmb_vcxo_ppm(line)));
+        // The loop is still settling here, so we only ask that it pulled the VCXO toward the far
+        // end. Its phase accuracy after lock is judged by the tracking tests.
+        expect_field("clock pulled in after lock", $abs(gmb_vcxo_ppm(line)) < $abs(line_ppm) / 2, 1);
+      end
       env.hold_line(line, 0);
       wait_job(line, "sequencer job", status, cycles);
       expect_field("RESULT", field(status, "SLV_STATUS_RESULT"), hdr("SLV_RESULT_OK"));
@@ -503,9 +531,29 @@ package gmb_tb_tseq_tests_pkg;
       read_status_all(line);
       env.line_rd(line, env.regs.load_swap, value);
       env.line_rd(line, env.regs.seq, value);
+      env.line_rd(line, env.regs.ctrl, value);
+      expect_field("CTRL.ADAPT after data mode", (value & env.regs.ctrl_adapt) != 0, 1);
       read_coefficients(line, 9);
       gmb_tb_cover::hit("tseq_full_sequence");
     endtask
+  endclass
+
+  // Whole sequence with the far end at +100 ppm on seed 1 and -100 ppm on seed 2, the sign taken
+  // from bit 1 of the testbench seed as in the tracking tests
+  class gmb_test_tseq_ppm extends gmb_test_tseq_full;
+    function new(gmb_tb_env env);
+      super.new(env);
+      drifting = 1;
+      line_ppm = ((env.seed >>> 1) & 1) ? 100.0 : -100.0;
+    endfunction
+  endclass
+
+  // DATA with ADAPT and without SWAP, which ends the step at the frame change and sets CTRL.ADAPT
+  class gmb_test_tseq_adapt extends gmb_test_tseq_full;
+    function new(gmb_tb_env env);
+      super.new(env);
+      data_swap = 0;
+    endfunction
   endclass
 
   // Each step alone, FIRST = LAST, with the refusals of the ranges
@@ -803,6 +851,8 @@ package gmb_tb_tseq_tests_pkg;
     gmb_test_tseq_steps tseq_steps;
     gmb_test_tseq_fail tseq_fail;
     gmb_test_tseq_soft_reset tseq_soft_reset;
+    gmb_test_tseq_ppm tseq_ppm;
+    gmb_test_tseq_adapt tseq_adapt;
     case (name)
       "bringup": begin
         bringup = new(env);
@@ -827,6 +877,14 @@ package gmb_tb_tseq_tests_pkg;
       "tseq_soft_reset": begin
         tseq_soft_reset = new(env);
         return tseq_soft_reset;
+      end
+      "tseq_ppm": begin
+        tseq_ppm = new(env);
+        return tseq_ppm;
+      end
+      "tseq_adapt": begin
+        tseq_adapt = new(env);
+        return tseq_adapt;
       end
       default: return null;
     endcase
