@@ -19,6 +19,15 @@ the FIFO as zero.
 port refuses beats only in reset and when the FIFO is full. ``afe_ctl_overrun``
 is high in every cycle with 8 entries in the FIFO.
 
+The head of the FIFO is a register of its own in front of a ``gmb_fifo`` of 7
+entries, so the timing stage takes its beat from flops. In the whole-build
+netlist the entry select of a plain FIFO ran straight into the timing stage's
+line context and period arithmetic, and that path missed the clock by 436 ps
+before buffering in the line card. A beat that finds the FIFO empty is written
+straight into the head register, so the FIFO still holds 8 beats and a beat
+still reaches the timing stage in the cycle after it was accepted. Every port
+of the FIFO behaves cycle for cycle as before.
+
 Sizing
 ~~~~~~
 
