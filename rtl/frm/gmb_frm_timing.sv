@@ -90,6 +90,10 @@ module gmb_frm_timing
 
   // Values of a period that starts in this beat
   period_events_t                                    start_events;
+  period_events_t                                    plain_events;
+  pos_t                                              plain_discard;
+  pos_t                                              plain_last_pos;
+  pos_t                                              reset_last_pos;
   logic                                              start_stuff_request;
   logic                                              start_base_zero;
   pos_t                                              start_offset;
@@ -139,29 +143,43 @@ module gmb_frm_timing
   assign head_gen      = head_gen_current + GenWidth'(head_soft_reset);
 
   // Period start values
+  // The soft reset comes straight from control's command register, so it only
+  // selects between the values with the pending requests and those without,
+  // after the adds. In front of the adds it missed the clock by 369 ps before
+  // buffering in the whole build.
   always_comb begin
-    start_events.frame = (head_cfg.log2n != head_state.log2n) || (head_cfg.ce != head_state.ce);
-    start_events.offset = head_pending.offset && !head_soft_reset;
-    start_events.slip = head_pending.slip && !head_soft_reset;
-    start_events.bank = head_pending.bank && !head_soft_reset;
-    start_stuff_request = head_pending.stuff && !head_soft_reset && !start_events.slip;
+    plain_events.frame = (head_cfg.log2n != head_state.log2n) || (head_cfg.ce != head_state.ce);
+    plain_events.offset = head_pending.offset;
+    plain_events.slip = head_pending.slip;
+    plain_events.bank = head_pending.bank;
+    start_stuff_request = head_pending.stuff && !plain_events.slip;
 
-    start_offset = start_events.offset ? pos_t'(head_pending.offset_value) : '0;
+    start_offset = plain_events.offset ? pos_t'(head_pending.offset_value) : '0;
     start_base_zero = (head_cfg.ce == '0) && (start_offset == '0);
-    start_events.stuff = start_stuff_request && !start_base_zero;
-    start_events.stuff_refused = start_stuff_request && start_base_zero;
+    plain_events.stuff = start_stuff_request && !start_base_zero;
+    plain_events.stuff_refused = start_stuff_request && start_base_zero;
 
-    if (start_events.slip) begin
+    if (plain_events.slip) begin
       start_adjust = pos_t'(1);
-    end else if (start_events.stuff) begin
+    end else if (plain_events.stuff) begin
       start_adjust = '1;
     end else begin
       start_adjust = '0;
     end
 
     start_keep_mask = (pos_t'(1) << head_cfg.log2n) - pos_t'(1);
-    start_discard   = pos_t'(head_cfg.ce) + start_offset + start_adjust;
-    start_last_pos  = pos_t'(head_cfg.ce) + start_offset + start_adjust + start_keep_mask;
+    plain_discard = pos_t'(head_cfg.ce) + start_offset + start_adjust;
+    plain_last_pos = pos_t'(head_cfg.ce) + start_offset + start_adjust + start_keep_mask;
+    reset_last_pos = pos_t'(head_cfg.ce) + start_keep_mask;
+
+    start_events = plain_events;
+    start_discard = plain_discard;
+    start_last_pos = plain_last_pos;
+    if (head_soft_reset) begin
+      start_events   = '{frame: plain_events.frame, default: 1'b0};
+      start_discard  = pos_t'(head_cfg.ce);
+      start_last_pos = reset_last_pos;
+    end
   end
 
   // Sample tags, in time order
