@@ -207,5 +207,8 @@ Gambrel-EQ test plan.
      - The tracker tags its lock with the symbol's sequence number, and
        control ignores locks from before a floor set by the soft reset or
        frame change for 16 periods.
-     - not covered. No test makes a stale lock arrive, and the README's
-       known issues list it.
+     - ``tseq_stale_lock`` (both builds). A soft reset is written about 45
+       cycles after the tracker model declares lock, while the block's lock
+       interrupt trails the model's lock by about 250 cycles, and a LOCK step started
+       after it must wait for the next lock. With the floor check removed
+       from control the test fails.

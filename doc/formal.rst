@@ -374,8 +374,9 @@ copies of the RTL with planted faults: the slip fault in ``slip_bank``, the
 one-bank fault in ``slip_bank`` seeds 1 and 2, the long-symbol fault in
 ``fft_faults``, a write side that ignores the full queue in ``backpressure``
 of both builds, and the uncounted soft-reset abandon in ``reset``. The room
-check one word short was not reached by ``overrun`` or ``backpressure``, so
-only the proof covers it.
+check one word short was not reached by ``overrun`` or ``backpressure``.
+``buffer_room`` reaches it on both builds, with a region that holds exactly
+two symbols, and fails on that fault.
 
 Not proved
 ----------

@@ -222,6 +222,16 @@ on 8 cores.
      - ``m_fft_backpressure``, ``m_dmp_backpressure``, ``symbols_dropped``,
        ``disable_mid_symbol``
      - corner case backpressure longer than one symbol
+   * - ``buffer_room``
+     - One line at the build's largest N and CE = 0, where the line's region
+       holds exactly two symbols, and an FFT-engine stall of three symbols.
+       The symbol that starts while one other is held finds exactly N/2 free
+       words and must be admitted, and a later one is dropped. Drops, the
+       FFT stream and every equalized tone are checked against the model. A
+       copy of the RTL whose room check asks for one word more fails it on
+       both builds.
+     - none
+     - framer region room check at its bound
    * - ``fft_faults``
      - Each return-stream fault once. Every later symbol of every line is
        correct, and the counters are exactly ``SYM_LONG_COUNT`` 2,
@@ -532,6 +542,21 @@ on 8 cores.
        refused while it runs.
      - ``tseq_full_sequence``
      - training sequencer end to end
+   * - ``tseq_ppm``
+     - ``tseq_full`` with a far end whose clock runs 100 ppm fast (seed 1)
+       or slow (seed 2). The training source has no clock of its own, so
+       once the reference symbol is loaded the tracking source at 30 dB
+       pilot SNR feeds the line. The loop must lock and pull the VCXO to
+       within half the offset before SOLVE, and every step is checked bit
+       for bit as in ``tseq_full``.
+     - ``tseq_full_sequence``
+     - training sequence at 100 ppm
+   * - ``tseq_adapt``
+     - ``tseq_full`` with ``TSEQ_DATA.ADAPT`` set and SWAP clear. DATA must
+       end at the frame change with ``CTRL.ADAPT`` set, and ``LOAD_SWAP``
+       and the adapted coefficients are checked bit for bit.
+     - ``tseq_full_sequence``
+     - DATA with ADAPT and without SWAP
    * - ``tseq_steps``
      - Each step runs alone (FIRST = LAST) in order, each ending with DONE,
        its own STEP_DONE bit and ``TSEQ_DONE``. Before that the start must be
@@ -551,6 +576,17 @@ on 8 cores.
      - ``tseq_failed_solve``, ``tseq_failed_on_disable``,
        ``tseq_failed_reference_lost``
      - failed steps
+   * - ``tseq_stale_lock``
+     - One line at N = 512 with tracking on. The first lock measures how
+       many cycles the block's lock interrupt trails the tracker model's
+       lock (263 in the CPE, 254 in the line card). At the second lock a
+       soft reset is written at once (44 cycles after the model's lock), so
+       the block's lock pulse arrives after the clear with a sequence number
+       below the floor. The test fails unless the write came first. A LOCK
+       step started after the reset must still show BUSY and LOCK once the
+       pulse has passed, and must end DONE at the third lock.
+     - none
+     - DR-20
    * - ``tseq_soft_reset``
      - A soft reset in each step in turn ends the sequence with no event:
        BUSY and DONE clear, STEP kept, no step bit. In SOLVE the job ends

@@ -331,6 +331,35 @@ package gmb_tb_tests_pkg;
     endtask
   endclass
 
+  // FFT stall of three symbols at the largest N, where a line's region holds two symbols. The
+  // symbol that starts while one other is held finds exactly N/2 free words and must be admitted.
+  class gmb_test_buffer_room extends gmb_tb_test;
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 4 * 256;
+    endfunction
+
+    task body();
+      int line_log2n = env.build.log2n_max;
+      int symbol_cycles = 11 * (1 << line_log2n) / env.build.samples_per_beat;
+      int drops;
+
+      plain_line(0, line_log2n, 0);
+      env.line_wr(0, env.regs.line_irq_enable, env.regs.line_irq_sym_drop);
+      env.enable_line(0);
+      env.wait_dmp_symbols(0, 1);
+
+      env.fft.stall_from  = env.state.cycle;
+      env.fft.stall_until = env.state.cycle + 3 * symbol_cycles;
+      env.cycles(3 * symbol_cycles);
+      env.wait_dmp_symbols(0, 3);
+      env.drain();
+
+      env.line_rd(0, env.regs.drop_count, drops);
+      if (drops == 0) gmb_tb_log::error("no symbol was dropped, the stall was too short");
+    endtask
+  endclass
+
   // Each fault of the FFT return stream
   class gmb_test_fft_faults extends gmb_tb_test;
     function new(gmb_tb_env env);
@@ -1481,6 +1510,7 @@ package gmb_tb_tests_pkg;
 
   function automatic gmb_tb_test make_test(string name, gmb_tb_env env);
     gmb_test_smoke smoke;
+    gmb_test_buffer_room buffer_room;
     gmb_test_sizes sizes;
     gmb_test_noise noise;
     gmb_test_slip_bank slip_bank;
@@ -1550,6 +1580,10 @@ package gmb_tb_tests_pkg;
       "backpressure": begin
         backpressure = new(env);
         return backpressure;
+      end
+      "buffer_room": begin
+        buffer_room = new(env);
+        return buffer_room;
       end
       "fft_faults": begin
         fft_faults = new(env);

@@ -556,6 +556,88 @@ package gmb_tb_tseq_tests_pkg;
     endfunction
   endclass
 
+  // A lock that the tracker declares with a symbol from before a soft reset, arriving after it
+  // (DR-20). The first lock measures how long the block's lock interrupt trails the model's lock.
+  // At the second lock the soft reset goes in at once, ahead of the block's lock pulse, and a
+  // LOCK step started after it must wait for the third lock.
+  class gmb_test_tseq_stale_lock extends gmb_tseq_test;
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 2000;
+    endfunction
+
+    function int model_locks(int line);
+      int updates;
+      int requests;
+      int locks;
+      int losses;
+      gmb_track_counts(line, updates, requests, locks, losses);
+      return locks;
+    endfunction
+
+    task wait_model_lock(int line, string what);
+      int locks = model_locks(line);
+      longint start = env.state.cycle;
+      while (model_locks(line) == locks) begin
+        if (env.state.cycle - start > 3_000_000) begin
+          gmb_tb_log::error($sformatf("line %0d: %s not declared by the model", line, what));
+          return;
+        end
+        @(negedge env.vif.clk);
+      end
+    endtask
+
+    task body();
+      int line = env.build.line_card ? 1 : 0;
+      gmb_tseq_size_t size = small_size();
+      longint model_cycle;
+      longint pulse_lag;
+      longint reset_lag;
+
+      training_line(line, size.log2n, 0, 2, 40.0);
+      sequence_setup(line, size);
+      track_setup(line, size.log2n, 0);
+      env.line_wr(line, env.regs.line_irq_enable, hdr("LINE_IRQ_LOCK_MASK"));
+      env.enable_line(line, env.regs.ctrl_track);
+
+      // First lock, and the lag of the block's interrupt behind the model
+      wait_model_lock(line, "first lock");
+      model_cycle = env.state.cycle;
+      while (env.vif.irq !== 1'b1) begin
+        if (env.state.cycle - model_cycle > 100_000) begin
+          gmb_tb_log::error("no lock interrupt after the model's first lock");
+          break;
+        end
+        @(negedge env.vif.clk);
+      end
+      pulse_lag = env.state.cycle - model_cycle;
+      gmb_tb_log::note($sformatf("line %0d: lock interrupt %0d cycles after the model's lock", line,
+                                 pulse_lag));
+      env.line_wr(line, env.regs.line_irq_enable, 0);
+      env.line_wr(line, env.regs.line_irq_status, -1);
+      env.command(line, env.regs.cmd_soft_reset, 0, "soft reset after the first lock");
+
+      // Second lock: the soft reset goes in before the block's pulse
+      wait_model_lock(line, "second lock");
+      model_cycle = env.state.cycle;
+      env.command(line, env.regs.cmd_soft_reset, 0, "soft reset at the second lock");
+      reset_lag = env.state.cycle - model_cycle;
+      gmb_tb_log::note($sformatf("line %0d: soft reset written %0d cycles after the model's lock",
+                                 line, reset_lag));
+      expect_field("soft reset ahead of the stale lock", reset_lag < pulse_lag, 1);
+      start_steps(line, hdr("TSEQ_STEP_LOCK"), hdr("TSEQ_STEP_LOCK"), 0, "LOCK after the reset");
+      env.cycles(int'(pulse_lag) + 1000);
+      expect_sequence(line, 1, 0, 0, hdr("TSEQ_STEP_LOCK"), "after the stale lock");
+
+      // The loop locks again from the new generation and ends the step
+      wait_end(line, "LOCK");
+      expect_sequence(line, 0, 1, 0, hdr("TSEQ_STEP_LOCK"), "after the third lock");
+      env.wait_fft_symbols(line, 2);
+      env.drain();
+      read_status_all(line);
+    endtask
+  endclass
+
   // Each step alone, FIRST = LAST, with the refusals of the ranges
   class gmb_test_tseq_steps extends gmb_tseq_test;
     function new(gmb_tb_env env);
@@ -853,6 +935,7 @@ package gmb_tb_tseq_tests_pkg;
     gmb_test_tseq_soft_reset tseq_soft_reset;
     gmb_test_tseq_ppm tseq_ppm;
     gmb_test_tseq_adapt tseq_adapt;
+    gmb_test_tseq_stale_lock tseq_stale_lock;
     case (name)
       "bringup": begin
         bringup = new(env);
@@ -885,6 +968,10 @@ package gmb_tb_tseq_tests_pkg;
       "tseq_adapt": begin
         tseq_adapt = new(env);
         return tseq_adapt;
+      end
+      "tseq_stale_lock": begin
+        tseq_stale_lock = new(env);
+        return tseq_stale_lock;
       end
       default: return null;
     endcase

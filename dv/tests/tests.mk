@@ -11,6 +11,7 @@ TESTS_COMMON := \
 	slip_bank:2 \
 	backpressure:1 \
 	backpressure:2 \
+	buffer_room:1 \
 	fft_faults:1 \
 	fft_faults:2 \
 	reset:1 \
@@ -96,7 +97,11 @@ TESTS_TSEQ := \
 	tseq_full:1 \
 	tseq_steps:1 \
 	tseq_fail:1 \
-	tseq_soft_reset:1
+	tseq_soft_reset:1 \
+	tseq_ppm:1 \
+	tseq_ppm:2 \
+	tseq_adapt:1 \
+	tseq_stale_lock:1
 TESTS_CPE += $(TESTS_TSEQ)
 TESTS_LC += $(TESTS_TSEQ) bringup:1
 
