@@ -85,22 +85,22 @@ module gmb_frm_timing
   gmb_line_cfg_t                                     head_cfg;
   line_state_t                                       head_state;
   line_pending_t                                     head_pending;
-  logic           [      GenWidth-1:0]               head_gen;
   logic           [      GenWidth-1:0]               head_gen_current;
 
   // Values of a period that starts in this beat
   period_events_t                                    start_events;
   period_events_t                                    plain_events;
-  pos_t                                              plain_discard;
-  pos_t                                              plain_last_pos;
-  pos_t                                              reset_last_pos;
+  period_events_t [               1:0]               case_events;
+  pos_t           [               1:0]               case_discard;
+  pos_t           [               1:0]               case_last_pos;
+  gmb_in_beat_t   [               1:0]               case_beat;
+  line_state_t    [               1:0]               case_state;
+  logic           [               1:0]               case_has_start;
   logic                                              start_stuff_request;
   logic                                              start_base_zero;
   pos_t                                              start_offset;
   pos_t                                              start_adjust;
   pos_t                                              start_keep_mask;
-  pos_t                                              start_discard;
-  pos_t                                              start_last_pos;
   logic                                              beat_has_start;
 
   gmb_in_beat_t                                      beat_next;
@@ -138,15 +138,12 @@ module gmb_frm_timing
   assign tim_afe_ready = teq_tim_ready || head_drop;
   assign head_forward  = afe_tim_valid && head_enabled && teq_tim_ready;
 
-  // A soft reset in the same cycle as the beat counts the beat in the new
-  // generation, so it restarts the period and cancels the requests here too.
-  assign head_gen      = head_gen_current + GenWidth'(head_soft_reset);
-
   // Period start values
-  // The soft reset comes straight from control's command register, so it only
-  // selects between the values with the pending requests and those without,
-  // after the adds. In front of the adds it missed the clock by 369 ps before
-  // buffering in the whole build.
+  // The soft reset comes straight from control's command register. We build
+  // the beat once as if no reset came and once as if one did, and the reset
+  // only selects between the two at the end. Gating the start values with it
+  // put the whole tag chain behind the command register, which missed the
+  // clock by 369 ps before buffering in the whole build.
   always_comb begin
     plain_events.frame = (head_cfg.log2n != head_state.log2n) || (head_cfg.ce != head_state.ce);
     plain_events.offset = head_pending.offset;
@@ -167,73 +164,80 @@ module gmb_frm_timing
       start_adjust = '0;
     end
 
-    start_keep_mask = (pos_t'(1) << head_cfg.log2n) - pos_t'(1);
-    plain_discard = pos_t'(head_cfg.ce) + start_offset + start_adjust;
-    plain_last_pos = pos_t'(head_cfg.ce) + start_offset + start_adjust + start_keep_mask;
-    reset_last_pos = pos_t'(head_cfg.ce) + start_keep_mask;
+    start_keep_mask  = (pos_t'(1) << head_cfg.log2n) - pos_t'(1);
 
-    start_events = plain_events;
-    start_discard = plain_discard;
-    start_last_pos = plain_last_pos;
-    if (head_soft_reset) begin
-      start_events   = '{frame: plain_events.frame, default: 1'b0};
-      start_discard  = pos_t'(head_cfg.ce);
-      start_last_pos = reset_last_pos;
-    end
+    case_events[0]   = plain_events;
+    case_discard[0]  = pos_t'(head_cfg.ce) + start_offset + start_adjust;
+    case_last_pos[0] = pos_t'(head_cfg.ce) + start_offset + start_adjust + start_keep_mask;
+
+    case_events[1]   = '{frame: plain_events.frame, default: 1'b0};
+    case_discard[1]  = pos_t'(head_cfg.ce);
+    case_last_pos[1] = pos_t'(head_cfg.ce) + start_keep_mask;
   end
 
-  // Sample tags, in time order
-  always_comb begin
-    line_state_t running;
-    logic        start;
+  assign start_events = head_soft_reset ? case_events[1] : case_events[0];
 
-    running        = head_state;
-    start          = head_state.start_due || head_soft_reset;
-    beat_has_start = 1'b0;
-    beat_next      = '0;
+  // Sample tags, in time order, without and with a soft reset
+  // A soft reset in the same cycle as the beat counts the beat in the new
+  // generation, so it restarts the period and cancels the requests here too.
+  for (genvar reset_case = 0; reset_case < 2; reset_case++) begin : g_case
+    always_comb begin
+      line_state_t running;
+      logic        start;
 
-    for (int s = 0; s < SAMPLES_PER_BEAT; s++) begin
-      if (start) begin
-        beat_has_start   = 1'b1;
-        running.pos      = '0;
-        running.discard  = start_discard;
-        running.last_pos = start_last_pos;
-        running.log2n    = head_cfg.log2n;
-        running.ce       = head_cfg.ce;
-        running.bank     = running.bank ^ start_events.bank;
-        running.seq      = running.started ? running.seq + 1'b1 : running.seq;
-        running.started  = 1'b1;
-        running.epoch    = running.epoch + EpochWidth'(start_events.offset || start_events.bank);
-        running.events   = start_events;
+      running = head_state;
+      start = head_state.start_due || (reset_case == 1);
+      case_has_start[reset_case] = 1'b0;
+      case_beat[reset_case] = '0;
+
+      for (int s = 0; s < SAMPLES_PER_BEAT; s++) begin
+        if (start) begin
+          case_has_start[reset_case] = 1'b1;
+          running.pos = '0;
+          running.discard = case_discard[reset_case];
+          running.last_pos = case_last_pos[reset_case];
+          running.log2n = head_cfg.log2n;
+          running.ce = head_cfg.ce;
+          running.bank = running.bank ^ case_events[reset_case].bank;
+          running.seq = running.started ? running.seq + 1'b1 : running.seq;
+          running.started = 1'b1;
+          running.epoch = running.epoch +
+              EpochWidth'(case_events[reset_case].offset || case_events[reset_case].bank);
+          running.events = case_events[reset_case];
+        end
+
+        case_beat[reset_case].sample[s] = afe_tim_sample[s];
+        case_beat[reset_case].tag[s].line = afe_tim_line;
+        case_beat[reset_case].tag[s].log2n = running.log2n;
+        case_beat[reset_case].tag[s].pos = running.pos;
+        case_beat[reset_case].tag[s].period_start = start;
+        case_beat[reset_case].tag[s].keep = (running.pos >= running.discard);
+        case_beat[reset_case].tag[s].first_kept = (running.pos == running.discard);
+        case_beat[reset_case].tag[s].last_kept = (running.pos == running.last_pos);
+        case_beat[reset_case].tag[s].bank = running.bank;
+        case_beat[reset_case].tag[s].ev_slip = running.events.slip;
+        case_beat[reset_case].tag[s].ev_stuff = running.events.stuff;
+        case_beat[reset_case].tag[s].ev_stuff_refused = running.events.stuff_refused;
+        case_beat[reset_case].tag[s].ev_offset = running.events.offset;
+        case_beat[reset_case].tag[s].ev_bank = running.events.bank;
+        case_beat[reset_case].tag[s].ev_frame = running.events.frame;
+        case_beat[reset_case].tag[s].seq = running.seq;
+        case_beat[reset_case].tag[s].gen = head_gen_current + GenWidth'(reset_case);
+        case_beat[reset_case].tag[s].epoch = running.epoch;
+
+        // The sample after the last kept one opens the next period
+        start = (running.pos == running.last_pos);
+        running.pos = running.pos + 1'b1;
+        running.start_due = start;
       end
 
-      beat_next.sample[s]               = afe_tim_sample[s];
-      beat_next.tag[s].line             = afe_tim_line;
-      beat_next.tag[s].log2n            = running.log2n;
-      beat_next.tag[s].pos              = running.pos;
-      beat_next.tag[s].period_start     = start;
-      beat_next.tag[s].keep             = (running.pos >= running.discard);
-      beat_next.tag[s].first_kept       = (running.pos == running.discard);
-      beat_next.tag[s].last_kept        = (running.pos == running.last_pos);
-      beat_next.tag[s].bank             = running.bank;
-      beat_next.tag[s].ev_slip          = running.events.slip;
-      beat_next.tag[s].ev_stuff         = running.events.stuff;
-      beat_next.tag[s].ev_stuff_refused = running.events.stuff_refused;
-      beat_next.tag[s].ev_offset        = running.events.offset;
-      beat_next.tag[s].ev_bank          = running.events.bank;
-      beat_next.tag[s].ev_frame         = running.events.frame;
-      beat_next.tag[s].seq              = running.seq;
-      beat_next.tag[s].gen              = head_gen;
-      beat_next.tag[s].epoch            = running.epoch;
-
-      // The sample after the last kept one opens the next period
-      start                             = (running.pos == running.last_pos);
-      running.pos                       = running.pos + 1'b1;
-      running.start_due                 = start;
+      case_state[reset_case] = running;
     end
-
-    line_state_next = running;
   end
+
+  assign beat_next       = head_soft_reset ? case_beat[1] : case_beat[0];
+  assign line_state_next = head_soft_reset ? case_state[1] : case_state[0];
+  assign beat_has_start  = head_soft_reset ? case_has_start[1] : case_has_start[0];
 
   // Line state
   always_ff @(posedge clk or negedge rst_n) begin
