@@ -84,7 +84,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 | Lock and RMS phase error on the RTL, ±100 ppm, 30 dB pilot SNR: N = 16,384 (CPE, CE 0 and 1,280), N = 8,192 (line card, four lines), N = 512 (both builds) | within 100 symbols, under 0.01 sample | lock at 80 symbols in every run; 0.0021 to 0.0090 sample in 23 of 24 line runs, 0.0124 at N = 16,384, CE = 1,280, -100 ppm | `make track-full` |
 | Lock and phase error in the block, ±100 ppm, N = 4,096, both builds, and four lines | within 100 symbols, under 0.01 sample | 80 symbols, 0.0030 to 0.0055 sample | `make test` (`track`, `track_lines`) |
 | Bring-up of the four line-card lines from reset, N = 8,192, 32 taps, window 128, 32 delays | | last bank switch after 275.4 ms, last line in data mode after 276.9 ms | `make bringup` |
-| Clock, whole build, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | misses by 16 ps (CPE) and 97 ps (line card), on the FEQ adaptation's 44-bit subtract (see known issues) | `make synth` |
+| Clock, whole build, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | met with 7 ps to spare (CPE); missed by 104 ps (line card) on the tracker's Goertzel bins (see known issues) | `make synth` |
 | Layout of each unit, every net routed, no router DRC violation, setup (WC) and hold (BC and WC) | no negative slack | 17 of 18 units met; line-card framer buffer hold at the fast corner -3.8 ps | `make pnr` |
 | Equivalence of each routed unit with its RTL | proved | 18 of 18 units proved | `make pnr` (`eq-BUILD-UNIT`) |
 | Gate level: each build's synthesized netlist | passes a top-level test and leaves reset from X with every control output known | smoke test passes on both netlists, every control output known from the second cycle of reset | `make gate` |
@@ -94,8 +94,8 @@ each step, and their versions, are listed in `tools/README.rst`.
 | Whole CI run, 8 cores | within half an hour | 24 min 21 s, with the machine also running equivalence jobs for part of it | `.ci/run` |
 
 Cells, area and macros per unit of each build are in `syn/README.rst`
-(`make synth`): 343,298 cells and 203,683 um2 with 50 macros in the CPE,
-479,872 cells and 361,340 um2 with 87 macros in the line card. Both builds
+(`make synth`): 343,286 cells and 203,705 um2 with 50 macros in the CPE,
+481,888 cells and 361,481 um2 with 87 macros in the line card. Both builds
 are far past 40,000 cells, so `make pnr` lays them out unit by unit from one
 `syn/config.mk` and one SDC.
 
@@ -106,11 +106,11 @@ are far past 40,000 cells, so `make pnr` lays them out unit by unit from one
 | Tracking on the RTL at N = 16,384, CE = 1,280, -100 ppm | RMS sampling-phase error after lock 0.0124 sample, above the 0.01 target (`make track-full`, `track_n16k_ce1280` seed 2). The block is bit for bit with the tracker model in this run, and the error is mostly the offset of the reference averaged over the 32 capture symbols at this noise draw. The 64 model runs of `make lock` stay at or below 0.0087. Two design passes on the reference averaging were made; the miss is listed with its best figure |
 | Solver accuracy | 1 of 200 loops misses the 0.5 dB target by 0.012 dB (loop 126, where the solver picks another delay than SciPy), so `make accuracy` reports a failure. 18 of 2,022 eigenpairs end over 0.5 dB above the smallest eigenvalue, in the double-precision path too, because 24 iterations do not separate close eigenvalue clusters. 3 delays that were not chosen (loops 111 and 177) report residuals up to 0.028, above the 2^-6 bound that the specification states for the chosen delay |
 | Solver job bound | the cycle bound of a whole job is derived by hand. The proofs cover the queue's bound with an abstract engine and every loop counter of the sequencer, not the whole job |
-| Clock, whole-build estimate | the synthesis estimate misses 2,573 ps by 16 ps (CPE) and 97 ps (line card) on the FEQ adaptation's 44-bit subtract between two product registers, with the estimate's long wires across the whole build. The netlist before buffering is worst at -369 ps (CPE) and -436 ps (line card) on paths between units (control's command register and the AFE FIFO into the framer timing stage). Each unit's layout meets setup at the slow corner |
+| Clock, whole-build estimate | the line-card estimate misses 2,573 ps by 104 ps on the tracker's Goertzel bins (`mul_add_s1` to `sum_diff_s2`), whose own unit estimate meets with 7 ps. The netlist before buffering is worst at -416 ps (CPE, inside the framer timing stage) and -397 ps (line card, inside the FEQ's training multiplier). In the line card the AFE FIFO's head register still leads into the timing stage's line select at -366 ps. The FEQ, AFE FIFO and framer timing stage changed after the last layouts and were not laid out again |
 | Layout, line-card framer buffer | hold at the fast corner misses by 3.8 ps on `m_fft_tdata`, whose registers sit early on a clock tree spread over 40 macros. A 20 ps hold margin made it -12 ps. Listed after two attempts |
 | Tables in flops | in the line card the TEQ coefficient banks (4,608 bits, every tap of a group read in every cycle) and the correlator's accumulators (7,680 bits, a read-modify-write for every item) stay in flops, because a one-port macro behind the RAM wrapper cannot serve them without a redesign |
-| Formal bounds | the line-card TEQ bank-done latency is proved for 32 cycles only, the bound of a held TEQ bank write for one line only, and the FEQ's progress while it waits for a timing record is not proved. A framer region room check one word short is caught by the proof but by no simulation test |
-| Untested at the top level | a stale lock event meeting the lock floor (DR-20), the training sequence at 100 ppm, DATA with ADAPT but without SWAP, a wrap of SEQ during the REFERENCE wait. The model cannot time a REFERENCE time-out when a period starts within 8 samples of the request, so the tests avoid that case |
+| Formal bounds | the line-card TEQ bank-done latency is proved for 32 cycles only, the bound of a held TEQ bank write for one line only, and the FEQ's progress while it waits for a timing record is not proved |
+| Untested at the top level | a wrap of SEQ during the REFERENCE wait, because SEQ cannot be set and 65,536 periods take over 100 million cycles. The model cannot time a REFERENCE time-out when a period starts within 8 samples of the request, because it has no cycle count to place the block's request 36 cycles after its own, so the tests avoid that case |
 | Tracker probes | with pilot 0 switched off while tracking, `BIN0` keeps a nonzero value where the model reads 0, and the specification does not say which is right, so no test reads it. A probe with pilot 1 on the highest tone (k = 255 at N = 512) departed from the model at a later VCXO word, cause not found; the full-scale pilot on the highest tone is covered in the tracker's unit testbench only |
 | Drop test | `track_drops` accepts one more dropped beat than the unmeasured symbols account for, because the symbol open at the read may hold the burst's last dropped beat. The checker's assertions judge every record |
 | Pilot coefficient jobs | two pilot writes take two coefficient jobs, about 330 cycles, and a symbol that starts before they end takes no pilot. Firmware should let them finish before it sets TRACK, and the tracker model does not model that race, so the tests wait 2,000 cycles |
