@@ -40,8 +40,14 @@ export POST_FINAL_REPORT_TCL = $(GMB_ROOT)/syn/gmb_signoff.tcl
 # The FEQ's clock tree spans its macros and is wide, and one output of the
 # line-card FEQ missed hold at the fast corner by 5 ps after routing, because
 # the repairs before routing run on estimated wires. Aim its hold repairs
-# 20 ps past zero. The same margin made the framer buffer's miss worse, so
-# that unit keeps none.
+# 20 ps past zero.
 ifeq ($(GMB_UNIT),feq)
 export HOLD_SLACK_MARGIN = 20
+endif
+
+# The line-card framer buffer's data outputs (m_fft_tdata) ended 3.8 ps short
+# of hold at the fast corner after routing, so its repairs aim 5 ps past zero.
+# A 20 ps margin moved the repairs enough to end 12 ps short instead.
+ifeq ($(GMB_BUILD)_$(GMB_UNIT),lc_frm_buffer)
+export HOLD_SLACK_MARGIN = 5
 endif
