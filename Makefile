@@ -21,6 +21,13 @@ TOP_lc := gmb_eq_lc
 RTL_LIST_cpe := $(ROOT)/rtl/gmb_eq_cpe.f
 RTL_LIST_lc := $(ROOT)/rtl/gmb_eq_lc.f
 
+# The vectoring block is a top of its own, with its own testbench and model.
+# Lint, elaboration and tests cover it beside the two equalizer builds.
+TOP_vec := gmb_vec
+RTL_LIST_vec := $(ROOT)/rtl/vec/gmb_vec.f
+LINT_BUILDS := $(BUILDS) vec
+TEST_BUILDS := $(BUILDS) vec
+
 MEM_DIR := $(ROOT)/rtl/mem
 MEM_SIM_LIST := $(MEM_DIR)/mem_sim.f
 MACROS := $(sort $(basename $(notdir $(wildcard $(MEM_DIR)/fakeram*.sv))))
@@ -32,11 +39,18 @@ TB_TOP ?= tb_top
 TB_DEFINES_cpe ?= -D GMB_BUILD_CPE
 TB_DEFINES_lc ?= -D GMB_BUILD_LC
 TB_PASS_LINE ?= GMB-RESULT PASS
+TB_LIST_vec := $(ROOT)/dv/vec/tb/tb.f
+CHK_LIST_vec := $(ROOT)/dv/vec/chk.f
+TB_TOP_vec := tb_vec
+tb_list = $(or $(TB_LIST_$(1)),$(TB_LIST))
+chk_list = $(or $(CHK_LIST_$(1)),$(CHK_LIST))
+tb_top = $(or $(TB_TOP_$(1)),$(TB_TOP))
 TEST_TIMEOUT ?= 480
 # Verilator runs the longer unit testbenches several times slower than the
 # simulator, so its runs get a limit of their own, as coverage runs do.
 UNIT_VERILATOR_TIMEOUT ?= 1200
 include $(ROOT)/dv/tests/tests.mk
+-include $(ROOT)/dv/vec/tests.mk
 
 # Reference model, built once with the project's floating-point flags
 MODEL_SOURCES := $(wildcard $(ROOT)/dv/model/*.c)
@@ -44,6 +58,12 @@ MODEL_HEADERS := $(wildcard $(ROOT)/dv/model/*.h)
 MODEL_CFLAGS := -O2 -std=gnu11 -fPIC -ffp-contract=off -Wall -Wextra
 MODEL_INCLUDES := -I$(ROOT)/dv/model -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 MODEL_LIB := $(if $(MODEL_SOURCES),$(BUILD)/model/libgmb_model.so)
+VEC_MODEL_SOURCES := $(wildcard $(ROOT)/dv/vec/model/*.c)
+VEC_MODEL_HEADERS := $(wildcard $(ROOT)/dv/vec/model/*.h)
+VEC_MODEL_LIB := $(if $(VEC_MODEL_SOURCES),$(BUILD)/model/libgmb_vec_model.so)
+MODEL_LIB_cpe := $(MODEL_LIB)
+MODEL_LIB_lc := $(MODEL_LIB)
+MODEL_LIB_vec := $(VEC_MODEL_LIB)
 
 # Synthesis, ASAP7 slow corner, macros last
 FLOW_HOME ?= /opt/orfs/flow
@@ -70,7 +90,7 @@ all: lint elab test
 VERILATOR_LINT := verilator -Wall --lint-only $(ROOT)/lint/verilator.vlt
 SLANG_LINT := slang -q
 
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
 
 lint-verilator-%:
 	$(VERILATOR_LINT) -F $(RTL_LIST_$*) -F $(MEM_SIM_LIST) --top-module $(TOP_$*)
@@ -79,7 +99,7 @@ lint-slang-%:
 	$(SLANG_LINT) -F $(RTL_LIST_$*) -F $(MEM_SIM_LIST) --top $(TOP_$*)
 
 # Elaboration by synthesis: no latch, loop, undriven or multiply driven net
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(LINT_BUILDS))
 
 elab-%:
 	$(call elab_cmd,$(TOP_$*),$(RTL_LIST_$*))
@@ -88,6 +108,10 @@ elab-%:
 $(BUILD)/model/libgmb_model.so: $(MODEL_SOURCES) $(MODEL_HEADERS) $(ROOT)/sw/gmb_regs.h
 	@mkdir -p $(@D)
 	gcc $(MODEL_CFLAGS) $(MODEL_INCLUDES) -shared -o $@ $(MODEL_SOURCES) -lm
+
+$(BUILD)/model/libgmb_vec_model.so: $(VEC_MODEL_SOURCES) $(VEC_MODEL_HEADERS) $(wildcard $(ROOT)/sw/gmb_vec_regs.h)
+	@mkdir -p $(@D)
+	gcc $(MODEL_CFLAGS) $(MODEL_INCLUDES) -I$(ROOT)/dv/vec/model -I$(ROOT)/sw -shared -o $@ $(VEC_MODEL_SOURCES) -lm
 
 # Tests
 # Every test leaves a log and a one-word result, so one failure never stops
@@ -98,21 +122,22 @@ test_seed = $(word 2,$(subst :, ,$(1)))
 comma := ,
 TESTS_cpe := $(TESTS_CPE)
 TESTS_lc := $(TESTS_LC)
-TOP_RESULTS := $(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
+TESTS_vec := $(TESTS_VEC)
+TOP_RESULTS := $(foreach build,$(TEST_BUILDS),$(foreach entry,$(TESTS_$(build)),\
 	$(TEST_DIR)/$(build)/$(call test_name,$(entry))-$(call test_seed,$(entry)).result))
 
 # Judge a finished run: $(call judge,LOG,EXIT_STATUS_FILE,RESULT)
 judge = if [[ "$$(cat $(2))" == 0 ]] && grep -q -F -- '$(TB_PASS_LINE)' $(1); then echo passed > $(3); else echo "failed (exit $$(cat $(2)))" > $(3); fi
 
 define top_test_rule
-$(TEST_DIR)/$(1)/$(2)-$(3).result: $(MODEL_LIB) FORCE
+$(TEST_DIR)/$(1)/$(2)-$(3).result: $(MODEL_LIB_$(1)) FORCE
 	@mkdir -p $$(@D) && rm -f $$@
 	@cd $$(@D) && timeout $(or $(4),$(TEST_TIMEOUT)) $$(call sim_top_cmd,$(1),$(3),+TEST=$(2) $$(TB_PLUSARGS_$(2))) \
 		> $(2)-$(3).log 2>&1; echo $$$$? > $(2)-$(3).exit
 	@$$(call judge,$(TEST_DIR)/$(1)/$(2)-$(3).log,$(TEST_DIR)/$(1)/$(2)-$(3).exit,$$@)
 endef
 
-$(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
+$(foreach build,$(TEST_BUILDS),$(foreach entry,$(TESTS_$(build)),\
 	$(eval $(call top_test_rule,$(build),$(call test_name,$(entry)),$(call test_seed,$(entry))))))
 
 # Unit testbenches: dv/unit/NAME/unit.f with top tb_NAME, run in the simulator
@@ -170,7 +195,8 @@ sim-elab-%:
 # implementations, and its FFT engine against NumPy
 MODEL_CHECK_DIR := $(BUILD)/model-check
 MODEL_CORE_SOURCES := $(MODEL_SOURCES)
-MODEL_RESULTS := $(MODEL_CHECK_DIR)/selftest.result $(MODEL_CHECK_DIR)/numpy.result
+MODEL_RESULTS := $(MODEL_CHECK_DIR)/selftest.result $(MODEL_CHECK_DIR)/numpy.result \
+	$(if $(VEC_MODEL_SOURCES),$(MODEL_CHECK_DIR)/vec_selftest.result $(MODEL_CHECK_DIR)/vec_zf.result)
 
 .PHONY: model-check
 model-check: $(MODEL_RESULTS)
@@ -192,11 +218,28 @@ $(MODEL_CHECK_DIR)/numpy.result: FORCE
 	@if [[ "$$(cat $(@D)/numpy.exit)" == 0 ]] && grep -q -F 'NUMPY CHECK PASSED' $(@D)/numpy.log; \
 		then echo passed > $@; else echo "failed (exit $$(cat $(@D)/numpy.exit))" > $@; fi
 
+# The vectoring model's selftest, and its double-precision solutions against NumPy
+$(MODEL_CHECK_DIR)/vec_selftest.result: FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@{ gcc -O2 -std=gnu11 -ffp-contract=off -Wall -Wextra -I$(ROOT)/dv/vec/model -I$(ROOT)/sw \
+		$(MODEL_INCLUDES) -o $(@D)/gmb_vec_selftest $(ROOT)/dv/vec/model/selftest/gmb_vec_selftest.c \
+		$(VEC_MODEL_SOURCES) -lm && timeout $(TEST_TIMEOUT) $(@D)/gmb_vec_selftest $(ROOT); } \
+		> $(@D)/vec_selftest.log 2>&1; echo $$? > $(@D)/vec_selftest.exit
+	@if [[ "$$(cat $(@D)/vec_selftest.exit)" == 0 ]] && grep -q -F 'VEC SELFTEST PASSED' $(@D)/vec_selftest.log; \
+		then echo passed > $@; else echo "failed (exit $$(cat $(@D)/vec_selftest.exit))" > $@; fi
+
+$(MODEL_CHECK_DIR)/vec_zf.result: $(VEC_MODEL_LIB) FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@timeout $(TEST_TIMEOUT) python3 $(ROOT)/dv/vec/model/check_zf.py $(VEC_MODEL_LIB) > $(@D)/vec_zf.log 2>&1; \
+		echo $$? > $(@D)/vec_zf.exit
+	@if [[ "$$(cat $(@D)/vec_zf.exit)" == 0 ]] && grep -q -F 'VEC ZF CHECK PASSED' $(@D)/vec_zf.log; \
+		then echo passed > $@; else echo "failed (exit $$(cat $(@D)/vec_zf.exit))" > $@; fi
+
 # Lint and elaboration finish first when they are asked for together with
 # the tests, so the summary stays the last line.
 test: $(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
 	@$(MAKE) --no-print-directory test-summary RESULTS="$(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS)" \
-		REQUIRED="$(foreach build,$(BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
+		REQUIRED="$(foreach build,$(TEST_BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
 		SUMMARY=$(TEST_DIR)/summary.txt
 
 .PHONY: test-summary

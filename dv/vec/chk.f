@@ -1,0 +1,3 @@
+// Bound checkers of the vectoring block, paths relative to this list
+../chk/gmb_fifo_chk.sv
+../chk/gmb_ram_sp_chk.sv
