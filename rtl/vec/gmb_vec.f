@@ -7,5 +7,12 @@ gmb_vec_buffer.sv
 gmb_vec_matrix.sv
 gmb_vec_coef.sv
 gmb_vec_update.sv
+gmb_vec_ctl_pkg.sv
+gmb_vec_ctl_counter.sv
+gmb_vec_ctl_apb.sv
+gmb_vec_ctl_window.sv
+gmb_vec_ctl_diag.sv
+gmb_vec_ctl_dir.sv
+gmb_vec_ctl_global.sv
 gmb_vec_ctl.sv
 gmb_vec.sv
