@@ -6,6 +6,9 @@ gmb_vec_pkg.sv
 gmb_vec_buffer.sv
 gmb_vec_matrix.sv
 gmb_vec_coef.sv
+gmb_vec_update_ds.sv
+gmb_vec_update_us_arith.sv
+gmb_vec_update_us.sv
 gmb_vec_update.sv
 gmb_vec_ctl_pkg.sv
 gmb_vec_ctl_counter.sv
