@@ -9,4 +9,5 @@
 ../../../rtl/vec/gmb_vec_update.sv
 ../../chk/gmb_fifo_chk.sv
 ../../chk/gmb_ram_sp_chk.sv
+../../chk/gmb_vec_update_chk.sv
 tb_vec_update.sv
