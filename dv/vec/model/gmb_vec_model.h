@@ -184,6 +184,11 @@ void gmb_vec_ch_ds_report(int line, int tone, int count, int *data, int *tuser);
    (2), first-order zero forcing (3), full zero forcing (4) */
 double gmb_vec_ch_residual(int dir, int line, int lo, int hi, int mask, int kind);
 
+/* Coefficient of a double-precision solution: first-order (kind 3) or full
+   (kind 4) zero forcing over the lines of mask, as in gmb_vec_ch_residual */
+void gmb_vec_ch_solution(int dir, int kind, int mask, int tone, int row_line, int column_line,
+                         double *re, double *im);
+
 /* Double-precision closed loop on the binder alone: syncs sync sets of
    first-order updates at 2^-step from zero, all four lines. */
 void gmb_vec_ch_converge(int dir, int syncs, int step);

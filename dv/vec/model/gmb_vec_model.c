@@ -1,0 +1,1871 @@
+/* Gambrel-VX transaction-level reference model */
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gmb_vec_model_int.h"
+
+#define NEVER ((long long)1 << 62)
+#define SLACK 64
+#define HISTORY 8
+#define REG_HISTORY 256
+#define SETS_MAX 32
+#define GROUPS 4096
+#define COUNTER_RING 512
+#define SYNC_TABLE 16
+#define AREA_TONES 8192
+#define QUEUE_SYMBOLS 16
+#define OPEN_SETS 4
+#define CLEAR_CYCLES_MIN GMB_VEC_TONES_MAX
+
+enum { KIND_MISSING, KIND_LATE, KIND_SIZE, KIND_SAT, KIND_ERR_DROP, KINDS };
+enum {
+  GLOBAL_APPLIED,
+  GLOBAL_DROP_AGE,
+  GLOBAL_DROP_ADAPT,
+  GLOBAL_DROP_INCOMPLETE,
+  GLOBAL_DROP_BAND,
+  GLOBAL_SYNC_SKIP,
+  GLOBAL_SYNC_DONE,
+  GLOBALS
+};
+
+/* Second status word */
+#define IRQ2_CLEAR_DONE 4
+#define IRQ2_FLUSH_DONE 6
+#define IRQ2_SYNC_SKIP 8
+#define IRQ2_VEC_REFUSED 9
+#define IRQ2_SYNC_DONE 11
+
+typedef struct {
+  int vec_mask;
+  int adapt_mask;
+  int log2n;
+  int band_lo;
+  int band_hi;
+  int decim;
+  int step[GMB_VEC_LINES];
+  int dstep[GMB_VEC_LINES];
+  int set_offset[GMB_VEC_LINES];
+  int set_timeout;
+  int sync_period;
+  int pilot_log2;
+  int sync_scale;
+  int err_age;
+} regs_t;
+
+/* One stored word with the versions a reader may still see */
+typedef struct {
+  int32_t value[HISTORY][6];
+  long long low[HISTORY];
+  long long high[HISTORY];
+  int group[HISTORY];
+  int count;
+  int known;
+} cell_t;
+
+typedef struct {
+  int total;
+  long long stamp[COUNTER_RING];
+  int ring_count;
+  int ring_next;
+} counter_t;
+
+typedef struct {
+  long long first;
+  long long last;
+} status_bit_t;
+
+typedef struct symbol {
+  int line;
+  int tuser;
+  int tones;
+  int taken;
+  int32_t *re;
+  int32_t *im;
+  long long first;
+  long long last;
+  int set;
+  int member;
+  int begun;
+  long long out_first;
+  struct symbol *next;
+} symbol_t;
+
+typedef struct {
+  int used;
+  int index;
+  long long open_cycle;
+  regs_t cfg;
+  int present;
+  symbol_t *members[GMB_VEC_LINES];
+  int state;
+  int forgotten;
+  int left;
+  int ended;
+  int sync;
+  int count;
+  int skipped;
+  int stall_unsure;
+  int32_t *err_re[GMB_VEC_LINES];
+  int32_t *err_im[GMB_VEC_LINES];
+} set_t;
+
+enum { SET_OPEN, SET_COMPLETE, SET_CLOSED };
+
+typedef struct {
+  int valid;
+  int count;
+  int complete;
+  regs_t cfg;
+} sync_entry_t;
+
+typedef struct {
+  regs_t regs;
+  regs_t history[REG_HISTORY];
+  long long history_cycle[REG_HISTORY];
+  int history_count;
+
+  int stage_index;
+  int stage_phase;
+  int ref_index;
+  int ref_phase;
+  int ref_count;
+  int coef_addr;
+  int pattern_addr;
+  int diag_addr;
+  int diag_stage_re;
+  int snap[6];
+  uint32_t pilot[GMB_VEC_LINES][8];
+  uint8_t pattern[GMB_VEC_TONES_MAX];
+  uint8_t pattern_known[GMB_VEC_TONES_MAX];
+
+  symbol_t *head;
+  symbol_t *tail;
+  set_t sets[SETS_MAX];
+  int last_closed_valid;
+  int last_closed;
+
+  int flush_busy;
+  long long flush_cmd;
+  long long flush_done;
+
+  int clear_busy;
+  int clear_lines;
+  long long clear_cmd;
+  int clear_group;
+
+  counter_t counters[KINDS][GMB_VEC_LINES];
+  counter_t flush_drop;
+
+  sync_entry_t table[SYNC_TABLE];
+  int table_next;
+  int sync_sets;
+  int last_sync_count;
+  int last_sync_complete;
+} direction_t;
+
+static direction_t dirs[2];
+static cell_t coef_cells[2][VEC_ROWS];
+static cell_t diag_cells[VEC_ROWS];
+static counter_t globals[GLOBALS];
+static status_bit_t status[2][32];
+static int irq_enable[2];
+static long long group_end[GROUPS];
+static int group_id[GROUPS];
+static int group_next = 1;
+static int settle_group[2];
+static int update_busy;
+static int update_group;
+static int update_pending_set;
+static int updates_done;
+static int model_checks;
+static long long now;
+
+static void complain(const char *format, const char *detail, long long cycle) {
+  model_checks++;
+  printf("VEC MODEL @%lld: ", cycle);
+  printf(format, detail);
+  printf("\n");
+}
+
+/* Version groups */
+static int group_new(void) {
+  int id = group_next++;
+  group_id[id % GROUPS] = id;
+  group_end[id % GROUPS] = NEVER;
+  return id;
+}
+
+static void group_close(int id, long long cycle) {
+  if (id > 0 && group_id[id % GROUPS] == id) group_end[id % GROUPS] = cycle;
+}
+
+static long long version_high(const cell_t *cell, int version) {
+  int id = cell->group[version];
+  if (id <= 0) return cell->high[version];
+  if (group_id[id % GROUPS] != id) return cell->low[version];
+  return group_end[id % GROUPS];
+}
+
+/* Cells */
+static const int32_t *cell_newest(const cell_t *cell) { return cell->value[cell->count - 1]; }
+
+static void cell_push(cell_t *cell, const int32_t *value, int width, long long low, long long high,
+                      int group) {
+  int slot;
+  if (cell->count == 0) {
+    memset(cell->value[0], 0, sizeof cell->value[0]);
+    cell->low[0] = -NEVER;
+    cell->high[0] = -NEVER;
+    cell->group[0] = 0;
+    cell->count = 1;
+  }
+  if (cell->count == HISTORY) {
+    memmove(&cell->value[0], &cell->value[1], sizeof cell->value[0] * (HISTORY - 1));
+    memmove(&cell->low[0], &cell->low[1], sizeof cell->low[0] * (HISTORY - 1));
+    memmove(&cell->high[0], &cell->high[1], sizeof cell->high[0] * (HISTORY - 1));
+    memmove(&cell->group[0], &cell->group[1], sizeof cell->group[0] * (HISTORY - 1));
+    cell->count--;
+  }
+  slot = cell->count++;
+  memset(cell->value[slot], 0, sizeof cell->value[slot]);
+  memcpy(cell->value[slot], value, sizeof(int32_t) * width);
+  cell->low[slot] = low;
+  cell->high[slot] = high;
+  cell->group[slot] = group;
+}
+
+/* Versions a reader in cycles first to last may have seen, oldest first */
+static int cell_candidates(const cell_t *cell, long long first, long long last, int *list) {
+  int base = 0;
+  int version;
+  int count = 0;
+  for (version = 1; version < cell->count; version++)
+    if (version_high(cell, version) < first) base = version;
+  for (version = base; version < cell->count; version++)
+    if (version == base || cell->low[version] <= last) list[count++] = version;
+  return count;
+}
+
+static void cell_settle(cell_t *cell, long long cycle) {
+  int version;
+  int base = 0;
+  for (version = 1; version < cell->count; version++)
+    if (version_high(cell, version) < cycle - 100000) base = version;
+  if (base == 0) return;
+  memmove(&cell->value[0], &cell->value[base], sizeof cell->value[0] * (cell->count - base));
+  memmove(&cell->low[0], &cell->low[base], sizeof cell->low[0] * (cell->count - base));
+  memmove(&cell->high[0], &cell->high[base], sizeof cell->high[0] * (cell->count - base));
+  memmove(&cell->group[0], &cell->group[base], sizeof cell->group[0] * (cell->count - base));
+  cell->count -= base;
+}
+
+/* Counters with the cycles of their recent events */
+static void counter_event(counter_t *counter, long long cycle) {
+  if (counter->total < 0xFFFF) counter->total++;
+  counter->stamp[counter->ring_next] = cycle;
+  counter->ring_next = (counter->ring_next + 1) % COUNTER_RING;
+  if (counter->ring_count < COUNTER_RING) counter->ring_count++;
+}
+
+static int counter_after(const counter_t *counter, long long cycle) {
+  int index;
+  int later = 0;
+  for (index = 0; index < counter->ring_count; index++)
+    if (counter->stamp[index] > cycle) later++;
+  return later;
+}
+
+static void counter_range(const counter_t *counter, long long cycle, int *low, int *high) {
+  *high = counter->total - counter_after(counter, cycle);
+  *low = counter->total - counter_after(counter, cycle - SLACK);
+  if (*high < 0) *high = 0;
+  if (*low < 0) *low = 0;
+}
+
+static void counter_clear(counter_t *counter, long long cycle) {
+  long long kept[COUNTER_RING];
+  int count = 0;
+  int index;
+  for (index = 0; index < counter->ring_count; index++)
+    if (counter->stamp[index] > cycle) kept[count++] = counter->stamp[index];
+  memset(counter, 0, sizeof *counter);
+  for (index = 0; index < count; index++) counter_event(counter, kept[index]);
+}
+
+/* Interrupt status */
+static void status_event(int word, int bit, long long cycle) {
+  status_bit_t *entry = &status[word][bit];
+  if (cycle < entry->first) entry->first = cycle;
+  if (cycle > entry->last || entry->last == NEVER) entry->last = cycle;
+}
+
+static void status_clear(int word, uint32_t mask, long long cycle) {
+  int bit;
+  for (bit = 0; bit < 32; bit++) {
+    status_bit_t *entry = &status[word][bit];
+    if (!((mask >> bit) & 1)) continue;
+    if (entry->last != NEVER && entry->last >= cycle) {
+      entry->first = entry->last;
+    } else {
+      entry->first = NEVER;
+      entry->last = NEVER;
+    }
+  }
+}
+
+/* Bits that are surely set, and bits that may be set */
+static void status_range(int word, long long cycle, uint32_t *sure, uint32_t *maybe) {
+  int bit;
+  *sure = 0;
+  *maybe = 0;
+  for (bit = 0; bit < 32; bit++) {
+    long long first = status[word][bit].first;
+    if (first <= cycle - SLACK) *sure |= 1u << bit;
+    if (first <= cycle) *maybe |= 1u << bit;
+  }
+}
+
+static void line_event(int dir, int kind, int line, long long cycle) {
+  counter_event(&dirs[dir].counters[kind][line], cycle);
+  if (kind == KIND_ERR_DROP)
+    status_event(1, line, cycle);
+  else
+    status_event(0, dir * 16 + kind * 4 + line, cycle);
+}
+
+static void global_event(int which, long long cycle) { counter_event(&globals[which], cycle); }
+
+/* Registers */
+static void regs_reset(regs_t *regs) {
+  int line;
+  memset(regs, 0, sizeof *regs);
+  regs->log2n = 13;
+  regs->band_lo = 0;
+  regs->band_hi = 0xFFF;
+  regs->sync_period = 257;
+  regs->err_age = 4;
+  for (line = 0; line < GMB_VEC_LINES; line++) {
+    regs->step[line] = 4;
+    regs->dstep[line] = 4;
+  }
+}
+
+static void regs_commit(int dir, long long cycle) {
+  direction_t *d = &dirs[dir];
+  int slot = d->history_count % REG_HISTORY;
+  d->history[slot] = d->regs;
+  d->history_cycle[slot] = cycle;
+  d->history_count++;
+}
+
+/* Configuration as it stood for an event in cycle: writes of earlier cycles only */
+static const regs_t *regs_at(int dir, long long cycle) {
+  direction_t *d = &dirs[dir];
+  int back;
+  int limit = d->history_count < REG_HISTORY ? d->history_count : REG_HISTORY;
+  for (back = 1; back <= limit; back++) {
+    int slot = (d->history_count - back) % REG_HISTORY;
+    if (d->history_cycle[slot] < cycle) return &d->history[slot];
+  }
+  return &d->history[(d->history_count - limit) % REG_HISTORY];
+}
+
+/* First cycle after start at which a set opened at open times out, by the live register */
+static long long timeout_cycle(int dir, long long open, long long after) {
+  direction_t *d = &dirs[dir];
+  int limit = d->history_count < REG_HISTORY ? d->history_count : REG_HISTORY;
+  int back;
+  for (back = limit; back >= 1; back--) {
+    int slot = (d->history_count - back) % REG_HISTORY;
+    long long begin = d->history_cycle[slot] + 1;
+    long long end = back > 1 ? d->history_cycle[(d->history_count - back + 1) % REG_HISTORY] + 1
+                             : NEVER;
+    int timeout = d->history[slot].set_timeout;
+    long long candidate;
+    if (timeout == 0) continue;
+    candidate = open + timeout;
+    if (candidate < begin) candidate = begin;
+    if (candidate <= after) candidate = after + 1;
+    if (candidate < end) return candidate;
+  }
+  return NEVER;
+}
+
+/* Sync points */
+static void sync_point(int dir, int line, int tone, int count, int *x_re, int *x_im) {
+  direction_t *d = &dirs[dir];
+  int length_mask = (1 << d->regs.pilot_log2) - 1;
+  int entry = count & length_mask;
+  int pilot = (d->pilot[line][entry >> 5] >> (entry & 31)) & 1;
+  int byte = d->pattern[tone & 0xFFF];
+  int sign = pilot ? -1 : 1;
+  *x_re = ((byte >> (2 * line)) & 1) ? -sign : sign;
+  *x_im = ((byte >> (2 * line + 1)) & 1) ? -sign : sign;
+}
+
+/* Coefficient terms */
+static int term_re(const int32_t *row, int term) { return row[2 * term]; }
+static int term_im(const int32_t *row, int term) { return row[2 * term + 1]; }
+
+static void coef_change(int dir, int row_line, int tone, const int32_t *row, long long low,
+                        long long high, int group) {
+  cell_t *cell = &coef_cells[dir][tone * GMB_VEC_LINES + row_line];
+  cell_settle(cell, low);
+  cell_push(cell, row, 6, low, high, group);
+}
+
+static void diag_change(int line, int tone, int64_t re, int64_t im, long long low, long long high,
+                        int group) {
+  cell_t *cell = &diag_cells[tone * GMB_VEC_LINES + line];
+  int32_t value[2];
+  value[0] = (int32_t)re;
+  value[1] = (int32_t)im;
+  cell_settle(cell, low);
+  cell_push(cell, value, 2, low, high, group);
+}
+
+/* Reciprocal of a direct-path estimate */
+int gmb_vec_recip(int d_re, int d_im, int *r_re, int *r_im, int *r_exp) {
+  int64_t a = d_re;
+  int64_t b = d_im;
+  int64_t magnitude = a < 0 ? -a : a;
+  int64_t other = b < 0 ? -b : b;
+  int64_t an;
+  int64_t bn;
+  int64_t q;
+  int bits = 0;
+  int shift;
+
+  if (a == 0 && b == 0) {
+    *r_re = 0;
+    *r_im = 0;
+    *r_exp = 0;
+    return 0;
+  }
+  if (other > magnitude) magnitude = other;
+  while ((magnitude >> bits) != 0) bits++;
+  shift = bits - 15;
+  if (shift >= 0) {
+    an = a >> shift;
+    bn = b >> shift;
+  } else {
+    an = a * ((int64_t)1 << -shift);
+    bn = b * ((int64_t)1 << -shift);
+  }
+  q = an * an + bn * bn;
+  {
+    int64_t u_re = an * ((int64_t)1 << 28);
+    int64_t u_im = -bn * ((int64_t)1 << 28);
+    int64_t m_re = u_re < 0 ? -u_re : u_re;
+    int64_t m_im = u_im < 0 ? -u_im : u_im;
+    int64_t q_re = (2 * m_re + q) / (2 * q);
+    int64_t q_im = (2 * m_im + q) / (2 * q);
+    *r_re = (int)(u_re < 0 ? -q_re : q_re);
+    *r_im = (int)(u_im < 0 ? -q_im : q_im);
+  }
+  *r_exp = 28 + shift;
+  return 1;
+}
+
+static void set_free(set_t *set);
+
+/* Reset */
+void gmb_vec_m_reset(long long cycle) {
+  int dir;
+  int index;
+
+  for (dir = 0; dir < 2; dir++) {
+    direction_t *d = &dirs[dir];
+    symbol_t *symbol = d->head;
+    while (symbol) {
+      symbol_t *next = symbol->next;
+      if (!symbol->member) {
+        free(symbol->re);
+        free(symbol->im);
+        free(symbol);
+      }
+      symbol = next;
+    }
+    for (index = 0; index < SETS_MAX; index++)
+      if (d->sets[index].used) set_free(&d->sets[index]);
+    {
+      uint8_t pattern[GMB_VEC_TONES_MAX];
+      uint8_t known[GMB_VEC_TONES_MAX];
+      memcpy(pattern, d->pattern, sizeof pattern);
+      memcpy(known, d->pattern_known, sizeof known);
+      memset(d, 0, sizeof *d);
+      memcpy(d->pattern, pattern, sizeof pattern);
+      memcpy(d->pattern_known, known, sizeof known);
+    }
+    regs_reset(&d->regs);
+    regs_commit(dir, -NEVER);
+    d->flush_done = NEVER;
+  }
+  memset(globals, 0, sizeof globals);
+  for (index = 0; index < 32; index++) {
+    status[0][index].first = status[1][index].first = NEVER;
+    status[0][index].last = status[1][index].last = NEVER;
+  }
+  irq_enable[0] = irq_enable[1] = 0;
+  for (index = 0; index < GROUPS; index++)
+    if (group_end[index] == NEVER) group_end[index] = cycle;
+  settle_group[0] = group_new();
+  settle_group[1] = group_new();
+  update_busy = 0;
+  update_pending_set = -1;
+  updates_done = 0;
+  now = cycle;
+}
+
+/* Sets */
+static int open_sets(direction_t *d) {
+  int index;
+  int count = 0;
+  for (index = 0; index < SETS_MAX; index++)
+    if (d->sets[index].used && !d->sets[index].forgotten && d->sets[index].state == SET_OPEN)
+      count++;
+  return count;
+}
+
+static int newer(int a, int b) { return a != b && ((a - b) & 0xFFFF) < 0x8000; }
+
+static void note_closed(direction_t *d, int index) {
+  if (!d->last_closed_valid || newer(index, d->last_closed)) d->last_closed = index;
+  d->last_closed_valid = 1;
+}
+
+static int members_of(const set_t *set) {
+  int line;
+  int count = 0;
+  for (line = 0; line < GMB_VEC_LINES; line++)
+    if (set->members[line]) count++;
+  return count;
+}
+
+static void set_free(set_t *set) {
+  int line;
+  for (line = 0; line < GMB_VEC_LINES; line++) {
+    if (set->members[line]) {
+      free(set->members[line]->re);
+      free(set->members[line]->im);
+      free(set->members[line]);
+    }
+    free(set->err_re[line]);
+    free(set->err_im[line]);
+  }
+  memset(set, 0, sizeof *set);
+}
+
+static void set_close(int dir, set_t *set, long long cycle) {
+  int line;
+  if (set->state != SET_OPEN) return;
+  set->state = SET_CLOSED;
+  for (line = 0; line < GMB_VEC_LINES; line++)
+    if (((set->cfg.vec_mask >> line) & 1) && !set->members[line])
+      line_event(dir, KIND_MISSING, line, cycle);
+  note_closed(&dirs[dir], set->index);
+  if (members_of(set) == 0) set_free(set);
+}
+
+static void advance(int dir, long long cycle) {
+  direction_t *d = &dirs[dir];
+  int index;
+  for (index = 0; index < SETS_MAX; index++) {
+    set_t *set = &d->sets[index];
+    long long due;
+    if (!set->used || set->forgotten || set->state != SET_OPEN) continue;
+    due = timeout_cycle(dir, set->open_cycle, set->open_cycle);
+    if (due <= cycle) set_close(dir, set, due);
+  }
+  if (cycle > now) now = cycle;
+}
+
+static set_t *set_find(direction_t *d, int index) {
+  int slot;
+  for (slot = 0; slot < SETS_MAX; slot++)
+    if (d->sets[slot].used && !d->sets[slot].forgotten && d->sets[slot].index == index)
+      return &d->sets[slot];
+  return NULL;
+}
+
+static set_t *set_open(int dir, int index, long long cycle, const regs_t *cfg) {
+  direction_t *d = &dirs[dir];
+  int slot;
+  if (open_sets(d) >= OPEN_SETS) complain("%s", "a fifth set opened", cycle);
+  for (slot = 0; slot < SETS_MAX; slot++) {
+    set_t *set = &d->sets[slot];
+    if (set->used) continue;
+    memset(set, 0, sizeof *set);
+    set->used = 1;
+    set->index = index;
+    set->open_cycle = cycle;
+    set->cfg = *cfg;
+    set->state = SET_OPEN;
+    return set;
+  }
+  complain("%s", "set table of the model overflowed", cycle);
+  return NULL;
+}
+
+static int set_slot(direction_t *d, const set_t *set) { return (int)(set - d->sets); }
+
+/* Queue */
+static void queue_append(direction_t *d, symbol_t *symbol) {
+  symbol->next = NULL;
+  if (d->tail)
+    d->tail->next = symbol;
+  else
+    d->head = symbol;
+  d->tail = symbol;
+}
+
+static void queue_remove(direction_t *d, symbol_t *symbol) {
+  symbol_t **link = &d->head;
+  symbol_t *previous = NULL;
+  while (*link && *link != symbol) {
+    previous = *link;
+    link = &(*link)->next;
+  }
+  if (!*link) return;
+  *link = symbol->next;
+  if (d->tail == symbol) d->tail = previous;
+  symbol->next = NULL;
+}
+
+static symbol_t *queue_waiting(direction_t *d) {
+  symbol_t *symbol = d->head;
+  while (symbol && symbol->begun) symbol = symbol->next;
+  return symbol;
+}
+
+/* Flush: every stored symbol that has not begun is dropped */
+static void flush_drop(int dir, long long cycle) {
+  direction_t *d = &dirs[dir];
+  symbol_t *symbol = d->head;
+  int index;
+  while (symbol) {
+    symbol_t *next = symbol->next;
+    if (!symbol->begun) {
+      queue_remove(d, symbol);
+      counter_event(&d->flush_drop, cycle);
+      if (symbol->member && symbol->set >= 0) {
+        set_t *set = &d->sets[symbol->set];
+        set->members[symbol->line] = NULL;
+        free(symbol->re);
+        free(symbol->im);
+        free(symbol);
+      } else {
+        free(symbol->re);
+        free(symbol->im);
+        free(symbol);
+      }
+    }
+    symbol = next;
+  }
+  for (index = 0; index < SETS_MAX; index++) {
+    set_t *set = &d->sets[index];
+    if (!set->used) continue;
+    set->forgotten = 1;
+    if (set->state == SET_OPEN) set->state = SET_CLOSED;
+    if (set->ended >= members_of(set)) set_free(set);
+  }
+  d->last_closed_valid = 0;
+  d->flush_busy = 0;
+  d->flush_done = cycle;
+  status_event(1, IRQ2_FLUSH_DONE + dir, cycle);
+}
+
+/* Input symbols */
+int gmb_vec_m_in_symbol(int dir, long long first_cycle, long long last_cycle, int line, int tuser,
+                        int tones, const int *re, const int *im) {
+  direction_t *d = &dirs[dir & 1];
+  const regs_t *regs;
+  symbol_t *symbol;
+  set_t *set;
+  int verdict = GMB_VEC_SYM_PASS;
+  int seq = tuser & 0xFFFF;
+  int index;
+  int vectored;
+  int stored;
+  int width = dir ? 16 : 32;
+  int tone;
+
+  dir &= 1;
+  line &= 3;
+  advance(dir, last_cycle - 1);
+
+  /* Flushed on arrival */
+  if (first_cycle < d->flush_done && last_cycle >= d->flush_done) {
+    counter_event(&d->flush_drop, last_cycle);
+    return GMB_VEC_SYM_FLUSHED;
+  }
+
+  stored = tones > GMB_VEC_TONES_MAX ? GMB_VEC_TONES_MAX : tones;
+  symbol = calloc(1, sizeof *symbol);
+  symbol->re = malloc(sizeof(int32_t) * GMB_VEC_TONES_MAX);
+  symbol->im = malloc(sizeof(int32_t) * GMB_VEC_TONES_MAX);
+  for (tone = 0; tone < stored; tone++) {
+    symbol->re[tone] = (int32_t)vec_sat(re[tone], width);
+    symbol->im[tone] = (int32_t)vec_sat(im[tone], width);
+  }
+  symbol->line = line;
+  symbol->tuser = tuser;
+  symbol->tones = stored;
+  symbol->taken = tones;
+  symbol->first = first_cycle;
+  symbol->last = last_cycle;
+  symbol->set = -1;
+
+  regs = regs_at(dir, first_cycle);
+  index = (seq - regs->set_offset[line]) & 0xFFFF;
+  vectored = (regs->vec_mask >> line) & 1;
+  if (dir == GMB_VEC_DIR_US && ((tuser >> 20) & 1)) vectored = 0;
+
+  if (vectored) {
+    set = set_find(d, index);
+    if (set && set->state == SET_OPEN && !((set->cfg.vec_mask >> line) & 1)) {
+      set = NULL;
+      vectored = 0;
+    } else if (set && (set->state != SET_OPEN || set->members[line])) {
+      verdict = GMB_VEC_SYM_LATE;
+    } else if (!set && d->last_closed_valid && !newer(index, d->last_closed)) {
+      verdict = GMB_VEC_SYM_LATE;
+    } else {
+      if (!set) {
+        set = set_open(dir, index, first_cycle, regs);
+        if (set) {
+          long long due = timeout_cycle(dir, first_cycle, first_cycle);
+          if (due < last_cycle) {
+            set_close(dir, set, due);
+            verdict = GMB_VEC_SYM_LATE;
+            set = NULL;
+          }
+        }
+      }
+      if (set && verdict == GMB_VEC_SYM_PASS) {
+        if (tones != (1 << (set->cfg.log2n - 1))) {
+          verdict = GMB_VEC_SYM_SIZE;
+        } else {
+          verdict = GMB_VEC_SYM_MEMBER;
+          symbol->member = 1;
+          symbol->set = set_slot(d, set);
+          set->members[line] = symbol;
+          set->present |= 1 << line;
+          if ((set->present & set->cfg.vec_mask) == set->cfg.vec_mask) {
+            set->state = SET_COMPLETE;
+            note_closed(d, set->index);
+          }
+        }
+      }
+    }
+  }
+
+  if (verdict == GMB_VEC_SYM_LATE) line_event(dir, KIND_LATE, line, last_cycle);
+  if (verdict == GMB_VEC_SYM_SIZE || (verdict != GMB_VEC_SYM_LATE && tones > GMB_VEC_TONES_MAX))
+    line_event(dir, KIND_SIZE, line, last_cycle);
+
+  queue_append(d, symbol);
+  advance(dir, last_cycle);
+  return verdict;
+}
+
+/* Stalls of the input */
+int gmb_vec_m_in_stall(int dir, long long cycle, int line, int tuser, long long first_cycle,
+                       int tones_taken) {
+  direction_t *d = &dirs[dir & 1];
+  symbol_t *head;
+  symbol_t *symbol;
+  set_t *set;
+  int area_sure = tones_taken;
+  int area_maybe = tones_taken;
+  int queue_sure = 0;
+  int queue_maybe = 0;
+  int sure;
+  int maybe;
+
+  dir &= 1;
+  line &= 3;
+  advance(dir, cycle);
+  if (d->flush_busy) return 0;
+  head = queue_waiting(d);
+  if (!head || !head->member) return 0;
+  set = &d->sets[head->set];
+  if (set->state != SET_OPEN) return 0;
+
+  for (symbol = d->head; symbol; symbol = symbol->next) {
+    queue_maybe++;
+    if (!symbol->begun) queue_sure++;
+    if (symbol->line != line) continue;
+    area_maybe += symbol->tones;
+    if (!symbol->begun) area_sure += symbol->tones;
+  }
+  sure = area_sure >= AREA_TONES;
+  maybe = area_maybe >= AREA_TONES;
+  if (tones_taken == 0) {
+    const regs_t *regs = regs_at(dir, first_cycle);
+    int index = ((tuser & 0xFFFF) - regs->set_offset[line]) & 0xFFFF;
+    sure |= queue_sure >= QUEUE_SYMBOLS;
+    maybe |= queue_maybe >= QUEUE_SYMBOLS;
+    if (((regs->vec_mask >> line) & 1) && !set_find(d, index) && open_sets(d) >= OPEN_SETS)
+      sure = maybe = 1;
+  }
+  if (sure) {
+    set_close(dir, set, cycle);
+    return 1;
+  }
+  if (maybe) {
+    set->stall_unsure = 1;
+    return 2;
+  }
+  return 0;
+}
+
+/* Sync reference, moved by every set that leaves with a member */
+static void sync_leave(int dir, set_t *set, long long cycle) {
+  direction_t *d = &dirs[dir];
+  int step = (set->index - d->ref_index) & 0xFFFF;
+  int period = d->regs.sync_period;
+  int phase = d->ref_phase;
+  int count = d->ref_count;
+
+  if (period != 0) {
+    int total = d->ref_phase + step;
+    phase = total % period;
+    count = (d->ref_count + total / period) & 0xFFFF;
+  }
+  d->ref_index = set->index;
+  set->sync = period != 0 && phase == 0;
+  set->count = count;
+  if (period != 0) {
+    d->ref_phase = phase;
+    d->ref_count = count;
+  }
+  if (!set->sync) return;
+
+  d->sync_sets++;
+  d->last_sync_count = count;
+  d->last_sync_complete = set->state == SET_COMPLETE;
+  if (dir == GMB_VEC_DIR_US) {
+    if (update_busy) {
+      set->skipped = 1;
+      global_event(GLOBAL_SYNC_SKIP, cycle);
+      status_event(1, IRQ2_SYNC_SKIP, cycle);
+    } else if (set->state == SET_COMPLETE) {
+      int line;
+      update_busy = 1;
+      update_group = group_new();
+      update_pending_set = set_slot(d, set);
+      for (line = 0; line < GMB_VEC_LINES; line++) {
+        set->err_re[line] = calloc(GMB_VEC_TONES_MAX, sizeof(int32_t));
+        set->err_im[line] = calloc(GMB_VEC_TONES_MAX, sizeof(int32_t));
+      }
+    }
+  } else {
+    sync_entry_t *entry = &d->table[d->table_next];
+    entry->valid = 1;
+    entry->count = count;
+    entry->complete = set->state == SET_COMPLETE;
+    entry->cfg = set->cfg;
+    d->table_next = (d->table_next + 1) % SYNC_TABLE;
+  }
+}
+
+int gmb_vec_m_out_begin(int dir, long long cycle, int *line, int *tuser, int *tones) {
+  direction_t *d = &dirs[dir & 1];
+  symbol_t *head;
+  int result = GMB_VEC_OUT_OK;
+
+  dir &= 1;
+  advance(dir, cycle);
+  head = queue_waiting(d);
+  *line = 0;
+  *tuser = 0;
+  *tones = 0;
+  if (!head) return GMB_VEC_OUT_NONE;
+  if (head->member) {
+    set_t *set = &d->sets[head->set];
+    if (set->state == SET_OPEN) {
+      if (!set->stall_unsure) result = GMB_VEC_OUT_EARLY;
+      set_close(dir, set, cycle);
+    }
+    if (!set->left) {
+      set->left = 1;
+      sync_leave(dir, set, cycle);
+    }
+  }
+  head->begun = 1;
+  head->out_first = cycle;
+  *line = head->line;
+  *tuser = head->tuser;
+  *tones = head->tones;
+  return result;
+}
+
+/* Terms a member of line reads: columns of the mask with a member */
+static int used_terms(const set_t *set, int line) {
+  int term;
+  int used = 0;
+  for (term = 0; term < GMB_VEC_LINES - 1; term++) {
+    int column = vec_term_line(line, term);
+    if (((set->cfg.vec_mask >> column) & 1) && set->members[column]) used |= 1 << term;
+  }
+  return used;
+}
+
+/* Matrix output of one tone with one row */
+static void matrix_tone(int dir, const set_t *set, int line, int tone, const int32_t *row,
+                        int64_t *z_re, int64_t *z_im, int *clamped) {
+  int width = dir ? 16 : 32;
+  int64_t acc_re = 0;
+  int64_t acc_im = 0;
+  int64_t sum_re;
+  int64_t sum_im;
+  int term;
+  const symbol_t *own = set->members[line];
+
+  for (term = 0; term < GMB_VEC_LINES - 1; term++) {
+    int column = vec_term_line(line, term);
+    const symbol_t *other = set->members[column];
+    int64_t y_re;
+    int64_t y_im;
+    if (!((set->cfg.vec_mask >> column) & 1) || !other) continue;
+    y_re = other->re[tone];
+    y_im = other->im[tone];
+    acc_re += (int64_t)term_re(row, term) * y_re - (int64_t)term_im(row, term) * y_im;
+    acc_im += (int64_t)term_re(row, term) * y_im + (int64_t)term_im(row, term) * y_re;
+  }
+  sum_re = own->re[tone] + ((acc_re + (1 << 13)) >> 14);
+  sum_im = own->im[tone] + ((acc_im + (1 << 13)) >> 14);
+  *z_re = vec_sat(sum_re, width);
+  *z_im = vec_sat(sum_im, width);
+  *clamped = *z_re != sum_re || *z_im != sum_im;
+}
+
+static void us_update(set_t *set, long long cycle);
+
+int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, const int *re_seen,
+                      const int *im_seen, int *re_expected, int *im_expected) {
+  direction_t *d = &dirs[dir & 1];
+  symbol_t *symbol = d->head;
+  set_t *set = NULL;
+  int mismatches = 0;
+  int tone;
+  int width = dir ? 16 : 32;
+
+  dir &= 1;
+  advance(dir, last_cycle);
+  if (!symbol || !symbol->begun) {
+    complain("%s", "output symbol ended without a begin", last_cycle);
+    return -1;
+  }
+  queue_remove(d, symbol);
+  if (symbol->member) set = &d->sets[symbol->set];
+
+  for (tone = 0; tone < symbol->tones; tone++) {
+    int64_t z_re = symbol->re[tone];
+    int64_t z_im = symbol->im[tone];
+    int matched = 1;
+    int in_band = set && tone >= set->cfg.band_lo && tone <= set->cfg.band_hi;
+
+    if (in_band) {
+      const cell_t *cell = &coef_cells[dir][tone * GMB_VEC_LINES + symbol->line];
+      int list[HISTORY];
+      int count;
+      int pick;
+      long long read_first = first_cycle + 2LL * tone - SLACK;
+      long long read_last = last_cycle - 2LL * (symbol->tones - 1 - tone);
+      int64_t best_re = 0;
+      int64_t best_im = 0;
+      int best_clamped = 0;
+      static const int32_t zero_row[6];
+
+      count = cell->count ? cell_candidates(cell, read_first, read_last, list) : 0;
+      matched = 0;
+      if (count == 0) {
+        matrix_tone(dir, set, symbol->line, tone, zero_row, &best_re, &best_im, &best_clamped);
+        matched = best_re == (int64_t)(int32_t)vec_sat(re_seen[tone], width) &&
+                  best_im == (int64_t)(int32_t)vec_sat(im_seen[tone], width);
+      }
+      for (pick = count - 1; pick >= 0 && !matched; pick--) {
+        int64_t try_re;
+        int64_t try_im;
+        int clamped;
+        matrix_tone(dir, set, symbol->line, tone, cell->value[list[pick]], &try_re, &try_im,
+                    &clamped);
+        if (pick == count - 1) {
+          best_re = try_re;
+          best_im = try_im;
+          best_clamped = clamped;
+        }
+        if (try_re == re_seen[tone] && try_im == im_seen[tone]) {
+          best_re = try_re;
+          best_im = try_im;
+          best_clamped = clamped;
+          matched = 1;
+        }
+      }
+      if ((cell->known & used_terms(set, symbol->line)) != used_terms(set, symbol->line))
+        matched = 1;
+      z_re = best_re;
+      z_im = best_im;
+      if (best_clamped) line_event(dir, KIND_SAT, symbol->line, first_cycle + 2LL * tone);
+    } else {
+      matched = z_re == re_seen[tone] && z_im == im_seen[tone];
+    }
+    re_expected[tone] = (int)z_re;
+    im_expected[tone] = (int)z_im;
+    if (!matched) mismatches++;
+
+    /* Upstream sync errors from the tone as sent */
+    if (in_band && dir == GMB_VEC_DIR_US && set->sync && set->err_re[symbol->line]) {
+      const cell_t *diag = &diag_cells[tone * GMB_VEC_LINES + symbol->line];
+      int64_t d_re = diag->count ? cell_newest(diag)[0] : 0;
+      int64_t d_im = diag->count ? cell_newest(diag)[1] : 0;
+      int x_re;
+      int x_im;
+      int64_t out_re = matched ? re_seen[tone] : z_re;
+      int64_t out_im = matched ? im_seen[tone] : z_im;
+      sync_point(dir, symbol->line, tone, set->count, &x_re, &x_im);
+      set->err_re[symbol->line][tone] =
+          (int32_t)vec_sat(out_re - (d_re * x_re - d_im * x_im), 32);
+      set->err_im[symbol->line][tone] =
+          (int32_t)vec_sat(out_im - (d_re * x_im + d_im * x_re), 32);
+    }
+  }
+
+  if (set) {
+    set->ended++;
+    if (set->ended >= members_of(set) && set->state != SET_OPEN) {
+      if (dir == GMB_VEC_DIR_US && set->sync && !set->skipped && set->state == SET_COMPLETE &&
+          !set->forgotten && update_pending_set == set_slot(d, set))
+        us_update(set, last_cycle);
+      set_free(set);
+    }
+  } else {
+    free(symbol->re);
+    free(symbol->im);
+    free(symbol);
+  }
+  return mismatches;
+}
+
+/* Upstream update of one complete sync set */
+static void us_update(set_t *set, long long cycle) {
+  const regs_t *cfg = &set->cfg;
+  int half = 1 << (cfg->log2n - 1);
+  int last = cfg->band_hi < half - 1 ? cfg->band_hi : half - 1;
+  int span = 1 << cfg->decim;
+  int tone;
+  int vec = cfg->vec_mask;
+  int adapt = cfg->adapt_mask & vec;
+
+  update_pending_set = -1;
+  for (tone = cfg->band_lo; tone <= last; tone += span) {
+    int r_re[GMB_VEC_LINES];
+    int r_im[GMB_VEC_LINES];
+    int r_exp[GMB_VEC_LINES];
+    int r_valid[GMB_VEC_LINES];
+    int x_re[GMB_VEC_LINES];
+    int x_im[GMB_VEC_LINES];
+    double e_re[GMB_VEC_LINES];
+    double e_im[GMB_VEC_LINES];
+    int line;
+    int row_line;
+    int target;
+    int target_end = tone + span - 1;
+
+    if (target_end > cfg->band_hi) target_end = cfg->band_hi;
+    for (line = 0; line < GMB_VEC_LINES; line++) {
+      const cell_t *diag = &diag_cells[tone * GMB_VEC_LINES + line];
+      int d_re = diag->count ? cell_newest(diag)[0] : 0;
+      int d_im = diag->count ? cell_newest(diag)[1] : 0;
+      r_valid[line] = gmb_vec_recip(d_re, d_im, &r_re[line], &r_im[line], &r_exp[line]);
+      sync_point(GMB_VEC_DIR_US, line, tone, set->count, &x_re[line], &x_im[line]);
+      e_re[line] = set->err_re[line] ? set->err_re[line][tone] : 0;
+      e_im[line] = set->err_im[line] ? set->err_im[line][tone] : 0;
+    }
+
+    for (target = tone; target <= target_end && target < GMB_VEC_TONES_MAX; target++) {
+      for (row_line = 0; row_line < GMB_VEC_LINES; row_line++) {
+        cell_t *cell = &coef_cells[GMB_VEC_DIR_US][target * GMB_VEC_LINES + row_line];
+        int32_t row[6];
+        int64_t ei_re;
+        int64_t ei_im;
+        int term;
+        if (!((adapt >> row_line) & 1)) continue;
+        ei_re = set->err_re[row_line][tone];
+        ei_im = set->err_im[row_line][tone];
+        if (cell->count)
+          memcpy(row, cell_newest(cell), sizeof row);
+        else
+          memset(row, 0, sizeof row);
+        for (term = 0; term < GMB_VEC_LINES - 1; term++) {
+          int column = vec_term_line(row_line, term);
+          int64_t g_re;
+          int64_t g_im;
+          int64_t v_re;
+          int64_t v_im;
+          int shift;
+          if (!((vec >> column) & 1) || !r_valid[column]) continue;
+          g_re = ei_re * x_re[column] + ei_im * x_im[column];
+          g_im = ei_im * x_re[column] - ei_re * x_im[column];
+          v_re = g_re * r_re[column] - g_im * r_im[column];
+          v_im = g_re * r_im[column] + g_im * r_re[column];
+          shift = r_exp[column] - 13 + cfg->step[row_line];
+          row[2 * term] = (int32_t)vec_sat(row[2 * term] - vec_round_shift(v_re, shift), 16);
+          row[2 * term + 1] =
+              (int32_t)vec_sat(row[2 * term + 1] - vec_round_shift(v_im, shift), 16);
+        }
+        coef_change(GMB_VEC_DIR_US, row_line, target, row, cycle, NEVER, update_group);
+      }
+      for (line = 0; line < GMB_VEC_LINES; line++) {
+        cell_t *diag = &diag_cells[target * GMB_VEC_LINES + line];
+        int64_t d_re;
+        int64_t d_im;
+        int64_t g_re;
+        int64_t g_im;
+        int shift;
+        if (!((vec >> line) & 1)) continue;
+        d_re = diag->count ? cell_newest(diag)[0] : 0;
+        d_im = diag->count ? cell_newest(diag)[1] : 0;
+        g_re = (int64_t)set->err_re[line][tone] * x_re[line] +
+               (int64_t)set->err_im[line][tone] * x_im[line];
+        g_im = (int64_t)set->err_im[line][tone] * x_re[line] -
+               (int64_t)set->err_re[line][tone] * x_im[line];
+        shift = cfg->dstep[line];
+        d_re = vec_sat(d_re + ((g_re + ((int64_t)1 << shift)) >> (shift + 1)), 32);
+        d_im = vec_sat(d_im + ((g_im + ((int64_t)1 << shift)) >> (shift + 1)), 32);
+        diag_change(line, target, d_re, d_im, cycle, NEVER, update_group);
+      }
+    }
+    vec_d_us_tone(tone, target_end < GMB_VEC_TONES_MAX ? target_end : GMB_VEC_TONES_MAX - 1, vec,
+                  adapt, cfg->step, cfg->dstep, e_re, e_im, x_re, x_im);
+  }
+}
+
+/* Downstream report samples */
+int gmb_vec_m_err_sample(long long cycle, int line, int tuser, int data, int last) {
+  direction_t *d = &dirs[GMB_VEC_DIR_DS];
+  int tone = tuser & 0xFFF;
+  int count = (tuser >> 12) & 0xFFFF;
+  int e_re = (int16_t)(data & 0xFFFF);
+  int e_im = (int16_t)((data >> 16) & 0xFFFF);
+  const sync_entry_t *entry = NULL;
+  int back;
+  int verdict;
+
+  (void)last;
+  line &= 3;
+  advance(GMB_VEC_DIR_DS, cycle);
+  for (back = 1; back <= SYNC_TABLE; back++) {
+    const sync_entry_t *candidate = &d->table[(d->table_next - back + SYNC_TABLE) % SYNC_TABLE];
+    if (candidate->valid && candidate->count == count) {
+      entry = candidate;
+      break;
+    }
+  }
+  if (!entry || ((d->ref_count - count) & 0xFFFF) > d->regs.err_age)
+    verdict = GMB_VEC_ERR_DROP_AGE;
+  else if (!((entry->cfg.adapt_mask >> line) & 1))
+    verdict = GMB_VEC_ERR_DROP_ADAPT;
+  else if (!entry->complete)
+    verdict = GMB_VEC_ERR_DROP_INCOMPLETE;
+  else if (tone < entry->cfg.band_lo || tone > entry->cfg.band_hi)
+    verdict = GMB_VEC_ERR_DROP_BAND;
+  else
+    verdict = GMB_VEC_ERR_APPLIED;
+
+  if (verdict != GMB_VEC_ERR_APPLIED) {
+    global_event(GLOBAL_DROP_AGE + verdict - 1, cycle);
+    line_event(GMB_VEC_DIR_DS, KIND_ERR_DROP, line, cycle);
+    return verdict;
+  }
+  global_event(GLOBAL_APPLIED, cycle);
+
+  {
+    const regs_t *cfg = &entry->cfg;
+    int span = 1 << cfg->decim;
+    int scale = d->regs.sync_scale;
+    int shift = scale + 1 + cfg->step[line] - 14;
+    int x_re[GMB_VEC_LINES];
+    int x_im[GMB_VEC_LINES];
+    int column;
+    int target;
+    for (column = 0; column < GMB_VEC_LINES; column++)
+      sync_point(GMB_VEC_DIR_DS, column, tone, count, &x_re[column], &x_im[column]);
+    for (target = tone; target < tone + span && target <= cfg->band_hi &&
+                        target < GMB_VEC_TONES_MAX;
+         target++) {
+      cell_t *cell = &coef_cells[GMB_VEC_DIR_DS][target * GMB_VEC_LINES + line];
+      int32_t row[6];
+      int term;
+      if (cell->count)
+        memcpy(row, cell_newest(cell), sizeof row);
+      else
+        memset(row, 0, sizeof row);
+      for (term = 0; term < GMB_VEC_LINES - 1; term++) {
+        int j = vec_term_line(line, term);
+        int64_t g_re;
+        int64_t g_im;
+        int64_t delta_re;
+        int64_t delta_im;
+        if (!((cfg->vec_mask >> j) & 1)) continue;
+        g_re = (int64_t)e_re * x_re[j] + (int64_t)e_im * x_im[j];
+        g_im = (int64_t)e_im * x_re[j] - (int64_t)e_re * x_im[j];
+        if (shift <= 0) {
+          delta_re = g_re * ((int64_t)1 << -shift);
+          delta_im = g_im * ((int64_t)1 << -shift);
+        } else {
+          delta_re = vec_round_shift(g_re, shift);
+          delta_im = vec_round_shift(g_im, shift);
+        }
+        row[2 * term] = (int32_t)vec_sat(row[2 * term] - delta_re, 16);
+        row[2 * term + 1] = (int32_t)vec_sat(row[2 * term + 1] - delta_im, 16);
+      }
+      coef_change(GMB_VEC_DIR_DS, line, target, row, cycle, NEVER, settle_group[1]);
+      vec_d_ds_tone(target, target, line, cfg->vec_mask, cfg->step[line], scale, e_re, e_im,
+                    x_re, x_im);
+    }
+  }
+  return verdict;
+}
+
+/* Clears, applied at the command in the model's order */
+static void clear_start(int dir, int all, int lines, long long cycle) {
+  direction_t *d = &dirs[dir];
+  int tone;
+  int row_line;
+  d->clear_busy = 1;
+  d->clear_lines = all ? 0xF : lines;
+  d->clear_cmd = cycle;
+  d->clear_group = group_new();
+  for (tone = 0; tone < GMB_VEC_TONES_MAX; tone++) {
+    for (row_line = 0; row_line < GMB_VEC_LINES; row_line++) {
+      cell_t *cell = &coef_cells[dir][tone * GMB_VEC_LINES + row_line];
+      int32_t row[6];
+      int term;
+      int changed = 0;
+      if (cell->count)
+        memcpy(row, cell_newest(cell), sizeof row);
+      else
+        memset(row, 0, sizeof row);
+      for (term = 0; term < GMB_VEC_LINES - 1; term++) {
+        int column = vec_term_line(row_line, term);
+        if (all || ((lines >> row_line) & 1) || ((lines >> column) & 1)) {
+          row[2 * term] = 0;
+          row[2 * term + 1] = 0;
+          cell->known |= 1 << term;
+          changed = 1;
+        }
+      }
+      if (changed) coef_change(dir, row_line, tone, row, cycle, NEVER, d->clear_group);
+      if (dir == GMB_VEC_DIR_US && (all || ((lines >> row_line) & 1))) {
+        diag_change(row_line, tone, 0, 0, cycle, NEVER, d->clear_group);
+        diag_cells[tone * GMB_VEC_LINES + row_line].known = 1;
+      }
+    }
+  }
+  vec_d_clear(dir, all, lines);
+}
+
+static void clear_finished(int dir, long long cycle) {
+  direction_t *d = &dirs[dir];
+  d->clear_busy = 0;
+  group_close(d->clear_group, cycle);
+  status_event(1, IRQ2_CLEAR_DONE + dir, cycle);
+}
+
+static int clear_certainly_busy(int dir, long long cycle) {
+  return dirs[dir].clear_busy && cycle < dirs[dir].clear_cmd + CLEAR_CYCLES_MIN;
+}
+
+int gmb_vec_m_event(int kind, int dir, long long cycle) {
+  direction_t *d = &dirs[dir & 1];
+  int dir_index = dir & 1;
+  int row;
+
+  switch (kind) {
+    case GMB_VEC_EV_UPDATE_DONE:
+      if (!update_busy) {
+        complain("%s", "update done with no update running", cycle);
+        return 1;
+      }
+      if (update_pending_set >= 0) {
+        complain("%s", "update done before its sync set had left", cycle);
+        update_pending_set = -1;
+      }
+      update_busy = 0;
+      group_close(update_group, cycle);
+      updates_done++;
+      global_event(GLOBAL_SYNC_DONE, cycle);
+      status_event(1, IRQ2_SYNC_DONE, cycle);
+      return 0;
+    case GMB_VEC_EV_CLEAR_DONE:
+      if (!d->clear_busy) {
+        complain("%s", "clear done with no clear running", cycle);
+        return 1;
+      }
+      clear_finished(dir_index, cycle);
+      return 0;
+    case GMB_VEC_EV_FLUSH_DONE:
+      if (!d->flush_busy) {
+        complain("%s", "flush done with no flush running", cycle);
+        return 1;
+      }
+      flush_drop(dir_index, cycle);
+      return 0;
+    case GMB_VEC_EV_SETTLED:
+      group_close(settle_group[dir_index], cycle);
+      settle_group[dir_index] = group_new();
+      for (row = 0; row < VEC_ROWS; row++) cell_settle(&coef_cells[dir_index][row], cycle + 200000);
+      return 0;
+    default:
+      return 1;
+  }
+}
+
+/* APB */
+#define APB_OK 0
+#define APB_ERROR 1
+
+typedef struct {
+  int pslverr;
+  int pslverr_either;
+  uint32_t rdata;
+  uint32_t rdata_alt;
+  uint32_t dont_care;
+  int range;
+  int range_low;
+  int range_high;
+  int alt_valid;
+} response_t;
+
+static void read_counter(response_t *response, const counter_t *counter, long long cycle) {
+  counter_range(counter, cycle, &response->range_low, &response->range_high);
+  response->range = 1;
+  response->rdata = (uint32_t)response->range_high;
+}
+
+static int global_access(long long setup, long long access, int write, int offset, uint32_t wdata,
+                         response_t *response) {
+  (void)setup;
+  if (offset == 0x00) {
+    if (write) return APB_ERROR;
+    response->rdata = 0x47565831u;
+    return APB_OK;
+  }
+  if (offset == 0x04 || offset == 0x0C) {
+    int word = offset == 0x0C;
+    if (write) {
+      status_clear(word, wdata, access);
+    } else {
+      uint32_t sure;
+      uint32_t maybe;
+      status_range(word, access, &sure, &maybe);
+      response->rdata = maybe;
+      response->dont_care = maybe & ~sure;
+    }
+    return APB_OK;
+  }
+  if (offset == 0x08 || offset == 0x10) {
+    int word = offset == 0x10;
+    uint32_t mask = word ? 0xFFFu : 0xFFFFFFFFu;
+    if (write)
+      irq_enable[word] = (int)(wdata & mask);
+    else
+      response->rdata = (uint32_t)irq_enable[word];
+    return APB_OK;
+  }
+  if (offset >= 0x14 && offset <= 0x2C) {
+    counter_t *counter = &globals[(offset - 0x14) / 4];
+    if (write)
+      counter_clear(counter, access);
+    else
+      read_counter(response, counter, access);
+    return APB_OK;
+  }
+  return APB_ERROR;
+}
+
+static int pattern_word(direction_t *d, int write, uint32_t wdata, response_t *response) {
+  int tone = d->pattern_addr & 0xFFF;
+  if (write) {
+    d->pattern[tone] = (uint8_t)(wdata & 0xFF);
+    d->pattern_known[tone] = 1;
+  } else {
+    response->rdata = d->pattern[tone];
+    if (!d->pattern_known[tone]) response->dont_care = 0xFF;
+  }
+  d->pattern_addr = (tone + 1) & 0xFFF;
+  return APB_OK;
+}
+
+static int coef_word(int dir, long long setup, long long access, int write, uint32_t wdata,
+                     response_t *response) {
+  direction_t *d = &dirs[dir];
+  int tone = d->coef_addr & 0xFFF;
+  int row_line = (d->coef_addr >> 16) & 3;
+  int column = (d->coef_addr >> 20) & 3;
+  cell_t *cell = &coef_cells[dir][tone * GMB_VEC_LINES + row_line];
+  int term;
+
+  if (row_line == column) {
+    if (!write) response->rdata = 0x00004000u;
+    return APB_OK;
+  }
+  term = vec_line_term(row_line, column);
+  if (write) {
+    int32_t row[6];
+    if (cell->count)
+      memcpy(row, cell_newest(cell), sizeof row);
+    else
+      memset(row, 0, sizeof row);
+    row[2 * term] = (int16_t)(wdata & 0xFFFF);
+    row[2 * term + 1] = (int16_t)(wdata >> 16);
+    coef_change(dir, row_line, tone, row, setup, access, 0);
+    cell->known |= 1 << term;
+    vec_d_set_coef(dir, tone, row_line, column, row[2 * term] / VEC_Q14,
+                   row[2 * term + 1] / VEC_Q14);
+    return APB_OK;
+  }
+  if (!((cell->known >> term) & 1) || cell->count == 0) {
+    response->dont_care = 0xFFFFFFFFu;
+    return APB_OK;
+  }
+  {
+    int list[HISTORY];
+    int count = cell_candidates(cell, setup, access, list);
+    const int32_t *newest = cell->value[list[count - 1]];
+    const int32_t *oldest = cell->value[list[0]];
+    response->rdata = (uint32_t)(term_re(newest, term) & 0xFFFF) |
+                      ((uint32_t)(term_im(newest, term) & 0xFFFF) << 16);
+    response->rdata_alt = (uint32_t)(term_re(oldest, term) & 0xFFFF) |
+                          ((uint32_t)(term_im(oldest, term) & 0xFFFF) << 16);
+    response->alt_valid = count > 1;
+    if (count > 2) response->dont_care = 0xFFFFFFFFu;
+  }
+  return APB_OK;
+}
+
+static void diag_snapshot(direction_t *d, const int32_t *value) {
+  int r_re;
+  int r_im;
+  int r_exp;
+  int valid = gmb_vec_recip(value[0], value[1], &r_re, &r_im, &r_exp);
+  d->snap[0] = value[0];
+  d->snap[1] = value[1];
+  d->snap[2] = (r_re & 0xFFFF) | ((r_im & 0xFFFF) << 16);
+  d->snap[3] = (r_exp & 0x3F) | (valid ? (int)0x80000000u : 0);
+}
+
+static int direction_access(int dir, long long setup, long long access, int write, int offset,
+                            uint32_t wdata, int prdata_seen, int pslverr_seen,
+                            response_t *response) {
+  direction_t *d = &dirs[dir];
+  regs_t *regs = &d->regs;
+  int us = dir == GMB_VEC_DIR_US;
+  int line = (offset >> 2) & 3;
+  int config = 0;
+
+  switch (offset) {
+    case 0x000:
+      if (!write) {
+        response->rdata = 0;
+        response->pslverr_either = 1;
+        return APB_OK;
+      }
+      if ((wdata & 0xF2) && d->clear_busy) {
+        if (clear_certainly_busy(dir, access) || pslverr_seen) {
+          response->pslverr_either = !clear_certainly_busy(dir, access);
+          return APB_ERROR;
+        }
+        response->pslverr_either = 1;
+        clear_finished(dir, access);
+      }
+      if ((wdata & 1) && !d->flush_busy) {
+        d->flush_busy = 1;
+        d->flush_cmd = access;
+      }
+      if (wdata & 0xF2) clear_start(dir, (wdata >> 1) & 1, (wdata >> 4) & 0xF, access);
+      return APB_OK;
+    case 0x004: {
+      uint32_t value = 0;
+      uint32_t unsure = 0;
+      if (write) return APB_ERROR;
+      if (d->flush_busy) {
+        value |= 1;
+        unsure |= 1;
+      }
+      if (d->clear_busy) {
+        value |= 2 | ((uint32_t)d->clear_lines << 4);
+        if (!clear_certainly_busy(dir, access)) unsure |= 2 | ((uint32_t)d->clear_lines << 4);
+      }
+      if (us && update_busy) {
+        value |= 1u << 8;
+        unsure |= 1u << 8;
+      }
+      response->rdata = value;
+      response->dont_care = unsure;
+      return APB_OK;
+    }
+    case 0x008:
+      if (!write) {
+        response->rdata = (uint32_t)regs->vec_mask;
+        return APB_OK;
+      }
+      {
+        int added = (int)(wdata & 0xF) & ~regs->vec_mask;
+        if (d->clear_busy && (added & d->clear_lines)) {
+          if (clear_certainly_busy(dir, access) || pslverr_seen) {
+            response->pslverr_either = !clear_certainly_busy(dir, access);
+            status_event(1, IRQ2_VEC_REFUSED + dir, access);
+            return APB_ERROR;
+          }
+          response->pslverr_either = 1;
+          clear_finished(dir, access);
+        }
+        regs->vec_mask = (int)(wdata & 0xF);
+        config = 1;
+      }
+      break;
+    case 0x00C:
+      if (write)
+        regs->adapt_mask = (int)(wdata & 0xF), config = 1;
+      else
+        response->rdata = (uint32_t)regs->adapt_mask;
+      break;
+    case 0x010:
+      if (!write) {
+        response->rdata = (uint32_t)regs->log2n;
+        break;
+      }
+      if ((wdata & 0xF) < 9 || (wdata & 0xF) > 13) return APB_ERROR;
+      regs->log2n = (int)(wdata & 0xF);
+      config = 1;
+      break;
+    case 0x014:
+      if (!write) {
+        response->rdata = (uint32_t)regs->band_lo | ((uint32_t)regs->band_hi << 16);
+        break;
+      }
+      if ((wdata & 0xFFF) > ((wdata >> 16) & 0xFFF)) return APB_ERROR;
+      regs->band_lo = (int)(wdata & 0xFFF);
+      regs->band_hi = (int)((wdata >> 16) & 0xFFF);
+      config = 1;
+      break;
+    case 0x018:
+      if (write)
+        regs->set_timeout = (int)(wdata & 0xFFFFFF), config = 1;
+      else
+        response->rdata = (uint32_t)regs->set_timeout;
+      break;
+    case 0x01C:
+      if (write)
+        regs->sync_period = (int)(wdata & 0x1FF), config = 1;
+      else
+        response->rdata = (uint32_t)regs->sync_period;
+      break;
+    case 0x020:
+      if (write) {
+        d->stage_index = (int)(wdata & 0xFFFF);
+      } else {
+        response->rdata = (uint32_t)d->ref_index;
+        response->rdata_alt = (uint32_t)d->stage_index;
+        response->alt_valid = 1;
+      }
+      break;
+    case 0x024:
+      if (write) {
+        d->stage_phase = (int)(wdata & 0x1FF);
+      } else {
+        response->rdata = (uint32_t)d->ref_phase;
+        response->rdata_alt = (uint32_t)d->stage_phase;
+        response->alt_valid = 1;
+      }
+      break;
+    case 0x028:
+      if (!write) {
+        response->rdata = (uint32_t)d->ref_count;
+        break;
+      }
+      if (d->stage_phase >= regs->sync_period) return APB_ERROR;
+      d->ref_index = d->stage_index;
+      d->ref_phase = d->stage_phase;
+      d->ref_count = (int)(wdata & 0xFFFF);
+      break;
+    case 0x02C:
+      if (!write) {
+        response->rdata = (uint32_t)regs->pilot_log2;
+        break;
+      }
+      if ((wdata & 0xF) > 8) return APB_ERROR;
+      regs->pilot_log2 = (int)(wdata & 0xF);
+      config = 1;
+      break;
+    case 0x030:
+      if (us) return APB_ERROR;
+      if (write)
+        regs->sync_scale = (int)(wdata & 0xF), config = 1;
+      else
+        response->rdata = (uint32_t)regs->sync_scale;
+      break;
+    case 0x034:
+      if (write)
+        regs->decim = (int)(wdata & 0x7), config = 1;
+      else
+        response->rdata = (uint32_t)regs->decim;
+      break;
+    case 0x038:
+      if (us) return APB_ERROR;
+      if (write)
+        regs->err_age = (int)(wdata & 0xF), config = 1;
+      else
+        response->rdata = (uint32_t)regs->err_age;
+      break;
+    case 0x040:
+    case 0x044:
+    case 0x048:
+    case 0x04C:
+      if (write)
+        regs->set_offset[line] = (int)(wdata & 0xFFFF), config = 1;
+      else
+        response->rdata = (uint32_t)regs->set_offset[line];
+      break;
+    case 0x050:
+    case 0x054:
+    case 0x058:
+    case 0x05C:
+      if (write) {
+        regs->step[line] = (int)(wdata & 0xF);
+        regs->dstep[line] = (int)((wdata >> 8) & 0xF);
+        config = 1;
+      } else {
+        response->rdata = (uint32_t)regs->step[line] | ((uint32_t)regs->dstep[line] << 8);
+        if (!us) {
+          response->rdata_alt = (uint32_t)regs->step[line];
+          response->alt_valid = 1;
+        }
+      }
+      break;
+    case 0x0B0:
+      if (write)
+        counter_clear(&d->flush_drop, access);
+      else
+        read_counter(response, &d->flush_drop, access);
+      break;
+    case 0x0C0:
+      if (write)
+        d->coef_addr = (int)(wdata & 0x330FFF);
+      else
+        response->rdata = (uint32_t)d->coef_addr;
+      break;
+    case 0x0C4:
+      return coef_word(dir, setup, access, write, wdata, response);
+    case 0x0C8:
+      if (write)
+        d->pattern_addr = (int)(wdata & 0xFFF);
+      else
+        response->rdata = (uint32_t)d->pattern_addr;
+      break;
+    case 0x0CC:
+      return pattern_word(d, write, wdata, response);
+    case 0x0D0:
+      if (!us) return APB_ERROR;
+      if (write)
+        d->diag_addr = (int)(wdata & 0x30FFF);
+      else
+        response->rdata = (uint32_t)d->diag_addr;
+      break;
+    case 0x0D4:
+    case 0x0D8: {
+      int tone = d->diag_addr & 0xFFF;
+      int diag_line = (d->diag_addr >> 16) & 3;
+      cell_t *cell = &diag_cells[tone * GMB_VEC_LINES + diag_line];
+      if (!us) return APB_ERROR;
+      if (write && offset == 0x0D4) {
+        d->diag_stage_re = (int)wdata;
+      } else if (write) {
+        diag_change(diag_line, tone, d->diag_stage_re, (int32_t)wdata, setup, access, 0);
+        cell->known = 1;
+        vec_d_set_diag(diag_line, tone, d->diag_stage_re, (int32_t)wdata);
+      } else if (offset == 0x0D8) {
+        response->rdata = (uint32_t)d->snap[1];
+      } else {
+        int list[HISTORY];
+        int count;
+        int pick;
+        static const int32_t zero[6];
+        if (cell->count == 0) {
+          diag_snapshot(d, zero);
+          response->rdata = 0;
+          response->dont_care = 0xFFFFFFFFu;
+          break;
+        }
+        count = cell_candidates(cell, setup, access, list);
+        diag_snapshot(d, cell->value[list[count - 1]]);
+        response->rdata = (uint32_t)d->snap[0];
+        for (pick = 0; pick < count; pick++) {
+          if ((uint32_t)cell->value[list[pick]][0] == (uint32_t)prdata_seen) {
+            diag_snapshot(d, cell->value[list[pick]]);
+            response->rdata = (uint32_t)d->snap[0];
+          }
+        }
+        if (!cell->known) response->dont_care = 0xFFFFFFFFu;
+      }
+      break;
+    }
+    case 0x0DC:
+    case 0x0E0:
+      if (!us || write) return APB_ERROR;
+      response->rdata = (uint32_t)d->snap[offset == 0x0DC ? 2 : 3];
+      break;
+    default:
+      if (offset >= 0x060 && offset < 0x0B0) {
+        int kind = (offset - 0x060) / 0x10;
+        if (kind == KIND_ERR_DROP && us) return APB_ERROR;
+        if (write)
+          counter_clear(&d->counters[kind][line], access);
+        else
+          read_counter(response, &d->counters[kind][line], access);
+        break;
+      }
+      if (offset >= 0x100 && offset < 0x180) {
+        int pilot_line = (offset - 0x100) / 0x20;
+        int word = ((offset - 0x100) / 4) & 7;
+        if (write)
+          d->pilot[pilot_line][word] = wdata;
+        else
+          response->rdata = d->pilot[pilot_line][word];
+        break;
+      }
+      return APB_ERROR;
+  }
+  if (config) regs_commit(dir, access);
+  return APB_OK;
+}
+
+int gmb_vec_m_apb(long long setup_cycle, long long access_cycle, int write, int addr, int wdata,
+                  int strb, int prdata_seen, int pslverr_seen, int *prdata_expected,
+                  int *pslverr_expected) {
+  response_t response;
+  int error;
+  int result = 0;
+  int address = addr & 0xFFFF;
+
+  memset(&response, 0, sizeof response);
+  advance(0, access_cycle - 1);
+  advance(1, access_cycle - 1);
+
+  if ((address & 3) || (write && (strb & 0xF) != 0xF))
+    error = APB_ERROR;
+  else if (address < 0x400)
+    error = global_access(setup_cycle, access_cycle, write, address, (uint32_t)wdata, &response);
+  else if (address < 0xC00)
+    error = direction_access(address >= 0x800, setup_cycle, access_cycle, write, address & 0x3FF,
+                             (uint32_t)wdata, prdata_seen, pslverr_seen, &response);
+  else
+    error = APB_ERROR;
+
+  *pslverr_expected = error;
+  *prdata_expected = error || write ? 0 : (int)response.rdata;
+  if (!response.pslverr_either && (pslverr_seen != 0) != error) result |= 1;
+  if (!write && !error && !pslverr_seen) {
+    uint32_t seen = (uint32_t)prdata_seen;
+    int good;
+    if (response.range)
+      good = (int)seen >= response.range_low && (int)seen <= response.range_high;
+    else
+      good = ((seen ^ response.rdata) & ~response.dont_care) == 0 ||
+             (response.alt_valid && ((seen ^ response.rdata_alt) & ~response.dont_care) == 0);
+    if (!good) result |= 2;
+  }
+  if (result) {
+    printf("VEC MODEL @%lld: APB %s 0x%04X", access_cycle, write ? "write" : "read", address);
+    if (write) printf(" data 0x%08X", (unsigned)wdata);
+    printf(" saw pslverr %d prdata 0x%08X, expected pslverr %d prdata 0x%08X", pslverr_seen,
+           (unsigned)prdata_seen, error, (unsigned)*prdata_expected);
+    if (response.range) printf(" (a count from %d to %d)", response.range_low, response.range_high);
+    if (response.alt_valid) printf(" (or 0x%08X)", (unsigned)response.rdata_alt);
+    printf("\n");
+  }
+  return result;
+}
+
+int gmb_vec_m_irq(long long cycle) {
+  int word;
+  int sure = 0;
+  int maybe = 0;
+  for (word = 0; word < 2; word++) {
+    uint32_t bits_sure;
+    uint32_t bits_maybe;
+    status_range(word, cycle, &bits_sure, &bits_maybe);
+    if (bits_sure & (uint32_t)irq_enable[word]) sure = 1;
+    if (bits_maybe & (uint32_t)irq_enable[word]) maybe = 1;
+  }
+  return sure ? 1 : (maybe ? 2 : 0);
+}
+
+/* Model state */
+int gmb_vec_m_coef(int dir, int tone, int row_line, int column_line) {
+  const cell_t *cell = &coef_cells[dir & 1][(tone & 0xFFF) * GMB_VEC_LINES + (row_line & 3)];
+  int term;
+  if ((row_line & 3) == (column_line & 3)) return 0x4000;
+  if (!cell->count) return 0;
+  term = vec_line_term(row_line & 3, column_line & 3);
+  return (cell_newest(cell)[2 * term] & 0xFFFF) | (cell_newest(cell)[2 * term + 1] << 16);
+}
+
+int gmb_vec_m_diag(int line, int tone, int *d_re, int *d_im, int *r_re, int *r_im, int *r_exp) {
+  const cell_t *cell = &diag_cells[(tone & 0xFFF) * GMB_VEC_LINES + (line & 3)];
+  *d_re = cell->count ? cell_newest(cell)[0] : 0;
+  *d_im = cell->count ? cell_newest(cell)[1] : 0;
+  return gmb_vec_recip(*d_re, *d_im, r_re, r_im, r_exp);
+}
+
+void gmb_vec_m_sync_ref(int dir, int *index, int *phase, int *count) {
+  *index = dirs[dir & 1].ref_index;
+  *phase = dirs[dir & 1].ref_phase;
+  *count = dirs[dir & 1].ref_count;
+}
+
+int gmb_vec_m_counter(int addr) {
+  int address = addr & 0xFFFF;
+  if (address >= 0x14 && address <= 0x2C) return globals[(address - 0x14) / 4].total;
+  if (address >= 0x400 && address < 0xC00) {
+    direction_t *d = &dirs[address >= 0x800];
+    int offset = address & 0x3FF;
+    if (offset >= 0x060 && offset < 0x0B0)
+      return d->counters[(offset - 0x060) / 0x10][(offset >> 2) & 3].total;
+    if (offset == 0x0B0) return d->flush_drop.total;
+  }
+  return -1;
+}
+
+int gmb_vec_m_pending(int dir) {
+  int row;
+  int pending = 0;
+  for (row = 0; row < VEC_ROWS; row++) {
+    const cell_t *cell = &coef_cells[dir & 1][row];
+    int version;
+    for (version = 1; version < cell->count; version++)
+      if (version_high(cell, version) == NEVER) {
+        pending++;
+        break;
+      }
+  }
+  return pending;
+}
+
+int gmb_vec_m_sync_sets(int dir, int *last_count, int *last_complete) {
+  *last_count = dirs[dir & 1].last_sync_count;
+  *last_complete = dirs[dir & 1].last_sync_complete;
+  return dirs[dir & 1].sync_sets;
+}
+
+int gmb_vec_m_updates(void) { return updates_done; }
+
+int gmb_vec_m_checks(void) { return model_checks; }
