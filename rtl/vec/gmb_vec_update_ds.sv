@@ -46,7 +46,7 @@ module gmb_vec_update_ds
     output logic                          report_busy
 );
 
-  localparam int unsigned JobDepth = 4;
+  localparam int unsigned JobDepth = 8;
   localparam int unsigned GainWidth = VecErrPartWidth + 2;
   localparam int unsigned ShiftWidth = 6;
   localparam int unsigned WideWidth = 32;

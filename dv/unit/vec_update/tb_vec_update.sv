@@ -220,20 +220,21 @@ module tb_vec_update;
   endfunction
 
   // Stores as the unit sees them
-  logic                [    VecRowWidth-1:0] ds_rows       [          VecRows];
-  logic                [    VecRowWidth-1:0] us_rows       [          VecRows];
-  logic                [               31:0] diag_re       [          VecRows];
-  logic                [               31:0] diag_im       [          VecRows];
-  logic                [    VecRowWidth-1:0] ds_rows_ref   [          VecRows];
-  logic                [    VecRowWidth-1:0] us_rows_ref   [          VecRows];
-  logic                [               31:0] diag_re_ref   [          VecRows];
-  logic                [               31:0] diag_im_ref   [          VecRows];
-  logic                [VecSyncErrWidth-1:0] sync_errors   [          VecRows];
-  logic                [VecPatternWidth-1:0] ds_pattern    [      VecTonesMax];
-  logic                [VecPatternWidth-1:0] us_pattern    [      VecTonesMax];
-  gmb_vec_sync_entry_t                       sync_table    [VecSyncTableDepth];
+  logic                [    VecRowWidth-1:0] ds_rows         [          VecRows];
+  logic                [    VecRowWidth-1:0] us_rows         [          VecRows];
+  logic                [               31:0] diag_re         [          VecRows];
+  logic                [               31:0] diag_im         [          VecRows];
+  logic                [    VecRowWidth-1:0] ds_rows_ref     [          VecRows];
+  logic                [    VecRowWidth-1:0] us_rows_ref     [          VecRows];
+  logic                [               31:0] diag_re_ref     [          VecRows];
+  logic                [               31:0] diag_im_ref     [          VecRows];
+  logic                [VecSyncErrWidth-1:0] sync_errors     [          VecRows];
+  logic                [VecPatternWidth-1:0] ds_pattern      [      VecTonesMax];
+  logic                [VecPatternWidth-1:0] us_pattern      [      VecTonesMax];
+  gmb_vec_sync_entry_t                       sync_table      [VecSyncTableDepth];
 
   int unsigned                               ready_percent;
+  int unsigned                               response_spread;
   int unsigned                               ds_requests;
   int unsigned                               us_requests;
   int unsigned                               diag_adds;
@@ -286,7 +287,7 @@ module tb_vec_update;
         diag_rsp_t response;
         logic [VecRowAddrWidth-1:0] row;
         row = upd_diag_req.row;
-        response.due = cycle + 1 + $urandom_range(ResponseDelayMax);
+        response.due = cycle + 1 + $urandom_range(response_spread);
         if (upd_diag_req.op == DIAG_OP_READ) begin
           response.row = diag_row(diag_re[row], diag_im[row]);
           diag_reads <= diag_reads + 1;
@@ -326,11 +327,11 @@ module tb_vec_update;
       us_pattern_responses.delete();
     end else begin
       if (upd_ds_pat_rd_valid && ds_upd_pat_rd_ready) begin
-        ds_pattern_responses.push_back('{cycle + 1 + $urandom_range(ResponseDelayMax),
+        ds_pattern_responses.push_back('{cycle + 1 + $urandom_range(response_spread),
                                        ds_pattern[upd_ds_pat_rd_tone]});
       end
       if (upd_us_pat_rd_valid && us_upd_pat_rd_ready) begin
-        us_pattern_responses.push_back('{cycle + 1 + $urandom_range(ResponseDelayMax),
+        us_pattern_responses.push_back('{cycle + 1 + $urandom_range(response_spread),
                                        us_pattern[upd_us_pat_rd_tone]});
       end
       if (ds_pattern_responses.size() > 0 && ds_pattern_responses[0].due <= cycle) begin
@@ -722,6 +723,7 @@ module tb_vec_update;
   endtask
 
   task automatic wait_walk_done();
+    @(posedge clk);
     while (upd_mat_busy !== 1'b0) @(posedge clk);
     repeat (ResponseDelayMax + 4) @(posedge clk);
   endtask
@@ -761,6 +763,75 @@ module tb_vec_update;
     @(posedge clk);
   endtask
 
+  // Rates with stores that never refuse and answer in one cycle
+  task automatic measure_rates();
+    gmb_vec_sync_entry_t entry;
+    gmb_vec_cfg_t cfg;
+    int unsigned start;
+    int unsigned requests;
+    sample_t sample;
+
+    ready_percent = 100;
+    gap_percent = 0;
+    response_spread = 0;
+    repeat (8) @(posedge clk);
+    entry.valid = 1'b1;
+    entry.count = 16'h1234;
+    entry.complete = 1'b1;
+    entry.cfg = random_cfg(4'd13);
+    entry.cfg.vec_mask = 4'hf;
+    entry.cfg.adapt_mask = 4'hf;
+    entry.cfg.band_lo = 12'd0;
+    entry.cfg.band_hi = 12'd4095;
+    entry.cfg.decim = 3'd0;
+    sync_table[4] = entry;
+    ds_sync_ref.count = 16'h1234;
+    ds_live.err_age = 4'd4;
+    sample.line = 2'd1;
+    sample.count = 16'h1234;
+    sample.tone = 12'd100;
+    sample.err_re = 16'd1000;
+    sample.err_im = -16'sd1000;
+
+    // Latency of one sample
+    samples.push_back(sample);
+    while (!(s_err_tvalid && s_err_tready)) @(posedge clk);
+    start = cycle;
+    while (!upd_ds_coef_req_valid) @(posedge clk);
+    $display("rate: report sample taken to its first request: %0d cycles", cycle - start);
+    wait_reports_done();
+
+    // Back-to-back samples
+    requests = ds_requests;
+    for (int unsigned index = 0; index < 64; index++) begin
+      sample.tone = 12'(index * 7);
+      samples.push_back(sample);
+    end
+    while (!(s_err_tvalid && s_err_tready)) @(posedge clk);
+    start = cycle;
+    while (ds_requests < requests + 64) @(posedge clk);
+    $display("rate: 64 samples at DECIM 0 in %0d cycles", cycle - start);
+    wait_reports_done();
+
+    // Walks
+    for (int unsigned decim = 0; decim < 3; decim += 2) begin
+      cfg = random_cfg(4'd9);
+      cfg.vec_mask = 4'hf;
+      cfg.adapt_mask = 4'hf;
+      cfg.band_lo = 12'd0;
+      cfg.band_hi = 12'd255;
+      cfg.decim = 3'(decim);
+      write_errors(cfg, 0);
+      walk_reference(16'd9, cfg);
+      pulse_done(1'b0, 1'b1, 16'd9, cfg);
+      start = cycle;
+      wait_walk_done();
+      $display("rate: walk of %0d tones, four lines, DECIM %0d: %0d cycles", 256 >> decim, decim,
+               cycle - start - ResponseDelayMax - 4);
+    end
+    compare_stores("rates");
+  endtask
+
   initial begin
     gmb_vec_cfg_t cfg;
     int unsigned  skips;
@@ -771,6 +842,7 @@ module tb_vec_update;
     cycle = 0;
     ready_percent = 60;
     gap_percent = 30;
+    response_spread = ResponseDelayMax;
     mat_upd_err_valid = 1'b0;
     mat_upd_done_valid = 1'b0;
     mat_upd_done = '0;
@@ -910,6 +982,8 @@ module tb_vec_update;
     cfg.band_hi = 12'd255;
     run_walk(cfg, "walk after reset");
     compare_stores("after reset");
+
+    measure_rates();
 
     $display("%0d checks, %0d errors, %0d diag reads, %0d diag adds", checks, errors, diag_reads,
              diag_adds);
