@@ -611,21 +611,55 @@ module gmb_vec_update_us
   assign step_tag.term_on = !work_row_last && walk_adapt[work_line] &&
       walk_cfg_q.vec_mask[work_column] && step_recip.r_valid;
 
+  // Operand register, so the line select and the first add sit in two stages
+  logic                                step_valid_q;
+  step_tag_t                           step_tag_q;
+  logic signed [   VecUsPartWidth-1:0] step_err_re_q;
+  logic signed [   VecUsPartWidth-1:0] step_err_im_q;
+  logic                                step_negate_re_q;
+  logic                                step_negate_im_q;
+  logic signed [VecRecipPartWidth-1:0] step_recip_re_q;
+  logic signed [VecRecipPartWidth-1:0] step_recip_im_q;
+  logic        [ VecRecipExpWidth-1:0] step_shift_q;
+  logic        [     VecStepWidth-1:0] step_dstep_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid_q <= 1'b0;
+    end else begin
+      step_valid_q <= work_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (work_valid_q) begin
+      step_tag_q       <= step_tag;
+      step_err_re_q    <= work_err_q[work_line][VecUsPartWidth-1:0];
+      step_err_im_q    <= work_err_q[work_line][VecSyncErrWidth-1:VecUsPartWidth];
+      step_negate_re_q <= work_negate_re;
+      step_negate_im_q <= work_negate_im;
+      step_recip_re_q  <= step_recip.r_re;
+      step_recip_im_q  <= step_recip.r_im;
+      step_shift_q     <= step_shift[VecRecipExpWidth-1:0];
+      step_dstep_q     <= walk_cfg_q.dstep[work_line];
+    end
+  end
+
   gmb_vec_update_us_arith #(
       .TAG_WIDTH($bits(step_tag_t))
   ) u_arith (
       .clk           (clk),
       .rst_n         (rst_n),
-      .step_valid    (work_valid_q),
-      .step_tag      (step_tag),
-      .step_err_re   (work_err_q[work_line][VecUsPartWidth-1:0]),
-      .step_err_im   (work_err_q[work_line][VecSyncErrWidth-1:VecUsPartWidth]),
-      .step_negate_re(work_negate_re),
-      .step_negate_im(work_negate_im),
-      .step_recip_re (step_recip.r_re),
-      .step_recip_im (step_recip.r_im),
-      .step_shift    (step_shift[VecRecipExpWidth-1:0]),
-      .step_dstep    (walk_cfg_q.dstep[work_line]),
+      .step_valid    (step_valid_q),
+      .step_tag      (step_tag_q),
+      .step_err_re   (step_err_re_q),
+      .step_err_im   (step_err_im_q),
+      .step_negate_re(step_negate_re_q),
+      .step_negate_im(step_negate_im_q),
+      .step_recip_re (step_recip_re_q),
+      .step_recip_im (step_recip_im_q),
+      .step_shift    (step_shift_q),
+      .step_dstep    (step_dstep_q),
       .result_valid  (result_valid),
       .result_tag    (result_tag_bits),
       .result_delta  (result_delta),
@@ -772,7 +806,7 @@ module gmb_vec_update_us
   // Walk end: every tone fetched, used and its requests taken
   assign walk_finish = walk_busy_q && !walk_prep_q && !fetch_active_q &&
       (err_credit_q == '0) && (recip_credit_q == '0) && (pattern_credit_q == '0) &&
-      !stage_full_q && !work_valid_q && !arith_busy && !cancel_head_valid && !cancel_valid_q &&
+      !stage_full_q && !work_valid_q && !step_valid_q && !arith_busy && !cancel_head_valid && !cancel_valid_q &&
       !add_head_valid && !add_valid_q && !diag_out_valid_q && !pattern_req_valid_q;
 
   logic unused_walk_fields;
