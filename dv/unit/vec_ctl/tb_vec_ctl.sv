@@ -1738,8 +1738,10 @@ module tb_vec_ctl;
     test_reset_values();
   endtask
 
+  // The reset starts high for a moment so that its fall resets every flop
+  // whatever the simulator's initial values.
   initial begin
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     psel = 1'b0;
     penable = 1'b0;
     paddr = '0;
@@ -1767,6 +1769,8 @@ module tb_vec_ctl;
     expected_status2 = '0;
     clear_cycles = 100;
     build_map();
+    #1;
+    rst_n = 1'b0;
     repeat (4) @(posedge clk);
     check(pready === 1'b0 && irq === 1'b0, "pready or irq high in reset");
     @(negedge clk);

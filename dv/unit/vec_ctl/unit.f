@@ -8,4 +8,6 @@
 ../../../rtl/vec/gmb_vec_ctl_dir.sv
 ../../../rtl/vec/gmb_vec_ctl_global.sv
 ../../../rtl/vec/gmb_vec_ctl.sv
+../../chk/gmb_vec_ctl_counter_chk.sv
+../../chk/gmb_vec_ctl_chk.sv
 tb_vec_ctl.sv
