@@ -1,0 +1,991 @@
+/* Checks of the vectoring model against independent implementations */
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gmb_vec_model.h"
+
+#define US GMB_VEC_DIR_US
+#define DS GMB_VEC_DIR_DS
+#define LINES GMB_VEC_LINES
+#define TONES GMB_VEC_TONES_MAX
+
+typedef __int128 wide_t;
+
+static int failures;
+static int checks;
+static long long cycle = 100;
+static uint64_t random_state = 0x1234567u;
+
+static uint64_t next_random(void) {
+  random_state ^= random_state << 13;
+  random_state ^= random_state >> 7;
+  random_state ^= random_state << 17;
+  return random_state;
+}
+
+static long long random_range(long long low, long long high) {
+  return low + (long long)(next_random() % (uint64_t)(high - low + 1));
+}
+
+static void expect(int condition, const char *what, long long detail) {
+  checks++;
+  if (condition) return;
+  failures++;
+  printf("FAIL %s (%lld)\n", what, detail);
+}
+
+/* Independent arithmetic: floor division and saturation on 128 bits */
+static wide_t floor_div(wide_t value, wide_t divisor) {
+  wide_t quotient = value / divisor;
+  if ((value % divisor != 0) && ((value < 0) != (divisor < 0))) quotient--;
+  return quotient;
+}
+
+static wide_t clamp(wide_t value, int width) {
+  wide_t high = ((wide_t)1 << (width - 1)) - 1;
+  wide_t low = -((wide_t)1 << (width - 1));
+  return value > high ? high : (value < low ? low : value);
+}
+
+static wide_t round_div(wide_t value, int shift) {
+  return floor_div(value + ((wide_t)1 << (shift - 1)), (wide_t)1 << shift);
+}
+
+/* APB through the model, with the response we expect as the one seen */
+static void apb_write(int addr, int data, int refused) {
+  int prdata;
+  int pslverr;
+  int result = gmb_vec_m_apb(cycle, cycle + 1, 1, addr, data, 0xF, 0, refused, &prdata, &pslverr);
+  expect(result == 0, "APB write response", addr);
+  cycle += 2;
+}
+
+static void apb_read_check(int addr, int seen, int seen_error, const char *what) {
+  int prdata;
+  int pslverr;
+  int result = gmb_vec_m_apb(cycle, cycle + 1, 0, addr, 0, 0, seen, seen_error, &prdata, &pslverr);
+  expect(result == 0, what, addr);
+  cycle += 2;
+}
+
+static int base(int dir) { return dir == US ? 0x400 : 0x800; }
+
+static void write_coef(int dir, int tone, int row, int column, int re, int im) {
+  apb_write(base(dir) + 0x0C0, tone | (row << 16) | (column << 20), 0);
+  apb_write(base(dir) + 0x0C4, (re & 0xFFFF) | (im << 16), 0);
+}
+
+static int32_t coef_re[2][TONES][LINES][LINES];
+static int32_t coef_im[2][TONES][LINES][LINES];
+
+static void clear_all(int dir) {
+  memset(coef_re[dir], 0, sizeof coef_re[dir]);
+  memset(coef_im[dir], 0, sizeof coef_im[dir]);
+  apb_write(base(dir) + 0x000, 2, 0);
+  cycle += TONES + 10;
+  expect(gmb_vec_m_event(GMB_VEC_EV_CLEAR_DONE, dir, cycle) == 0, "clear done accepted", dir);
+  cycle += 200;
+}
+
+/* Independent reciprocal from the definition, by long division on 128 bits */
+static int reference_recip(long long a, long long b, int *r_re, int *r_im, int *r_exp) {
+  long long magnitude = llabs(a) > llabs(b) ? llabs(a) : llabs(b);
+  int bits = 0;
+  int shift;
+  wide_t an;
+  wide_t bn;
+  wide_t q;
+  wide_t u_re;
+  wide_t u_im;
+  if (a == 0 && b == 0) return 0;
+  while (bits < 40 && (magnitude >> bits)) bits++;
+  shift = bits - 15;
+  an = shift >= 0 ? floor_div(a, (wide_t)1 << shift) : (wide_t)a * ((wide_t)1 << -shift);
+  bn = shift >= 0 ? floor_div(b, (wide_t)1 << shift) : (wide_t)b * ((wide_t)1 << -shift);
+  q = an * an + bn * bn;
+  u_re = an * ((wide_t)1 << 28);
+  u_im = -bn * ((wide_t)1 << 28);
+  *r_re = (int)((u_re < 0 ? -1 : 1) * floor_div(2 * (u_re < 0 ? -u_re : u_re) + q, 2 * q));
+  *r_im = (int)((u_im < 0 ? -1 : 1) * floor_div(2 * (u_im < 0 ? -u_im : u_im) + q, 2 * q));
+  *r_exp = 28 + shift;
+  return 1;
+}
+
+static void test_reciprocal(void) {
+  int trial;
+  long double worst = 0;
+  for (trial = 0; trial < 200000; trial++) {
+    int width = (int)random_range(1, 32);
+    long long a = random_range(-(1LL << (width - 1)), (1LL << (width - 1)) - 1);
+    long long b = random_range(-(1LL << (width - 1)), (1LL << (width - 1)) - 1);
+    int r_re, r_im, r_exp, valid;
+    int e_re, e_im, e_exp, e_valid;
+    if (trial < 8) {
+      static const long long corners[8][2] = {{0, 0},         {1, 0},        {0, -1},
+                                              {-2147483648LL, 0}, {2147483647, 2147483647},
+                                              {-2147483648LL, -2147483648LL}, {16384, 0},
+                                              {-1, 1}};
+      a = corners[trial][0];
+      b = corners[trial][1];
+    }
+    valid = gmb_vec_recip((int)a, (int)b, &r_re, &r_im, &r_exp);
+    e_valid = reference_recip(a, b, &e_re, &e_im, &e_exp);
+    expect(valid == e_valid, "reciprocal validity", trial);
+    if (!e_valid) {
+      expect(r_re == 0 && r_im == 0 && r_exp == 0, "invalid reciprocal reads 0", trial);
+      continue;
+    }
+    expect(r_re == e_re && r_im == e_im && r_exp == e_exp, "reciprocal bits", trial);
+    expect(r_re >= -16384 && r_re <= 16384 && r_im >= -16384 && r_im <= 16384, "reciprocal range",
+           trial);
+    expect(r_exp >= 14 && r_exp <= 45, "reciprocal exponent range", r_exp);
+    {
+      long double d_re = a;
+      long double d_im = b;
+      long double power = d_re * d_re + d_im * d_im;
+      long double true_re = d_re / power;
+      long double true_im = -d_im / power;
+      long double scale = 1.0L;
+      long double got_re;
+      long double got_im;
+      long double error;
+      int index;
+      for (index = 0; index < r_exp; index++) scale /= 2;
+      got_re = r_re * scale;
+      got_im = r_im * scale;
+      error = ((got_re - true_re) * (got_re - true_re) + (got_im - true_im) * (got_im - true_im)) /
+              (true_re * true_re + true_im * true_im);
+      if (error > worst) worst = error;
+    }
+  }
+  /* 15-bit normalized parts, so the relative error stays near 2^-14 */
+  expect(worst < 1.0L / (1 << 24), "reciprocal against long double 1/D", (long long)(worst * 1e12));
+  printf("reciprocal: worst relative squared error %.3Le\n", worst);
+}
+
+/* Configuration for the data-path tests */
+static void setup_direction(int dir, int log2n, int vec_mask, int adapt_mask, int band_lo,
+                            int band_hi) {
+  apb_write(base(dir) + 0x010, log2n, 0);
+  apb_write(base(dir) + 0x014, band_lo | (band_hi << 16), 0);
+  apb_write(base(dir) + 0x008, vec_mask, 0);
+  apb_write(base(dir) + 0x00C, adapt_mask, 0);
+}
+
+static int symbol_re[LINES][TONES];
+static int symbol_im[LINES][TONES];
+static int seen_re[TONES];
+static int seen_im[TONES];
+static int expected_re[TONES];
+static int expected_im[TONES];
+
+static void random_coefficients(int dir, int tones) {
+  int tone;
+  int row;
+  int column;
+  for (tone = 0; tone < tones; tone++)
+    for (row = 0; row < LINES; row++)
+      for (column = 0; column < LINES; column++) {
+        if (row == column) continue;
+        coef_re[dir][tone][row][column] = (int32_t)random_range(-32768, 32767);
+        coef_im[dir][tone][row][column] = (int32_t)random_range(-32768, 32767);
+        if (tone % 5 == 0) {
+          coef_re[dir][tone][row][column] >>= 6;
+          coef_im[dir][tone][row][column] >>= 6;
+        }
+        write_coef(dir, tone, row, column, coef_re[dir][tone][row][column],
+                   coef_im[dir][tone][row][column]);
+      }
+}
+
+static void random_symbol(int dir, int line, int tones) {
+  int width = dir == US ? 32 : 16;
+  int tone;
+  for (tone = 0; tone < tones; tone++) {
+    int narrow = (int)random_range(4, width);
+    long long limit = 1LL << (narrow - 1);
+    symbol_re[line][tone] = (int)random_range(-limit, limit - 1);
+    symbol_im[line][tone] = (int)random_range(-limit, limit - 1);
+  }
+}
+
+static long long send_symbol(int dir, int line, int tuser, int tones) {
+  long long first = cycle;
+  int verdict;
+  cycle += tones;
+  verdict = gmb_vec_m_in_symbol(dir, first, cycle, line, tuser, tones, symbol_re[line],
+                                symbol_im[line]);
+  cycle += 1;
+  return verdict;
+}
+
+/* Direct computation of an output tone */
+static void reference_tone(int dir, int line, int tone, int mask, int band_lo, int band_hi,
+                           int *out_re, int *out_im, int *clamped) {
+  int width = dir == US ? 32 : 16;
+  wide_t acc_re = 0;
+  wide_t acc_im = 0;
+  wide_t sum_re;
+  wide_t sum_im;
+  int column;
+  *clamped = 0;
+  if (tone < band_lo || tone > band_hi) {
+    *out_re = symbol_re[line][tone];
+    *out_im = symbol_im[line][tone];
+    return;
+  }
+  for (column = 0; column < LINES; column++) {
+    if (column == line || !((mask >> column) & 1)) continue;
+    acc_re += (wide_t)coef_re[dir][tone][line][column] * symbol_re[column][tone] -
+              (wide_t)coef_im[dir][tone][line][column] * symbol_im[column][tone];
+    acc_im += (wide_t)coef_re[dir][tone][line][column] * symbol_im[column][tone] +
+              (wide_t)coef_im[dir][tone][line][column] * symbol_re[column][tone];
+  }
+  sum_re = symbol_re[line][tone] + floor_div(acc_re + 8192, 16384);
+  sum_im = symbol_im[line][tone] + floor_div(acc_im + 8192, 16384);
+  *out_re = (int)clamp(sum_re, width);
+  *out_im = (int)clamp(sum_im, width);
+  *clamped = *out_re != sum_re || *out_im != sum_im;
+}
+
+static int receive_symbol(int dir, int line, int tuser, int tones, int mask, int band_lo,
+                          int band_hi, int *clamps) {
+  int out_line;
+  int out_tuser;
+  int out_tones;
+  int begin = gmb_vec_m_out_begin(dir, cycle, &out_line, &out_tuser, &out_tones);
+  long long first = cycle;
+  int tone;
+  int mismatches;
+  expect(begin == GMB_VEC_OUT_OK, "output symbol due", begin);
+  expect(out_line == line && out_tuser == tuser && out_tones == tones, "output order", out_line);
+  for (tone = 0; tone < tones; tone++) {
+    int clamped = 0;
+    if (mask >= 0)
+      reference_tone(dir, line, tone, mask, band_lo, band_hi, &seen_re[tone], &seen_im[tone],
+                     &clamped);
+    else {
+      seen_re[tone] = symbol_re[line][tone];
+      seen_im[tone] = symbol_im[line][tone];
+    }
+    *clamps += clamped;
+  }
+  cycle += 2 * tones;
+  mismatches = gmb_vec_m_out_end(dir, first, cycle, seen_re, seen_im, expected_re, expected_im);
+  cycle += 1;
+  return mismatches;
+}
+
+static void test_matrix(int dir) {
+  int log2n = 9;
+  int tones = 1 << (log2n - 1);
+  int mask = 0xB;
+  int band_lo = 3;
+  int band_hi = 200;
+  int line;
+  int clamps_expected = 0;
+  int clamps_seen = 0;
+  int mismatches = 0;
+  int sat_total = 0;
+
+  gmb_vec_m_reset(cycle);
+  cycle += 3;
+  clear_all(dir);
+  random_coefficients(dir, tones);
+  setup_direction(dir, log2n, mask, 0, band_lo, band_hi);
+  cycle += 500;
+
+  for (line = 0; line < LINES; line++) random_symbol(dir, line, tones);
+  /* Line 2 is not vectored and passes first, then the set of seq 7 */
+  expect(send_symbol(dir, 2, 7, tones) == GMB_VEC_SYM_PASS, "unvectored line passes", 2);
+  expect(send_symbol(dir, 0, 7, tones) == GMB_VEC_SYM_MEMBER, "member", 0);
+  expect(send_symbol(dir, 1, 7, tones) == GMB_VEC_SYM_MEMBER, "member", 1);
+  expect(send_symbol(dir, 3, 7, tones) == GMB_VEC_SYM_MEMBER, "member", 3);
+  mismatches += receive_symbol(dir, 2, 7, tones, -1, 0, 0, &clamps_seen);
+  for (line = 0; line < LINES; line++) {
+    int clamps = 0;
+    if (line == 2) continue;
+    mismatches += receive_symbol(dir, line, 7, tones, mask, band_lo, band_hi, &clamps);
+    clamps_expected += clamps;
+  }
+  expect(mismatches == 0, "matrix against the direct computation", mismatches);
+  for (line = 0; line < LINES; line++) sat_total += gmb_vec_m_counter(base(dir) + 0x090 + 4 * line);
+  expect(sat_total == clamps_expected, "SAT counts", sat_total);
+  expect(clamps_expected > 0 && clamps_expected < 3 * (band_hi - band_lo + 1),
+         "saturation exercised", clamps_expected);
+
+  /* A wrong value must be caught */
+  random_symbol(dir, 0, tones);
+  random_symbol(dir, 1, tones);
+  random_symbol(dir, 3, tones);
+  send_symbol(dir, 0, 8, tones);
+  send_symbol(dir, 1, 8, tones);
+  send_symbol(dir, 3, 8, tones);
+  {
+    int out_line, out_tuser, out_tones, tone, clamped;
+    long long first = cycle;
+    gmb_vec_m_out_begin(dir, cycle, &out_line, &out_tuser, &out_tones);
+    for (tone = 0; tone < tones; tone++)
+      reference_tone(dir, 0, tone, mask, band_lo, band_hi, &seen_re[tone], &seen_im[tone],
+                     &clamped);
+    seen_im[50] ^= 1;
+    cycle += 2 * tones;
+    expect(gmb_vec_m_out_end(dir, first, cycle, seen_re, seen_im, expected_re, expected_im) == 1,
+           "a changed tone is caught", dir);
+  }
+  printf("matrix %s: %d clamped tones, all tones match\n", dir == US ? "upstream" : "downstream",
+         clamps_expected);
+}
+
+/* Sync reference against a step-by-step count */
+static void test_sync(int dir) {
+  int period = 7;
+  int index = 65500;
+  int phase = 3;
+  int count = 65534;
+  int ref_index = 65400;
+  int ref_phase = 3;
+  int ref_count = 65534;
+  int seq;
+  int round;
+  int offset = 1234;
+  int syncs_expected = 0;
+
+  gmb_vec_m_reset(cycle);
+  cycle += 3;
+  setup_direction(dir, 9, 0x1, 0, 0, 255);
+  apb_write(base(dir) + 0x01C, period, 0);
+  apb_write(base(dir) + 0x040, offset, 0);
+  apb_write(base(dir) + 0x020, ref_index, 0);
+  apb_write(base(dir) + 0x024, ref_phase, 0);
+  apb_write(base(dir) + 0x028, ref_count, 0);
+  index = ref_index;
+  phase = ref_phase;
+  count = ref_count;
+  memset(symbol_re, 0, sizeof symbol_re);
+  memset(symbol_im, 0, sizeof symbol_im);
+
+  seq = (ref_index + offset + 1) & 0xFFFF;
+  for (round = 0; round < 3000; round++) {
+    int set_index = (seq - offset) & 0xFFFF;
+    int got_index, got_phase, got_count;
+    int clamps = 0;
+    int step;
+    send_symbol(dir, 0, seq, 256);
+    receive_symbol(dir, 0, seq, 256, -1, 0, 0, &clamps);
+    for (step = 0; index != set_index; step++) {
+      index = (index + 1) & 0xFFFF;
+      phase++;
+      if (phase == period) {
+        phase = 0;
+        count = (count + 1) & 0xFFFF;
+      }
+    }
+    if (phase == 0) syncs_expected++;
+    gmb_vec_m_sync_ref(dir, &got_index, &got_phase, &got_count);
+    expect(got_index == index && got_phase == phase && got_count == count,
+           "sync reference against the step count", round);
+    seq = (seq + (int)random_range(1, round % 50 == 0 ? 400 : 3)) & 0xFFFF;
+  }
+  {
+    int last_count, last_complete;
+    expect(gmb_vec_m_sync_sets(dir, &last_count, &last_complete) == syncs_expected,
+           "sync sets counted", syncs_expected);
+  }
+  /* Read back the committed reference */
+  apb_read_check(base(dir) + 0x028, count, 0, "SYNC_COUNT reads the reference");
+  /* A phase not below the period is refused at the commit */
+  apb_write(base(dir) + 0x024, period, 0);
+  apb_write(base(dir) + 0x028, 5, 1);
+  printf("sync %s: %d sets across the wrap, %d sync sets\n", dir == US ? "upstream" : "downstream",
+         3000, syncs_expected);
+}
+
+/* Clears against a direct model of rows and columns */
+static void test_clears(int dir) {
+  int tones = 64;
+  int lines = 0x5;
+  int tone;
+  int row;
+  int column;
+  int bad = 0;
+
+  gmb_vec_m_reset(cycle);
+  cycle += 3;
+  clear_all(dir);
+  random_coefficients(dir, tones);
+  apb_write(base(dir) + 0x000, lines << 4, 0);
+  /* A second clear while one runs is refused */
+  apb_write(base(dir) + 0x000, 2, 1);
+  /* Adding a line being cleared is refused, adding another is taken */
+  apb_write(base(dir) + 0x008, 0x1, 1);
+  apb_write(base(dir) + 0x008, 0x2, 0);
+  apb_read_check(0x000C, (1 << (9 + dir)) | (1 << (4 + dir)), 0, "VEC_REFUSED and CLEAR_DONE raised");
+  cycle += TONES;
+  gmb_vec_m_event(GMB_VEC_EV_CLEAR_DONE, dir, cycle);
+  cycle += 100;
+  for (tone = 0; tone < tones; tone++)
+    for (row = 0; row < LINES; row++)
+      for (column = 0; column < LINES; column++) {
+        int word = gmb_vec_m_coef(dir, tone, row, column);
+        int want_re = coef_re[dir][tone][row][column];
+        int want_im = coef_im[dir][tone][row][column];
+        if (row == column) {
+          bad += word != 0x4000;
+          continue;
+        }
+        if (((lines >> row) & 1) || ((lines >> column) & 1)) want_re = want_im = 0;
+        bad += (int16_t)(word & 0xFFFF) != want_re || (int16_t)(word >> 16) != want_im;
+      }
+  expect(bad == 0, "line clear of rows and columns", bad);
+  /* The window reads the same */
+  apb_write(base(dir) + 0x0C0, 5 | (1 << 16) | (3 << 20), 0);
+  apb_read_check(base(dir) + 0x0C4,
+                 (coef_re[dir][5][1][3] & 0xFFFF) | (coef_im[dir][5][1][3] << 16), 0,
+                 "COEF_DATA read after a clear");
+  apb_write(base(dir) + 0x0C0, 5 | (2 << 16) | (3 << 20), 0);
+  apb_read_check(base(dir) + 0x0C4, 0, 0, "COEF_DATA read of a cleared row");
+  printf("clears %s: line mask 0x%X\n", dir == US ? "upstream" : "downstream", lines);
+}
+
+/* Registers: ranges, refusals and reset values */
+static void test_registers(void) {
+  gmb_vec_m_reset(cycle);
+  cycle += 3;
+  apb_read_check(0x0000, 0x47565831, 0, "ID");
+  apb_write(0x0000, 0, 1);
+  apb_read_check(0x0410, 13, 0, "LOG2N reset");
+  apb_read_check(0x0814, 0x0FFF0000, 0, "BAND reset");
+  apb_read_check(0x041C, 257, 0, "SYNC_PERIOD reset");
+  apb_read_check(0x0838, 4, 0, "ERR_AGE reset");
+  apb_read_check(0x0450, 0x404, 0, "STEP reset");
+  apb_write(0x0410, 8, 1);
+  apb_write(0x0410, 14, 1);
+  apb_write(0x0410, 9, 0);
+  apb_read_check(0x0410, 9, 0, "LOG2N written");
+  apb_write(0x0414, 20 | (10 << 16), 1);
+  apb_write(0x042C, 9, 1);
+  apb_write(0x042C, 8, 0);
+  apb_write(0x0430, 3, 1);
+  apb_write(0x0438, 3, 1);
+  apb_write(0x04A0, 0, 1);
+  apb_write(0x08D0, 0, 1);
+  apb_write(0x0404, 0, 1);
+  apb_write(0x04DC, 0, 1);
+  apb_read_check(0x0402, 0, 1, "unaligned read");
+  apb_read_check(0x0030, 0, 1, "unmapped global");
+  apb_read_check(0x0C00, 0, 1, "unmapped block");
+  apb_read_check(0x0580, 0, 1, "past the pilots");
+  {
+    int prdata, pslverr;
+    expect(gmb_vec_m_apb(cycle, cycle + 1, 1, 0x0408, 3, 0x7, 0, 1, &prdata, &pslverr) == 0,
+           "partial strobe refused", 0);
+    cycle += 2;
+  }
+  apb_read_check(0x0408, 0, 0, "refused write had no effect");
+  apb_write(0x0500 + 0x20 * 3 + 4 * 7, 0xDEADBEEF, 0);
+  apb_read_check(0x0500 + 0x20 * 3 + 4 * 7, (int)0xDEADBEEF, 0, "pilot word");
+  apb_write(0x08C8, 4095, 0);
+  apb_write(0x08CC, 0xA5, 0);
+  apb_read_check(0x08C8, 0, 0, "PATTERN_ADDR wraps");
+  apb_write(0x08C8, 4095, 0);
+  apb_read_check(0x08CC, 0xA5, 0, "PATTERN_DATA");
+  apb_write(0x04C0, 7 | (2 << 16) | (2 << 20), 0);
+  apb_read_check(0x04C4, 0x4000, 0, "diagonal reads one");
+  /* Reciprocal snapshot through the window */
+  {
+    int r_re, r_im, r_exp;
+    reference_recip(-123456, 7890123, &r_re, &r_im, &r_exp);
+    apb_write(0x04D0, 9 | (1 << 16), 0);
+    apb_write(0x04D4, -123456, 0);
+    apb_write(0x04D8, 7890123, 0);
+    cycle += 100;
+    apb_read_check(0x04D4, -123456, 0, "DIAG_D_RE");
+    apb_read_check(0x04D8, 7890123, 0, "DIAG_D_IM from the snapshot");
+    apb_read_check(0x04DC, (r_re & 0xFFFF) | (r_im << 16), 0, "DIAG_R");
+    apb_read_check(0x04E0, (int)(0x80000000u | (unsigned)r_exp), 0, "DIAG_R_EXP");
+  }
+  printf("registers: ranges, refusals and windows\n");
+}
+
+/* Downstream report rules and the precoder update */
+static void test_reports(void) {
+  int log2n = 9;
+  int tones = 256;
+  int mask = 0xF;
+  int adapt = 0xB;
+  int scale = 3;
+  int step1 = 2;
+  int decim = 1;
+  int band_lo = 10;
+  int band_hi = 100;
+  int line;
+  int tone;
+  int verdicts[5] = {0};
+  int expected_verdicts[5] = {0};
+  uint8_t pattern[TONES];
+  uint32_t pilot[LINES][8];
+  int bad = 0;
+
+  gmb_vec_m_reset(cycle);
+  cycle += 3;
+  clear_all(DS);
+  random_coefficients(DS, tones);
+  setup_direction(DS, log2n, mask, adapt, band_lo, band_hi);
+  apb_write(0x0830, scale, 0);
+  apb_write(0x0834, decim, 0);
+  apb_write(0x0854, step1, 0);
+  apb_write(0x081C, 4, 0);
+  apb_write(0x082C, 2, 0);
+  for (line = 0; line < LINES; line++) {
+    int word;
+    for (word = 0; word < 8; word++) {
+      pilot[line][word] = (uint32_t)next_random();
+      apb_write(0x0900 + 0x20 * line + 4 * word, (int)pilot[line][word], 0);
+    }
+  }
+  apb_write(0x08C8, 0, 0);
+  for (tone = 0; tone < TONES; tone++) {
+    pattern[tone] = (uint8_t)next_random();
+    apb_write(0x08CC, pattern[tone], 0);
+  }
+  /* Reference: set index 99 at phase 3 of 4, count 41, so set 100 is sync 42 */
+  apb_write(0x0820, 99, 0);
+  apb_write(0x0824, 3, 0);
+  apb_write(0x0828, 41, 0);
+  cycle += 500;
+
+  /* Sync set 100 complete, sync set 104 incomplete (line 2 missing, closed by time-out) */
+  for (line = 0; line < LINES; line++) {
+    random_symbol(DS, line, tones);
+    send_symbol(DS, line, 100, tones);
+  }
+  for (line = 0; line < LINES; line++) {
+    int clamps = 0;
+    bad += receive_symbol(DS, line, 100, tones, mask, band_lo, band_hi, &clamps);
+  }
+  apb_write(0x0818, 5000, 0);
+  for (line = 0; line < LINES; line++) {
+    if (line == 2) continue;
+    random_symbol(DS, line, tones);
+    send_symbol(DS, line, 104, tones);
+  }
+  cycle += 6000;
+  for (line = 0; line < LINES; line++) {
+    int clamps = 0;
+    int saved_re[TONES];
+    int saved_im[TONES];
+    if (line == 2) continue;
+    memcpy(saved_re, symbol_re[2], sizeof saved_re);
+    memcpy(saved_im, symbol_im[2], sizeof saved_im);
+    memset(symbol_re[2], 0, sizeof symbol_re[2]);
+    memset(symbol_im[2], 0, sizeof symbol_im[2]);
+    bad += receive_symbol(DS, line, 104, tones, mask, band_lo, band_hi, &clamps);
+    memcpy(symbol_re[2], saved_re, sizeof saved_re);
+    memcpy(symbol_im[2], saved_im, sizeof saved_im);
+  }
+  expect(bad == 0, "incomplete set outputs with a zero member", bad);
+  expect(gmb_vec_m_counter(0x0860 + 8) == 1, "MISSING of line 2", gmb_vec_m_counter(0x0868));
+
+  /* Samples: applied, and one of every drop rule */
+  {
+    static const struct {
+      int line;
+      int tone;
+      int count;
+      int verdict;
+    } samples[] = {
+        {0, 10, 42, GMB_VEC_ERR_APPLIED},     {1, 57, 42, GMB_VEC_ERR_APPLIED},
+        {3, 100, 42, GMB_VEC_ERR_APPLIED},    {0, 57, 42, GMB_VEC_ERR_APPLIED},
+        {2, 20, 42, GMB_VEC_ERR_DROP_ADAPT},  {0, 9, 42, GMB_VEC_ERR_DROP_BAND},
+        {0, 101, 42, GMB_VEC_ERR_DROP_BAND},  {1, 20, 43, GMB_VEC_ERR_DROP_INCOMPLETE},
+        {1, 20, 41, GMB_VEC_ERR_DROP_AGE},    {1, 20, 44, GMB_VEC_ERR_DROP_AGE},
+        {3, 99, 42, GMB_VEC_ERR_APPLIED},
+    };
+    int index;
+    for (index = 0; index < (int)(sizeof samples / sizeof samples[0]); index++) {
+      int e_re = (int)random_range(-32768, 32767);
+      int e_im = (int)random_range(-32768, 32767);
+      int data = (e_re & 0xFFFF) | (e_im << 16);
+      int verdict = gmb_vec_m_err_sample(cycle, samples[index].line,
+                                         samples[index].tone | (samples[index].count << 12), data,
+                                         1);
+      cycle += 3;
+      expect(verdict == samples[index].verdict, "report rule", index);
+      verdicts[verdict]++;
+      expected_verdicts[samples[index].verdict]++;
+      if (samples[index].verdict != GMB_VEC_ERR_APPLIED) continue;
+
+      /* Direct precoder update */
+      {
+        int i = samples[index].line;
+        int k = samples[index].tone;
+        int t = samples[index].count;
+        int entry = t & 3;
+        int shift = scale + 1 + step1 * (i == 1) + 4 * (i != 1) - 14;
+        int target;
+        int j;
+        for (target = k; target < k + (1 << decim) && target <= band_hi; target++)
+          for (j = 0; j < LINES; j++) {
+            int sign;
+            int x_re;
+            int x_im;
+            wide_t g_re;
+            wide_t g_im;
+            wide_t delta_re;
+            wide_t delta_im;
+            if (j == i) continue;
+            sign = ((pilot[j][entry >> 5] >> (entry & 31)) & 1) ? -1 : 1;
+            x_re = ((pattern[k] >> (2 * j)) & 1) ? -sign : sign;
+            x_im = ((pattern[k] >> (2 * j + 1)) & 1) ? -sign : sign;
+            g_re = (wide_t)e_re * x_re + (wide_t)e_im * x_im;
+            g_im = (wide_t)e_im * x_re - (wide_t)e_re * x_im;
+            delta_re = shift <= 0 ? g_re * ((wide_t)1 << -shift) : round_div(g_re, shift);
+            delta_im = shift <= 0 ? g_im * ((wide_t)1 << -shift) : round_div(g_im, shift);
+            coef_re[DS][target][i][j] = (int32_t)clamp(coef_re[DS][target][i][j] - delta_re, 16);
+            coef_im[DS][target][i][j] = (int32_t)clamp(coef_im[DS][target][i][j] - delta_im, 16);
+          }
+      }
+    }
+  }
+  for (tone = 0; tone < tones; tone++) {
+    int i;
+    int j;
+    for (i = 0; i < LINES; i++)
+      for (j = 0; j < LINES; j++) {
+        int word;
+        if (i == j) continue;
+        word = gmb_vec_m_coef(DS, tone, i, j);
+        bad += (int16_t)(word & 0xFFFF) != coef_re[DS][tone][i][j] ||
+               (int16_t)(word >> 16) != coef_im[DS][tone][i][j];
+      }
+  }
+  expect(bad == 0, "precoder updates against the direct computation", bad);
+  expect(gmb_vec_m_counter(0x0014) == expected_verdicts[0], "ERR_APPLIED", verdicts[0]);
+  expect(gmb_vec_m_counter(0x0018) == expected_verdicts[1], "ERR_DROP_AGE", verdicts[1]);
+  expect(gmb_vec_m_counter(0x001C) == expected_verdicts[2], "ERR_DROP_ADAPT", verdicts[2]);
+  expect(gmb_vec_m_counter(0x0020) == expected_verdicts[3], "ERR_DROP_INCOMPLETE", verdicts[3]);
+  expect(gmb_vec_m_counter(0x0024) == expected_verdicts[4], "ERR_DROP_BAND", verdicts[4]);
+  expect(gmb_vec_m_counter(0x08A4) == 3, "ERR_DROP of line 1", gmb_vec_m_counter(0x08A4));
+  cycle += 200;
+  gmb_vec_m_event(GMB_VEC_EV_SETTLED, DS, cycle);
+  cycle += 200;
+  apb_read_check(0x0014, expected_verdicts[0], 0, "ERR_APPLIED read");
+  apb_write(0x0014, 0, 0);
+  apb_read_check(0x0014, 0, 0, "a counter write clears it");
+  printf("reports: %d applied, %d dropped by the four rules\n", verdicts[0],
+         verdicts[1] + verdicts[2] + verdicts[3] + verdicts[4]);
+}
+
+/* Upstream sync errors and the canceller update */
+static void test_upstream_update(void) {
+  int log2n = 9;
+  int tones = 256;
+  int mask = 0xF;
+  int adapt = 0x7;
+  int decim = 2;
+  int band_lo = 4;
+  int band_hi = 251;
+  int line;
+  int tone;
+  int count = 9;
+  int bad = 0;
+  int step[LINES] = {3, 4, 5, 0};
+  int dstep[LINES] = {2, 6, 4, 0};
+  static int diag_re[LINES][TONES];
+  static int diag_im[LINES][TONES];
+  static int z_re[LINES][TONES];
+  static int z_im[LINES][TONES];
+  uint8_t pattern[TONES];
+  uint32_t pilot[LINES][8];
+
+  gmb_vec_m_reset(cycle);
+  cycle += 3;
+  clear_all(US);
+  random_coefficients(US, tones);
+  setup_direction(US, log2n, mask, adapt, band_lo, band_hi);
+  apb_write(0x0434, decim, 0);
+  apb_write(0x041C, 0, 0);
+  apb_write(0x042C, 3, 0);
+  for (line = 0; line < LINES; line++) {
+    int word;
+    apb_write(0x0450 + 4 * line, step[line] | (dstep[line] << 8), 0);
+    for (word = 0; word < 8; word++) {
+      pilot[line][word] = (uint32_t)next_random();
+      apb_write(0x0500 + 0x20 * line + 4 * word, (int)pilot[line][word], 0);
+    }
+    for (tone = 0; tone < TONES; tone++) {
+      int narrow = (int)random_range(1, 32);
+      long long limit = 1LL << (narrow - 1);
+      diag_re[line][tone] = (int)random_range(-limit, limit - 1);
+      diag_im[line][tone] = (int)random_range(-limit, limit - 1);
+      if (tone == 40 && line == 1) diag_re[line][tone] = diag_im[line][tone] = 0;
+      if (tone >= tones) continue;
+      apb_write(0x04D0, tone | (line << 16), 0);
+      apb_write(0x04D4, diag_re[line][tone], 0);
+      apb_write(0x04D8, diag_im[line][tone], 0);
+    }
+  }
+  apb_write(0x04C8, 0, 0);
+  for (tone = 0; tone < TONES; tone++) {
+    pattern[tone] = (uint8_t)next_random();
+    apb_write(0x04CC, pattern[tone], 0);
+  }
+  /* Period 0 refuses a commit, so take period 8 for the reference */
+  apb_write(0x0420, 300, 0);
+  apb_write(0x0424, 0, 0);
+  apb_write(0x0428, count, 1);
+  apb_write(0x041C, 8, 0);
+  apb_write(0x0420, 300, 0);
+  apb_write(0x0424, 0, 0);
+  apb_write(0x0428, count - 1, 0);
+  cycle += 500;
+
+  for (line = 0; line < LINES; line++) {
+    random_symbol(US, line, tones);
+    send_symbol(US, line, 308, tones);
+  }
+  for (line = 0; line < LINES; line++) {
+    int clamps = 0;
+    bad += receive_symbol(US, line, 308, tones, mask, band_lo, band_hi, &clamps);
+    memcpy(z_re[line], seen_re, sizeof z_re[line]);
+    memcpy(z_im[line], seen_im, sizeof z_im[line]);
+  }
+  expect(bad == 0, "sync set outputs", bad);
+  {
+    int last_count, last_complete;
+    gmb_vec_m_sync_sets(US, &last_count, &last_complete);
+    expect(last_count == count && last_complete, "upstream sync set of the expected count",
+           last_count);
+  }
+
+  /* Direct computation of the update */
+  for (tone = band_lo; tone <= band_hi; tone += 1 << decim) {
+    wide_t e_re[LINES];
+    wide_t e_im[LINES];
+    int x_re[LINES];
+    int x_im[LINES];
+    int r_re[LINES];
+    int r_im[LINES];
+    int r_exp[LINES];
+    int r_valid[LINES];
+    int entry = count & 7;
+    int target;
+    for (line = 0; line < LINES; line++) {
+      int sign = ((pilot[line][entry >> 5] >> (entry & 31)) & 1) ? -1 : 1;
+      x_re[line] = ((pattern[tone] >> (2 * line)) & 1) ? -sign : sign;
+      x_im[line] = ((pattern[tone] >> (2 * line + 1)) & 1) ? -sign : sign;
+      e_re[line] = clamp((wide_t)z_re[line][tone] - ((wide_t)diag_re[line][tone] * x_re[line] -
+                                                     (wide_t)diag_im[line][tone] * x_im[line]),
+                         32);
+      e_im[line] = clamp((wide_t)z_im[line][tone] - ((wide_t)diag_re[line][tone] * x_im[line] +
+                                                     (wide_t)diag_im[line][tone] * x_re[line]),
+                         32);
+      r_valid[line] = reference_recip(diag_re[line][tone], diag_im[line][tone], &r_re[line],
+                                      &r_im[line], &r_exp[line]);
+    }
+    for (target = tone; target < tone + (1 << decim) && target <= band_hi; target++) {
+      int i;
+      int j;
+      for (i = 0; i < LINES; i++) {
+        if (!((adapt >> i) & 1)) continue;
+        for (j = 0; j < LINES; j++) {
+          wide_t g_re;
+          wide_t g_im;
+          wide_t v_re;
+          wide_t v_im;
+          int shift;
+          if (j == i || !r_valid[j]) continue;
+          g_re = e_re[i] * x_re[j] + e_im[i] * x_im[j];
+          g_im = e_im[i] * x_re[j] - e_re[i] * x_im[j];
+          v_re = g_re * r_re[j] - g_im * r_im[j];
+          v_im = g_re * r_im[j] + g_im * r_re[j];
+          shift = r_exp[j] - 13 + step[i];
+          coef_re[US][target][i][j] =
+              (int32_t)clamp(coef_re[US][target][i][j] - round_div(v_re, shift), 16);
+          coef_im[US][target][i][j] =
+              (int32_t)clamp(coef_im[US][target][i][j] - round_div(v_im, shift), 16);
+        }
+      }
+      for (i = 0; i < LINES; i++) {
+        wide_t g_re = e_re[i] * x_re[i] + e_im[i] * x_im[i];
+        wide_t g_im = e_im[i] * x_re[i] - e_re[i] * x_im[i];
+        int d = dstep[i];
+        diag_re[i][target] = (int)clamp(
+            diag_re[i][target] + floor_div(g_re + ((wide_t)1 << d), (wide_t)1 << (d + 1)), 32);
+        diag_im[i][target] = (int)clamp(
+            diag_im[i][target] + floor_div(g_im + ((wide_t)1 << d), (wide_t)1 << (d + 1)), 32);
+      }
+    }
+  }
+  {
+    int coef_bad = 0;
+    int diag_bad = 0;
+    int i;
+    int j;
+    for (tone = 0; tone < tones; tone++)
+      for (i = 0; i < LINES; i++) {
+        int d_re, d_im, r_re, r_im, r_exp;
+        gmb_vec_m_diag(i, tone, &d_re, &d_im, &r_re, &r_im, &r_exp);
+        diag_bad += d_re != diag_re[i][tone] || d_im != diag_im[i][tone];
+        for (j = 0; j < LINES; j++) {
+          int word;
+          if (i == j) continue;
+          word = gmb_vec_m_coef(US, tone, i, j);
+          coef_bad += (int16_t)(word & 0xFFFF) != coef_re[US][tone][i][j] ||
+                      (int16_t)(word >> 16) != coef_im[US][tone][i][j];
+        }
+      }
+    expect(coef_bad == 0, "canceller update against the direct computation", coef_bad);
+    expect(diag_bad == 0, "direct-path update against the direct computation", diag_bad);
+  }
+  cycle += 1000;
+  expect(gmb_vec_m_event(GMB_VEC_EV_UPDATE_DONE, US, cycle) == 0, "update done", 0);
+  expect(gmb_vec_m_counter(0x002C) == 1, "US_SYNC_DONE", gmb_vec_m_counter(0x002C));
+  printf("upstream update: errors, canceller and direct path match\n");
+}
+
+/* Membership: LATE, SIZE, MISSING and the time-out */
+static void test_membership(void) {
+  int tones = 256;
+  int clamps = 0;
+  int line;
+  gmb_vec_m_reset(cycle);
+  cycle += 3;
+  clear_all(US);
+  setup_direction(US, 9, 0x3, 0, 0, 255);
+  apb_write(0x0418, 3000, 0);
+  cycle += 100;
+  for (line = 0; line < LINES; line++) random_symbol(US, line, tones);
+
+  /* Wrong size opens a set that stays open */
+  expect(send_symbol(US, 0, 10, 128) == GMB_VEC_SYM_SIZE, "wrong size", 0);
+  expect(send_symbol(US, 0, 10, tones) == GMB_VEC_SYM_MEMBER, "member after a wrong size", 0);
+  expect(send_symbol(US, 0, 10, tones) == GMB_VEC_SYM_LATE, "duplicate", 0);
+  expect(send_symbol(US, 1, 10 | (1 << 20), tones) == GMB_VEC_SYM_PASS, "reference passes", 1);
+  expect(send_symbol(US, 1, 10, tones) == GMB_VEC_SYM_MEMBER, "member completes", 1);
+  receive_symbol(US, 0, 10, 128, -1, 0, 0, &clamps);
+  receive_symbol(US, 0, 10, tones, 0x3, 0, 255, &clamps);
+  receive_symbol(US, 0, 10, tones, -1, 0, 0, &clamps);
+  receive_symbol(US, 1, 10 | (1 << 20), tones, -1, 0, 0, &clamps);
+  receive_symbol(US, 1, 10, tones, 0x3, 0, 255, &clamps);
+  expect(send_symbol(US, 1, 9, tones) == GMB_VEC_SYM_LATE, "older than the last closed", 1);
+  receive_symbol(US, 1, 9, tones, -1, 0, 0, &clamps);
+
+  /* Time-out closes a set, its late member passes */
+  expect(send_symbol(US, 0, 11, tones) == GMB_VEC_SYM_MEMBER, "member", 0);
+  cycle += 3000;
+  {
+    int saved_re[TONES];
+    int saved_im[TONES];
+    memcpy(saved_re, symbol_re[1], sizeof saved_re);
+    memcpy(saved_im, symbol_im[1], sizeof saved_im);
+    memset(symbol_re[1], 0, sizeof symbol_re[1]);
+    memset(symbol_im[1], 0, sizeof symbol_im[1]);
+    expect(receive_symbol(US, 0, 11, tones, 0x3, 0, 255, &clamps) == 0, "timed-out set", 0);
+    memcpy(symbol_re[1], saved_re, sizeof saved_re);
+    memcpy(symbol_im[1], saved_im, sizeof saved_im);
+  }
+  expect(send_symbol(US, 1, 11, tones) == GMB_VEC_SYM_LATE, "member after the time-out", 1);
+  receive_symbol(US, 1, 11, tones, -1, 0, 0, &clamps);
+  expect(gmb_vec_m_counter(0x0464) == 1, "MISSING of line 1", gmb_vec_m_counter(0x0464));
+  expect(gmb_vec_m_counter(0x0470) == 1, "LATE of line 0", gmb_vec_m_counter(0x0470));
+  expect(gmb_vec_m_counter(0x0474) == 2, "LATE of line 1", gmb_vec_m_counter(0x0474));
+  expect(gmb_vec_m_counter(0x0480) == 1, "SIZE of line 0", gmb_vec_m_counter(0x0480));
+  cycle += 200;
+  apb_read_check(0x0004, (1 << 1) | (1 << 4) | (1 << 5) | (1 << 8), 0, "IRQ_STATUS events");
+  apb_write(0x0008, 1 << 1, 0);
+  expect(gmb_vec_m_irq(cycle) == 1, "irq follows status and enable", 0);
+  apb_write(0x0004, 1 << 1, 0);
+  cycle += 200;
+  expect(gmb_vec_m_irq(cycle) == 0, "irq drops after W1C", 0);
+  printf("membership: late, size, missing and time-out\n");
+}
+
+/* Flush drops the stored symbols and forgets the sets */
+static void test_flush(void) {
+  int tones = 256;
+  int clamps = 0;
+  int line;
+  int out_line, out_tuser, out_tones;
+  gmb_vec_m_reset(cycle);
+  cycle += 3;
+  clear_all(US);
+  setup_direction(US, 9, 0x3, 0, 0, 255);
+  cycle += 100;
+  for (line = 0; line < LINES; line++) random_symbol(US, line, tones);
+  expect(send_symbol(US, 0, 20, tones) == GMB_VEC_SYM_MEMBER, "member before the flush", 0);
+  expect(send_symbol(US, 2, 20, tones) == GMB_VEC_SYM_PASS, "pass before the flush", 2);
+  apb_write(0x0400, 1, 0);
+  apb_write(0x0400, 1, 0);
+  cycle += 10;
+  expect(gmb_vec_m_event(GMB_VEC_EV_FLUSH_DONE, US, cycle) == 0, "flush done", 0);
+  expect(gmb_vec_m_counter(0x04B0) == 2, "FLUSH_DROP", gmb_vec_m_counter(0x04B0));
+  expect(gmb_vec_m_out_begin(US, cycle, &out_line, &out_tuser, &out_tones) == GMB_VEC_OUT_NONE,
+         "nothing left after the flush", 0);
+  expect(send_symbol(US, 0, 20, tones) == GMB_VEC_SYM_MEMBER, "a new set after the flush", 0);
+  expect(send_symbol(US, 1, 20, tones) == GMB_VEC_SYM_MEMBER, "completes after the flush", 1);
+  expect(receive_symbol(US, 0, 20, tones, 0x3, 0, 255, &clamps) == 0, "output after flush", 0);
+  expect(receive_symbol(US, 1, 20, tones, 0x3, 0, 255, &clamps) == 0, "output after flush", 1);
+  cycle += 200;
+  apb_read_check(0x000C, (1 << 4) | (1 << 6), 0, "FLUSH_DONE raised");
+  printf("flush: stored symbols dropped and counted, sets forgotten\n");
+}
+
+/* A sync set that leaves while the update runs is skipped */
+static void test_skip(void) {
+  int tones = 256;
+  int clamps = 0;
+  int seq;
+  int line;
+  gmb_vec_m_reset(cycle);
+  cycle += 3;
+  clear_all(US);
+  setup_direction(US, 9, 0x3, 0x3, 0, 255);
+  apb_write(0x041C, 1, 0);
+  cycle += 100;
+  for (seq = 1; seq <= 3; seq++) {
+    for (line = 0; line < 2; line++) {
+      random_symbol(US, line, tones);
+      send_symbol(US, line, seq, tones);
+    }
+    for (line = 0; line < 2; line++)
+      expect(receive_symbol(US, line, seq, tones, 0x3, 0, 255, &clamps) == 0, "sync outputs", seq);
+    if (seq == 2) {
+      cycle += 50;
+      expect(gmb_vec_m_event(GMB_VEC_EV_UPDATE_DONE, US, cycle) == 0, "update done", seq);
+    }
+  }
+  expect(gmb_vec_m_counter(0x0028) == 1, "US_SYNC_SKIP", gmb_vec_m_counter(0x0028));
+  expect(gmb_vec_m_counter(0x002C) == 1, "US_SYNC_DONE", gmb_vec_m_counter(0x002C));
+  expect(gmb_vec_m_event(GMB_VEC_EV_UPDATE_DONE, US, cycle + 10) == 0, "second update done", 3);
+  printf("skip: a sync set during the update is counted and makes no update\n");
+}
+
+int main(int argc, char **argv) {
+  (void)argc;
+  (void)argv;
+  test_reciprocal();
+  test_registers();
+  test_matrix(US);
+  test_matrix(DS);
+  test_sync(US);
+  test_sync(DS);
+  test_clears(US);
+  test_clears(DS);
+  test_reports();
+  test_upstream_update();
+  test_membership();
+  test_flush();
+  test_skip();
+  printf("%d checks, %d failed, %d model complaints\n", checks, failures, gmb_vec_m_checks());
+  if (failures == 0 && gmb_vec_m_checks() == 0) {
+    printf("VEC SELFTEST PASSED\n");
+    return 0;
+  }
+  printf("VEC SELFTEST FAILED\n");
+  return 1;
+}
