@@ -5,6 +5,11 @@
 gmb_vec_pkg.sv
 gmb_vec_buffer.sv
 gmb_vec_matrix.sv
+gmb_vec_coef_pend.sv
+gmb_vec_coef_store.sv
+gmb_vec_coef_clear.sv
+gmb_vec_recip.sv
+gmb_vec_diag.sv
 gmb_vec_coef.sv
 gmb_vec_update_ds.sv
 gmb_vec_update_us_arith.sv
