@@ -86,9 +86,12 @@ of the waiting sample stays on the read port, so the entry is always the
 sample's own. The judge takes the drop rules in the specification's order
 (age or unknown count, adapt mask, incomplete set, band) and registers one
 outcome pulse for the sample's line. A sample waits in the judge stage only
-when the job queue is full or the pattern request register is still refused.
+when the job queue or the two-entry pattern request queue is full. The
+request queue is there so that the judge never waits on the pattern port's
+ready in the same cycle, which would put that port's ready in the path to the
+sync table's read address.
 
-An applied sample becomes a job. In the same cycle the unit loads the pattern
+An applied sample becomes a job. In the same cycle the unit queues the pattern
 read of its tone k. The job carries the error, the pilot bits p_j(t mod T) of
 all four lines (from ``ctl_upd_ds_pilot`` and ``PILOT_LOG2``), the set's
 vectored mask, the shift ``s = SYNC_SCALE + 1 + STEP[i] - 14`` and the last
@@ -216,6 +219,10 @@ answer one cycle after taking it:
      - 4,118 (16 a tone, the work record's four steps per line)
    * - walk of 64 tones, four lines, DECIM 2
      - 1,289 (20 a tone, the direct-path port's 20 requests)
+
+Synthesis of the unit alone at the slow corner meets the 2,573 ps clock with
+about 39,000 cells, 10,600 of them flops (most in the report queue). The
+latest path is a gain-by-reciprocal product of arithmetic stage 2.
 
 Downstream the unit takes one sample a cycle and issues one request a cycle.
 Upstream a tone takes the largest of four work cycles per vectored line, one

@@ -47,6 +47,7 @@ module gmb_vec_update_ds
 );
 
   localparam int unsigned JobDepth = 8;
+  localparam int unsigned PatternRequestDepth = 2;
   localparam int unsigned GainWidth = VecErrPartWidth + 2;
   localparam int unsigned ShiftWidth = 6;
   localparam int unsigned WideWidth = 32;
@@ -121,8 +122,10 @@ module gmb_vec_update_ds
   logic                                   judge_advance;
   logic                                   job_room;
   logic                                   job_in_ready;
-  logic                                   pattern_req_valid_q;
-  logic          [      VecToneWidth-1:0] pattern_req_tone_q;
+  logic                                   pattern_req_valid;
+  logic                                   pattern_req_ready;
+  logic          [      VecToneWidth-1:0] pattern_req_tone;
+  logic          [                   1:0] pattern_req_fill;
   logic          [       VecSeqWidth-1:0] judge_age;
   logic                                   judge_hit;
   logic                                   judge_drop_age;
@@ -137,7 +140,7 @@ module gmb_vec_update_ds
   job_t                                   judge_job;
   logic          [      ToneEndWidth-1:0] judge_block_end;
 
-  assign job_room = job_in_ready && (!pattern_req_valid_q || ds_upd_pat_rd_ready);
+  assign job_room = job_in_ready && pattern_req_ready;
   assign judge_advance = judge_valid_q && job_room;
   assign queue_pop = queue_head_valid && (!judge_valid_q || judge_advance);
   assign upd_sync_rd_count = (judge_valid_q && !judge_advance) ? judge_sample_q.count :
@@ -232,24 +235,26 @@ module gmb_vec_update_ds
 
   assign job_push = judge_advance && judge_applied;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pattern_req_valid_q <= 1'b0;
-    end else if (job_push) begin
-      pattern_req_valid_q <= 1'b1;
-    end else if (ds_upd_pat_rd_ready) begin
-      pattern_req_valid_q <= 1'b0;
-    end
-  end
+  // The pattern reads wait in a short queue of their own, so taking a sample
+  // never waits on the pattern port's ready in the same cycle.
+  gmb_fifo #(
+      .WIDTH(VecToneWidth),
+      .DEPTH(PatternRequestDepth)
+  ) u_pattern_requests (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (job_push),
+      .in_ready (pattern_req_ready),
+      .in_data  (judge_sample_q.tone),
+      .out_valid(pattern_req_valid),
+      .out_ready(ds_upd_pat_rd_ready),
+      .out_data (pattern_req_tone),
+      .fill     (pattern_req_fill)
+  );
 
-  always_ff @(posedge clk) begin
-    if (job_push) begin
-      pattern_req_tone_q <= judge_sample_q.tone;
-    end
-  end
-
-  assign upd_ds_pat_rd_valid = pattern_req_valid_q;
-  assign upd_ds_pat_rd_tone  = pattern_req_tone_q;
+  assign upd_ds_pat_rd_valid = pattern_req_valid;
+  assign upd_ds_pat_rd_tone  = pattern_req_tone;
 
   gmb_fifo #(
       .WIDTH($bits(job_t)),
@@ -459,12 +464,12 @@ module gmb_vec_update_ds
   assign upd_ds_coef_req.term_en = request_term_en_q;
   assign upd_ds_coef_req.data = request_data_q;
 
-  assign report_busy = queue_head_valid || judge_valid_q || pattern_req_valid_q ||
+  assign report_busy = queue_head_valid || judge_valid_q || pattern_req_valid ||
       job_head_valid || gain_valid_q || delta_valid_q || request_valid_q;
 
   logic unused_report_fields;
   assign unused_report_fields = ^{
-    job_fill, pattern_fill, pattern_in_ready, ctl_upd_ds_live, ds_upd_sync_ref.index,
+    job_fill, pattern_fill, pattern_in_ready, pattern_req_fill, ctl_upd_ds_live, ds_upd_sync_ref.index,
     ds_upd_sync_ref.phase
   };
 
