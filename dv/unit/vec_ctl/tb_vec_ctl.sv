@@ -286,6 +286,11 @@ module tb_vec_ctl;
       .upd_ctl_busy         (upd_busy)
   );
 
+  import "DPI-C" function int tb_vec_ctl_header(
+    input string name,
+    output int unsigned value
+  );
+
   // Reference helpers
   function automatic void check(input bit condition, input string message);
     checks++;
@@ -886,6 +891,60 @@ module tb_vec_ctl;
     endcase
     return '0;
   endfunction
+
+  // The C header against this map
+  task automatic header_expect(input string name, input logic [31:0] expected);
+    int unsigned value;
+    int known;
+    known = tb_vec_ctl_header(name, value);
+    check(known == 1 && value == expected, $sformatf(
+          "header %s is %h, expected %h", name, value, expected));
+  endtask
+
+  task automatic test_header();
+    header_expect("GMB_VEC_GLOBAL_REG(GMB_VEC_ID)", AddrId);
+    header_expect("GMB_VEC_GLOBAL_REG(GMB_VEC_IRQ_STATUS)", AddrIrqStatus);
+    header_expect("GMB_VEC_GLOBAL_REG(GMB_VEC_IRQ_ENABLE)", AddrIrqEnable);
+    header_expect("GMB_VEC_GLOBAL_REG(GMB_VEC_IRQ_STATUS2)", AddrIrqStatus2);
+    header_expect("GMB_VEC_GLOBAL_REG(GMB_VEC_IRQ_ENABLE2)", AddrIrqEnable2);
+    header_expect("GMB_VEC_GLOBAL_REG(GMB_VEC_ERR_APPLIED)", AddrErrApplied);
+    header_expect("GMB_VEC_GLOBAL_REG(GMB_VEC_US_SYNC_DONE)", AddrUsSyncDone);
+    header_expect("GMB_VEC_ID_VALUE", 32'h4756_5831);
+    header_expect("GMB_VEC_US_REG(GMB_VEC_CTRL)", UsBase + OffCtrl);
+    header_expect("GMB_VEC_US_REG(GMB_VEC_LOG2N)", UsBase + OffLog2n);
+    header_expect("GMB_VEC_US_REG(GMB_VEC_SYNC_COUNT)", UsBase + OffSyncCount);
+    header_expect("GMB_VEC_DS_REG(GMB_VEC_SYNC_SCALE)", DsBase + OffSyncScale);
+    header_expect("GMB_VEC_DS_REG(GMB_VEC_ERR_AGE)", DsBase + OffErrAge);
+    header_expect("GMB_VEC_US_REG(GMB_VEC_SET_OFFSET(3))", UsBase + OffSetOffset + 12);
+    header_expect("GMB_VEC_DS_REG(GMB_VEC_STEP(2))", DsBase + OffStep + 8);
+    header_expect("GMB_VEC_US_REG(GMB_VEC_MISSING(1))", UsBase + OffMissing + 4);
+    header_expect("GMB_VEC_DS_REG(GMB_VEC_LATE(3))", DsBase + OffLate + 12);
+    header_expect("GMB_VEC_US_REG(GMB_VEC_SIZE(0))", UsBase + OffSize);
+    header_expect("GMB_VEC_DS_REG(GMB_VEC_SAT(2))", DsBase + OffSat + 8);
+    header_expect("GMB_VEC_DS_REG(GMB_VEC_ERR_DROP(1))", DsBase + OffErrDrop + 4);
+    header_expect("GMB_VEC_US_REG(GMB_VEC_FLUSH_DROP)", UsBase + OffFlushDrop);
+    header_expect("GMB_VEC_DS_REG(GMB_VEC_COEF_DATA)", DsBase + OffCoefData);
+    header_expect("GMB_VEC_US_REG(GMB_VEC_PATTERN_DATA)", UsBase + OffPatternData);
+    header_expect("GMB_VEC_US_REG(GMB_VEC_DIAG_R_EXP)", UsBase + OffDiagRExp);
+    header_expect("GMB_VEC_DS_REG(GMB_VEC_PILOT(3, 7))", DsBase + OffPilot + 3 * 32 + 7 * 4);
+    header_expect("GMB_VEC_CTRL_CLEAR_LINE_MASK", 32'h0000_00F0);
+    header_expect("GMB_VEC_STATUS_UPDATE_BUSY_MASK", 32'h0000_0100);
+    header_expect("GMB_VEC_BAND_HI_MASK", 32'h0FFF_0000);
+    header_expect("GMB_VEC_BAND_RESET", 32'h0FFF_0000);
+    header_expect("GMB_VEC_LOG2N_RESET", 13);
+    header_expect("GMB_VEC_SYNC_PERIOD_RESET", 257);
+    header_expect("GMB_VEC_ERR_AGE_RESET", 4);
+    header_expect("GMB_VEC_STEP_RESET", 32'h404);
+    header_expect("GMB_VEC_STEP_DSTEP_MASK", 32'h0000_0F00);
+    header_expect("GMB_VEC_COEF_ADDR_COLUMN_MASK", 32'h0030_0000);
+    header_expect("GMB_VEC_COEF_DIAGONAL", 32'h0000_4000);
+    header_expect("GMB_VEC_DIAG_ADDR_LINE_MASK", 32'h0003_0000);
+    header_expect("GMB_VEC_DIAG_R_EXP_VALID_MASK", 32'h8000_0000);
+    header_expect("GMB_VEC_IRQ_DS_SAT_MASK", 32'hF000_0000);
+    header_expect("GMB_VEC_IRQ2_US_SYNC_DONE_MASK", 32'h0000_0800);
+    header_expect("GMB_VEC_IRQ2_DS_VEC_REFUSED_MASK", 32'h0000_0400);
+    header_expect("GMB_VEC_PATTERN_IM_SIGN(3)", 32'h0000_0080);
+  endtask
 
   // Reset values and access types of every register
   task automatic test_reset_values();
@@ -1776,6 +1835,7 @@ module tb_vec_ctl;
     @(negedge clk);
     rst_n = 1'b1;
 
+    test_header();
     test_reset_values();
     test_access_types();
     test_unmapped();
