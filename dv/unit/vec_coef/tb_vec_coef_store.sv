@@ -129,23 +129,23 @@ module tb_vec_coef_store
 
   // Reference store
   int unsigned       cycle;
-  int unsigned       hot_row             [HotRows];
-  coef_row_t         coef_model          [HotRows];
-  gmb_vec_diag_row_t diag_model          [HotRows];
-  coef_row_t         coef_versions       [HotRows] [$];
-  gmb_vec_diag_row_t diag_versions       [HotRows] [$];
-  int unsigned       coef_seen           [HotRows];
-  int unsigned       diag_seen           [HotRows];
+  int unsigned       hot_row              [HotRows];
+  coef_row_t         coef_model           [HotRows];
+  gmb_vec_diag_row_t diag_model           [HotRows];
+  coef_row_t         coef_versions        [HotRows] [$];
+  gmb_vec_diag_row_t diag_versions        [HotRows] [$];
+  int unsigned       coef_seen            [HotRows];
+  int unsigned       diag_seen            [HotRows];
   bit                mat_check_on;
   bit                hot_check_on;
 
-  coef_item_t        ctl_coef_todo       [      $];
-  coef_item_t        upd_coef_todo       [      $];
-  diag_item_t        ctl_diag_todo       [      $];
-  diag_item_t        upd_diag_todo       [      $];
-  coef_expect_t      ctl_coef_expect     [      $];
-  diag_expect_t      ctl_diag_expect     [      $];
-  diag_expect_t      upd_diag_expect     [      $];
+  coef_item_t        ctl_coef_todo        [      $];
+  coef_item_t        upd_coef_todo        [      $];
+  diag_item_t        ctl_diag_todo        [      $];
+  diag_item_t        upd_diag_todo        [      $];
+  coef_expect_t      ctl_coef_expect      [      $];
+  diag_expect_t      ctl_diag_expect      [      $];
+  diag_expect_t      upd_diag_expect      [      $];
 
   bit                random_on;
   bit                stream_on;
@@ -167,13 +167,19 @@ module tb_vec_coef_store
   int unsigned       clear_next_diag;
   int unsigned       clear_done_count;
   int unsigned       clear_start_cycle;
+  int unsigned       clear_cycles;
+  bit                mat_off;
+  int unsigned       ctl_coef_taken_cycle;
+  int unsigned       ctl_diag_taken_cycle;
+  int unsigned       coef_answer_cycles;
+  int unsigned       diag_answer_cycles;
   bit                clear_start_pending;
   gmb_vec_clear_t    clear_start_command;
 
-  logic              mat_pipe_valid      [      2];
-  int unsigned       mat_pipe_row        [      2];
-  logic              dmat_pipe_valid     [      2];
-  int unsigned       dmat_pipe_row       [      2];
+  logic              mat_pipe_valid       [      2];
+  int unsigned       mat_pipe_row         [      2];
+  logic              dmat_pipe_valid      [      2];
+  int unsigned       dmat_pipe_row        [      2];
 
   function automatic void fail(input string text);
     error_count++;
@@ -507,6 +513,7 @@ module tb_vec_coef_store
     if (rst_n) begin
       if (ctl_coef_req_valid && coef_ctl_req_ready) begin
         coef_accept(ctl_coef_req, 1'b1, ctl_coef_start);
+        ctl_coef_taken_cycle = cycle;
       end
       if (upd_coef_req_valid && coef_upd_req_ready) begin
         coef_accept(upd_coef_req, 1'b0, 0);
@@ -532,6 +539,7 @@ module tb_vec_coef_store
       end
       if (ctl_diag_req_valid && diag_ctl_req_ready) begin
         diag_accept(ctl_diag_req, 1'b1, 1'b0, ctl_diag_start);
+        ctl_diag_taken_cycle = cycle;
       end
       if (upd_diag_req_valid && diag_upd_req_ready) begin
         diag_accept(upd_diag_req, 1'b0, 1'b1, upd_diag_start);
@@ -561,6 +569,7 @@ module tb_vec_coef_store
         end else begin
           coef_expect_t expect_item;
           expect_item = ctl_coef_expect.pop_front();
+          coef_answer_cycles = cycle - ctl_coef_taken_cycle;
           if (hot_check_on && coef_ctl_rsp_row !== expect_item.row) begin
             fail($sformatf("coefficient answer %h, expected %h", coef_ctl_rsp_row, expect_item.row
                  ));
@@ -580,6 +589,7 @@ module tb_vec_coef_store
         end else begin
           diag_expect_t expect_item;
           expect_item = ctl_diag_expect.pop_front();
+          diag_answer_cycles = cycle - ctl_diag_taken_cycle;
           if (hot_check_on && diag_ctl_rsp_row !== expect_item.row) begin
             fail($sformatf("direct-path answer %h, expected %h", diag_ctl_rsp_row, expect_item.row
                  ));
@@ -610,6 +620,7 @@ module tb_vec_coef_store
         check_count++;
         if (coef_ctl_clear_done) begin
           clear_running = 1'b0;
+          clear_cycles  = cycle - clear_start_cycle;
           clear_done_count++;
           if (coef_ctl_clear_busy != '0) begin
             fail("clear still busy at its end");
@@ -689,7 +700,7 @@ module tb_vec_coef_store
     // Matrix reads, at most one every two cycles
     mat_coef_rd_valid <= 1'b0;
     mat_diag_rd_valid <= 1'b0;
-    if (!mat_last && (mat_every_other || $urandom_range(0, 99) < 80)) begin
+    if (!mat_off && !mat_last && (mat_every_other || $urandom_range(0, 99) < 80)) begin
       mat_coef_rd_valid <= 1'b1;
       mat_coef_rd_row <= ($urandom_range(
           0, 9
@@ -813,6 +824,31 @@ module tb_vec_coef_store
     wait_quiet();
   endtask
 
+  // Figures for the unit document: one window access on an idle store
+  task automatic measure_latency(input bit matrix_off);
+    coef_item_t coef_item;
+    diag_item_t diag_item;
+    mat_off = matrix_off;
+    wait_cycles(10);
+    for (int op = 0; op < 2; op++) begin
+      coef_item.req = random_coef_req(op ? COEF_OP_WRITE : COEF_OP_READ, hot_row[0]);
+      ctl_coef_todo.push_back(coef_item);
+      wait_quiet();
+      $display("%s coef store: window %s answered %0d cycles after it was taken%s",
+               UPSTREAM ? "upstream" : "downstream", op ? "WRITE" : "READ", coef_answer_cycles,
+               matrix_off ? "" : ", matrix reading");
+      if (UPSTREAM) begin
+        diag_item.req = random_diag_req(op ? DIAG_OP_WRITE : DIAG_OP_READ, hot_row[0]);
+        ctl_diag_todo.push_back(diag_item);
+        wait_quiet();
+        $display("%s coef store: direct-path %s answered %0d cycles after it was taken%s",
+                 UPSTREAM ? "upstream" : "downstream", op ? "WRITE" : "READ", diag_answer_cycles,
+                 matrix_off ? "" : ", matrix reading");
+      end
+    end
+    mat_off = 1'b0;
+  endtask
+
   initial begin
     gmb_vec_clear_t command;
 
@@ -829,7 +865,11 @@ module tb_vec_coef_store
     stream_index = 0;
     diag_stream_index = 0;
     mat_every_other = 1'b0;
+    mat_off = 1'b0;
     mat_last = 1'b0;
+    clear_cycles = 0;
+    coef_answer_cycles = 0;
+    diag_answer_cycles = 0;
     clear_running = 1'b0;
     clear_start_pending = 1'b0;
     clear_done_count = 0;
@@ -866,6 +906,8 @@ module tb_vec_coef_store
     command.all = 1'b1;
     start_clear(command);
     wait_clear_end();
+    $display("%s coef store: whole clear took %0d cycles with random matrix reads",
+             UPSTREAM ? "upstream" : "downstream", clear_cycles);
     for (int index = 0; index < HotRows; index++) begin
       coef_model[index] = '0;
       diag_model[index] = with_recip('0, '0);
@@ -877,6 +919,8 @@ module tb_vec_coef_store
 
     // Known rows, then random meetings without and with clears
     load_rows();
+    measure_latency(1'b1);
+    measure_latency(1'b0);
     random_traffic(4000);
     read_back();
     for (int round = 0; round < 3; round++) begin

@@ -8,6 +8,7 @@
 ../../../rtl/vec/gmb_vec_recip.sv
 ../../../rtl/vec/gmb_vec_diag.sv
 ../../../rtl/vec/gmb_vec_coef.sv
+../../chk/gmb_vec_coef_chk.sv
 tb_vec_coef_store.sv
 tb_vec_coef_recip.sv
 tb_vec_coef.sv
