@@ -15,7 +15,8 @@ extern "C" {
  *
  * Every call is made in the order the testbench sees the events, each with
  * the cycle it happened in. Calls of one cycle may come in any order, except
- * that an APB access is passed before a symbol or stall of the same cycle.
+ * that an APB access is passed before a symbol, stall or sample of the same
+ * cycle, and an output begin before a report sample of the same cycle.
  *
  * Readings we had to choose where the interface specification is silent:
  * - A set that opens at cycle o closes on time-out at o + SET_TIMEOUT, with

@@ -1,0 +1,212 @@
+Gambrel-VX verification
+=======================
+
+Reference model
+---------------
+
+The vectoring block is checked against one transaction-level C model written
+from the Gambrel-VX interface specification alone. The testbench calls it over
+DPI-C (``dv/vec/model/gmb_vec_model.h``), once per APB transfer, input symbol,
+output symbol and report sample, each with the cycle in which it happened. The
+model keeps every register, table, window, counter and interrupt status bit,
+the buffer order of both directions, the open sets, the sync references, the
+downstream sync table and both coefficient stores, and from these it gives the
+expected response of every call.
+
+We made the model transaction-level because the specification fixes what
+leaves the block but leaves much of the timing free. Where an outcome depends
+on a timing the specification does not state, the model keeps every outcome
+that is allowed, and the testbench passes what it saw so that the model can
+check it against that list and then go on from what the design did. Three
+cases need this:
+
+* A coefficient row changed by an update, a clear or an APB write can be read
+  by the matrix or the window before or after the change lands. Every stored
+  row keeps its recent versions, each with the earliest and latest cycle at
+  which it can land. A tone is accepted when it matches the output computed
+  with any version that can be visible while the tone is read, and the match
+  then decides the SAT count and, upstream, the sync error of that tone.
+* Counters, interrupt status bits and ``STATUS`` can lag their events by a few
+  cycles. A read must lie between the count of events at least 64 cycles old
+  and the count of all events so far.
+* Refusals whose cause ends at a time the model cannot see, such as a clear
+  command or a ``VEC_MASK`` write while a clear may just have finished, accept
+  both answers once the clear has run for 4,096 cycles, and the model adopts
+  the one seen.
+
+Calls
+~~~~~
+
+Every call is made in the order the testbench observes the events. In one
+cycle, an APB transfer is passed before a symbol, a stall or a report sample,
+and an output begin before a report sample, which follows the rule that a
+sample is judged after the table entry of a leaving sync set is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - When the testbench calls it
+     - What it returns
+   * - ``gmb_vec_m_reset``
+     - first cycle after reset in which the ports take transfers
+     -
+   * - ``gmb_vec_m_apb``
+     - the access cycle of every transfer, with its setup cycle and the
+       PRDATA and PSLVERR seen
+     - 0 when the response is allowed, with the model's first choice
+   * - ``gmb_vec_m_in_symbol``
+     - the last tone of every input symbol, with its first and last cycles
+     - member, pass, late, size or flushed
+   * - ``gmb_vec_m_in_stall``
+     - the first cycle of every run of TVALID with TREADY low
+     - whether the head's set closed
+   * - ``gmb_vec_m_out_begin``
+     - the first tone of every output symbol
+     - line, TUSER and tone count expected
+   * - ``gmb_vec_m_out_end``
+     - the last tone of every output symbol, with every TDATA seen
+     - the number of tones that match no allowed value
+   * - ``gmb_vec_m_err_sample``
+     - every sample taken on ``s_err``
+     - applied, or the drop rule
+   * - ``gmb_vec_m_event``
+     - update done, clear done, flush done, or coefficient changes settled
+     - 0 when an operation of that kind was running
+   * - ``gmb_vec_m_irq``
+     - any cycle
+     - 0, 1, or 2 when either level is allowed
+
+The model cannot see when the upstream update, a clear or a flush ends, so
+the testbench passes the cycle in which it observes each of them (an interrupt
+status bit, a counter or ``STATUS``). Downstream report samples land in the
+store at times the specification does not bound, so a sample's changes stay
+pending until the testbench declares them settled, for example after
+``s_err`` has been idle for a while. Until then the outputs that read a
+pending row accept either version.
+
+Arrays are fixed-size ``int`` arrays of 4,096 entries (``input int re[4096]``),
+which both simulators pass as plain C pointers, as in the equalizer's model.
+Cycles are ``longint``.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification is silent on a few points. The model takes these readings,
+and a test that reaches one of them should be read with it in mind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reading in the model
+   * - time-out cycle
+     - a set opened in cycle o closes in cycle o + ``SET_TIMEOUT``, with the
+       register read live, and a member whose last tone falls in that cycle is
+       still taken
+   * - vectored line
+     - a line is vectored by the ``VEC_MASK`` in force at the symbol's first
+       tone, and a line outside the mask of an open set is neither a member
+       nor counted
+   * - late and wrong size at once
+     - counted in ``LATE`` only, and a cut symbol counts once in ``SIZE``
+   * - last closed set
+     - the newest index, in half-range order, of the sets that completed,
+       closed or left, forgotten by a flush
+   * - buffer room
+     - a symbol holds its area and queue entry until its last tone has been
+       sent, and a set holds its table entry while it is open
+   * - incomplete upstream sync set
+     - makes no update and does not make the update busy, but is counted in
+       ``US_SYNC_SKIP`` when it leaves while an update runs
+   * - upstream update tones
+     - tones k run from ``BAND_LO`` to the lower of ``BAND_HI`` and N/2 - 1,
+       and C_ij is updated only for i in both the adapt and vectored masks
+   * - live tables
+     - the pattern, the pilots, ``PILOT_LOG2`` and ``SYNC_SCALE`` are read
+       when the upstream update is formed and when a downstream sample arrives
+   * - staged registers
+     - ``SYNC_INDEX`` and ``SYNC_PHASE`` may read the reference or the staged
+       value, and both are accepted
+   * - ``STEP`` downstream
+     - the DSTEP field may read as written or as 0
+   * - ``CTRL`` read
+     - reads 0, with or without PSLVERR
+   * - ``SYNC_PERIOD`` of 0
+     - every ``SYNC_COUNT`` commit is refused, because no phase is below 0
+   * - duplicate sync counts
+     - a report sample is judged against the newest table entry of its count
+
+The model also orders two changes of one row in the order it learns of them,
+so it does not list the second order when an APB write and an update, or a
+clear and an update, meet on one row in a window where either could be
+accepted first. The sync error of a tone uses the newest direct-path estimate.
+Tests that overlap these operations on one row must check the row after both
+have ended, against either order.
+
+Double path and binder
+~~~~~~~~~~~~~~~~~~~~~~
+
+The double-precision path takes the same errors and set configuration as the
+fixed-point stores and keeps C, P and D unrounded, with R = 1/D computed
+exactly. The difference between ``gmb_vec_m_coef`` and ``gmb_vec_d_coef``
+is the accumulated rounding of the fixed-point update.
+
+The binder model (``gmb_vec_binder.c``) is a per-tone frequency-domain channel
+of four lines for each direction. The direct path loses 40 dB per unit length
+at the top tone, growing with the square root of frequency, over lengths
+drawn from 0.3 to 1.0, and FEXT grows in proportion to frequency from a
+coupling given in dB at the top tone, with random phases drawn from the
+seed. Upstream it makes the FFT engine's 32-bit tones of any line and seq,
+data or sync, with x_j = p_j(t mod T) v_j(k) times 2 to the upstream scale.
+Downstream it takes the precoded symbols seen on ``m_ds``, forms the CPE
+points after an FEQ that divides by the direct path, and packs their errors
+as ``s_err`` samples. The pilots are Walsh-Hadamard rows 0 to 3 and the
+pattern is drawn from the seed, and the testbench loads both into the block.
+
+``gmb_vec_ch_residual`` gives the crosstalk left on a line, against its direct
+path, over a band of tones, for the model's coefficients, none, the double
+path, first-order zero forcing (C_ij = -H_ij / H_jj upstream, P_ij = -H_ij /
+H_ii downstream) and full zero forcing (the inverse of the channel of the
+vectored lines, scaled to a unit diagonal).
+
+Model checks
+~~~~~~~~~~~~
+
+``make model-check`` runs two checks of the model itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - What it compares
+     - Result
+   * - ``vec_selftest``
+     - the reciprocal against a 128-bit evaluation of its definition on
+       200,000 values and against long double 1/D; the matrix of both
+       directions, with saturation, against a 128-bit direct computation; the
+       sync phase and count over 3,000 sets across the seq wrap against a
+       count one index at a time; line clears of rows and columns; the four
+       report drop rules and the precoder update; the upstream sync errors,
+       canceller and direct-path update against a direct computation;
+       membership, time-out, flush and sync skip
+     - passed, 853,071 checks in 0.5 s
+   * - ``vec_zf``
+     - the binder's first-order and full zero-forcing solutions and residuals
+       against NumPy for two seeds and two masks, and the double path run in
+       a closed loop on the binder against NumPy's full zero forcing
+     - passed in 19 s
+   * - DPI smoke run
+     - a small testbench calling the model in the simulator and in Verilator
+     - both passed
+
+The worst relative error of the reciprocal is 1.3 x 10^-4 (squared, 1.8 x
+10^-8), as expected from its 15-bit normalized operand. With a step of 2^-3,
+the double path converges upstream to full zero forcing within 4 x 10^-9
+after 300 sync sets of diagonal adaptation and 300 of full adaptation, and
+the residual crosstalk falls below -220 dB. Downstream it settles 54 to 77 dB
+below the direct path, 14 to 29 dB under first-order zero forcing. It stays
+above full zero forcing because the CPE's FEQ divides by the direct path
+alone, so the residual error of the diagonal enters every error report. At a
+step of 2^-2 and FEXT of -15 dB the upstream loop diverges, so that step is
+too large for such a binder.
