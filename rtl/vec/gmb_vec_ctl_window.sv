@@ -74,9 +74,13 @@ module gmb_vec_ctl_window
     ctl_coef_req = '0;
     ctl_coef_req.op = apb_access.write ? COEF_OP_WRITE : COEF_OP_READ;
     ctl_coef_req.row = {coef_tone_q, coef_row_line_q};
-    ctl_coef_req.term_en[coef_term] = 1'b1;
-    if (apb_access.write) begin
-      ctl_coef_req.data[coef_term] = coef_delta;
+    for (int unsigned term = 0; term < VecTerms; term++) begin
+      if (coef_term == VecTermIndexWidth'(term)) begin
+        ctl_coef_req.term_en[term] = 1'b1;
+        if (apb_access.write) begin
+          ctl_coef_req.data[term] = coef_delta;
+        end
+      end
     end
   end
 
@@ -99,7 +103,15 @@ module gmb_vec_ctl_window
   assign pattern_done = pattern_store_access && request_taken_q && pat_ctl_rsp_valid;
 
   // Response
-  assign coef_rsp_word = coef_ctl_rsp_row[coef_term*VecTermWidth+:VecTermWidth];
+  // The diagonal maps to no term, so the select stays inside the row
+  always_comb begin
+    coef_rsp_word = '0;
+    for (int unsigned term = 0; term < VecTerms; term++) begin
+      if (coef_term == VecTermIndexWidth'(term)) begin
+        coef_rsp_word = coef_ctl_rsp_row[term*VecTermWidth+:VecTermWidth];
+      end
+    end
+  end
 
   always_comb begin
     window_apb_rsp = '0;
