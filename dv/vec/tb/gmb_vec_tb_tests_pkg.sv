@@ -227,8 +227,9 @@ package gmb_vec_tb_tests_pkg;
     int dir;
 
     function new(gmb_vec_env env, int dir);
-      super.new(env, dir == DirUs ? "vec_steady_us" : "vec_steady_ds");
+      super.new(env, "vec_steady");
       this.dir = dir;
+      name = {name, "_", dir_name(dir)};
     endfunction
 
     virtual task run();
@@ -263,8 +264,9 @@ package gmb_vec_tb_tests_pkg;
     int dir;
 
     function new(gmb_vec_env env, int dir);
-      super.new(env, dir == DirUs ? "vec_converge_us" : "vec_converge_ds");
+      super.new(env, "vec_converge");
       this.dir = dir;
+      name = {name, "_", dir_name(dir)};
     endfunction
 
     virtual task run();
@@ -932,14 +934,75 @@ package gmb_vec_tb_tests_pkg;
       return -1;
     endfunction
 
+    // Every name of the register header against the map we test, and each direction address
+    // read in both blocks for the model to judge
     task register_header();
       int file;
+      int code;
+      int value;
+      int data;
+      int paren;
+      bit slverr;
       string text;
       string macro;
-      int value;
-      int found;
-      int code;
-      found = 0;
+      string rest;
+      int start;
+      int expected[string];
+      int seen[string];
+      expected["ID"] = RegId;
+      expected["IRQ_STATUS"] = RegIrqStatus;
+      expected["IRQ_ENABLE"] = RegIrqEnable;
+      expected["IRQ_STATUS2"] = RegIrqStatus2;
+      expected["IRQ_ENABLE2"] = RegIrqEnable2;
+      expected["ERR_APPLIED"] = RegErrApplied;
+      expected["ERR_DROP_AGE"] = RegErrDropAge;
+      expected["ERR_DROP_ADAPT"] = RegErrDropAdapt;
+      expected["ERR_DROP_INCOMPLETE"] = RegErrDropIncomplete;
+      expected["ERR_DROP_BAND"] = RegErrDropBand;
+      expected["US_SYNC_SKIP"] = RegUsSyncSkip;
+      expected["US_SYNC_DONE"] = RegUsSyncDone;
+      expected["US_BASE"] = DirBaseUs;
+      expected["DS_BASE"] = DirBaseDs;
+      expected["ID_VALUE"] = 'h47565831;
+      expected["CTRL"] = RegCtrl;
+      expected["STATUS"] = RegStatus;
+      expected["VEC_MASK"] = RegVecMask;
+      expected["ADAPT_MASK"] = RegAdaptMask;
+      expected["LOG2N"] = RegLog2n;
+      expected["BAND"] = RegBand;
+      expected["SET_TIMEOUT"] = RegSetTimeout;
+      expected["SYNC_PERIOD"] = RegSyncPeriod;
+      expected["SYNC_INDEX"] = RegSyncIndex;
+      expected["SYNC_PHASE"] = RegSyncPhase;
+      expected["SYNC_COUNT"] = RegSyncCount;
+      expected["PILOT_LOG2"] = RegPilotLog2;
+      expected["SYNC_SCALE"] = RegSyncScale;
+      expected["DECIM"] = RegDecim;
+      expected["ERR_AGE"] = RegErrAge;
+      expected["SET_OFFSET"] = RegSetOffset;
+      expected["STEP"] = RegStep;
+      expected["MISSING"] = RegMissing;
+      expected["LATE"] = RegLate;
+      expected["SIZE"] = RegSize;
+      expected["SAT"] = RegSat;
+      expected["ERR_DROP"] = RegErrDrop;
+      expected["FLUSH_DROP"] = RegFlushDrop;
+      expected["COEF_ADDR"] = RegCoefAddr;
+      expected["COEF_DATA"] = RegCoefData;
+      expected["PATTERN_ADDR"] = RegPatternAddr;
+      expected["PATTERN_DATA"] = RegPatternData;
+      expected["DIAG_ADDR"] = RegDiagAddr;
+      expected["DIAG_D_RE"] = RegDiagDRe;
+      expected["DIAG_D_IM"] = RegDiagDIm;
+      expected["DIAG_R"] = RegDiagR;
+      expected["DIAG_R_EXP"] = RegDiagRExp;
+      expected["PILOT"] = RegPilot;
+      expected["LOG2N_RESET"] = 13;
+      expected["BAND_RESET"] = 'h0FFF0000;
+      expected["SYNC_PERIOD_RESET"] = 257;
+      expected["ERR_AGE_RESET"] = 4;
+      expected["STEP_RESET"] = 'h404;
+      expected["COEF_DIAGONAL"] = 'h4000;
       if (!$value$plusargs("VEC_REGS_H=%s", header_path)) header_path = "../../sw/gmb_vec_regs.h";
       file = $fopen(header_path, "r");
       if (file == 0) begin
@@ -947,29 +1010,45 @@ package gmb_vec_tb_tests_pkg;
         return;
       end
       while (!$feof(file)) begin
+        text = "";
         code = $fgets(text, file);
-        if ($sscanf(text, "#define %s 0x%h", macro, value) == 2 ||
-            $sscanf(text, "#define %s %d", macro, value) == 2) begin
-          if (value >= 0 && value < 'h1000 && value % 4 == 0 && is_address_macro(macro)) begin
-            int data;
-            bit slverr;
-            // Every address the header names is mapped, and the model judges the read
-            env.apb.read(value, data, slverr);
-            found++;
-          end
-        end
+        if ($sscanf(text, "#define GMB_VEC_%s", macro) != 1) continue;
+
+        // The value follows the name and its parameter list, if any
+        start = text.len();
+        for (paren = 0; paren < text.len(); paren++) if (text[paren] == "(") break;
+        if (paren < macro.len() + 16) begin
+          for (start = paren; start < text.len(); start++) if (text[start] == ")") break;
+          start++;
+        end else start = macro.len() + 16;
+        for (paren = 0; paren < macro.len(); paren++) if (macro[paren] == "(") break;
+        macro = macro.substr(0, paren - 1);
+        while (start < text.len() && (text[start] == " " || text[start] == "(")) start++;
+        if (start + 1 >= text.len()) continue;
+        rest = text.substr(start, text.len() - 1);
+        if (rest.substr(0, 1) == "0x") value = rest.substr(2, rest.len() - 1).atohex();
+        else if (rest[0] >= "0" && rest[0] <= "9") value = rest.atoi();
+        else continue;
+        if (!expected.exists(macro)) continue;
+        seen[macro] = 1;
+        gmb_vec_log::check(value == expected[macro], $sformatf(
+                           "register header: GMB_VEC_%s is 0x%0x, the map has 0x%0x", macro, value,
+                           expected[macro]));
+        if (value < 'h180 && !is_window(DirBaseUs + value) && macro != "CTRL" &&
+            !is_constant(macro))
+          for (int dir = 0; dir < 2; dir++) env.apb.read(dir_base(dir) + value, data, slverr);
       end
       $fclose(file);
-      gmb_vec_log::check(found > 20, $sformatf("register header %s names %0d addresses",
-                                               header_path, found));
+      foreach (expected[name])
+        gmb_vec_log::check(seen.exists(name), $sformatf("register header lacks GMB_VEC_%s", name));
     endtask
 
-    function automatic bit is_address_macro(string macro);
+    function bit is_constant(string macro);
       int length;
       length = macro.len();
-      if (length > 5 && macro.substr(length - 5, length - 1) == "_ADDR") return 1;
-      if (length > 7 && macro.substr(length - 7, length - 1) == "_OFFSET") return 1;
-      return 0;
+      if (length > 6 && macro.substr(length - 6, length - 1) == "_RESET") return 1;
+      return macro == "ID_VALUE" || macro == "COEF_DIAGONAL" || macro == "US_BASE" ||
+          macro == "DS_BASE";
     endfunction
 
     virtual task run();
@@ -1000,7 +1079,7 @@ package gmb_vec_tb_tests_pkg;
       for (int dir = 0; dir < 2; dir++) begin
         for (int offset = 0; offset < 'h180; offset += 4) begin
           access = dir_access(offset, dir);
-          if (access == 2) continue;
+          if (access == 2 || is_window(dir_base(dir) + offset)) continue;
           env.read_expect(dir_base(dir) + offset, access < 0, "read", value);
           if (access < 0) continue;
           case (offset)
