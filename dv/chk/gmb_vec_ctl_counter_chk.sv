@@ -14,7 +14,10 @@ module gmb_vec_ctl_counter_chk #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_count_known :
+  default disable iff (!rst_n);
+
+  // Count known after reset
+  a_count_known :
   assert property (!$isunknown(count));
 
   // Never wraps: without a clear the count only grows, and stops at full
@@ -27,12 +30,16 @@ module gmb_vec_ctl_counter_chk #(
   a_clear_wins :
   assert property (rst_n && clear |=> count == '0);
 
+  // Exact step below full
+  logic [WIDTH:0] count_sum;
+
+  assign count_sum = {1'b0, count} + (WIDTH + 1)'(increment);
+
   a_step :
-  assert property (rst_n && !clear && count != '1 |=> count == $past(
-      count
-  ) + WIDTH'($past(
-      increment
-  )) || count == '1);
+  assert property (rst_n && !clear && !count_sum[WIDTH] |=> count == $past(count_sum[WIDTH-1:0]));
+
+  a_step_saturates :
+  assert property (rst_n && !clear && count_sum[WIDTH] |=> count == '1);
 
   c_saturated :
   cover property (count == '1 && |increment);
