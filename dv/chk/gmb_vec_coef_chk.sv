@@ -11,7 +11,6 @@ module gmb_vec_coef_chk
     // Ports
     input logic                                    mat_coef_rd_valid,
     input logic              [VecRowAddrWidth-1:0] mat_coef_rd_row,
-    input logic              [    VecRowWidth-1:0] coef_mat_rd_data,
     input logic                                    upd_coef_req_valid,
     input logic                                    coef_upd_req_ready,
     input gmb_vec_coef_req_t                       upd_coef_req,
@@ -39,7 +38,6 @@ module gmb_vec_coef_chk
     input logic                       coef_ram_en,
     input logic                       coef_ram_we,
     input logic [VecRowAddrWidth-1:0] coef_ram_addr,
-    input logic [    VecRowWidth-1:0] coef_ram_rdata,
     input logic                       coef_clear_busy,
 
     // Clear engine
@@ -48,7 +46,7 @@ module gmb_vec_coef_chk
 );
 
   localparam int unsigned CoefDepth = 4;
-  localparam int unsigned DiagDepth = 8;
+  localparam int unsigned DiagDepth = 9;
   localparam int unsigned StampWidth = 16;
   localparam int unsigned OwedWidth = 8;
 
@@ -90,14 +88,12 @@ module gmb_vec_coef_chk
       }
   ));
 
-  // Matrix reads go to the RAM at once and come out two cycles later. Rows
-  // are compared with ===, because a row never written reads as unknown.
+  // Matrix reads go to the RAM in the next cycle, whatever else waits
   a_coef_matrix_first :
-  assert property (mat_coef_rd_valid |-> coef_ram_en && !coef_ram_we
-                   && coef_ram_addr == mat_coef_rd_row);
-
-  a_coef_matrix_data :
-  assert property (rst_n && mat_coef_rd_valid |=> ##1 coef_mat_rd_data === $past(coef_ram_rdata));
+  assert property (rst_n && mat_coef_rd_valid
+                   |=> coef_ram_en && !coef_ram_we && coef_ram_addr == $past(
+      mat_coef_rd_row
+  ));
 
   // Pending list: no two entries on one row, and retirement in acceptance order
   logic [        CoefDepth-1:0]                      coef_slot_valid;
@@ -169,15 +165,15 @@ module gmb_vec_coef_chk
   a_coef_retire_in_order :
   assert property (coef_retire |-> coef_stamp_q[coef_head_slot] == coef_retire_count_q);
 
-  // Each window request is answered once, the cycle after its retirement
+  // Each window request is answered once, as it retires
   a_coef_answer_owed :
   assert property (coef_ctl_rsp_valid |-> coef_owed_q != '0);
 
-  a_coef_answer_after_retire :
-  assert property (rst_n && coef_retire_ctl |=> coef_ctl_rsp_valid);
+  a_coef_answer_at_retire :
+  assert property (coef_retire_ctl |-> coef_ctl_rsp_valid);
 
-  a_coef_answer_only_after_retire :
-  assert property (coef_ctl_rsp_valid |-> $past(coef_retire_ctl));
+  a_coef_answer_only_at_retire :
+  assert property (coef_ctl_rsp_valid |-> coef_retire_ctl);
 
   // Clear busy from the command until done
   a_clear_busy_while_running :
@@ -255,12 +251,9 @@ module gmb_vec_coef_chk
     ));
 
     a_diag_matrix_first :
-    assert property (mat_diag_rd_valid |-> g_diag.u_diag.ram_en && !g_diag.u_diag.ram_we
-                     && g_diag.u_diag.ram_addr == mat_diag_rd_row);
-
-    a_diag_matrix_data :
-    assert property (rst_n && mat_diag_rd_valid |=> ##1 g_diag.u_diag.diag_mat_rd_data === $past(
-        g_diag.u_diag.ram_rdata
+    assert property (rst_n && mat_diag_rd_valid |=> g_diag.u_diag.ram_en && !g_diag.u_diag.ram_we
+                     && g_diag.u_diag.ram_addr == $past(
+        mat_diag_rd_row
     ));
 
     always_comb begin
@@ -306,22 +299,19 @@ module gmb_vec_coef_chk
                      && diag_stamp_q[diag_head_slot] == diag_retire_count_q);
 
     a_diag_ctl_answer :
-    assert property (rst_n && diag_retire_ctl |=> diag_ctl_rsp_valid);
+    assert property (diag_retire_ctl |-> diag_ctl_rsp_valid);
 
     a_diag_upd_answer :
-    assert property (rst_n && diag_retire_upd |=> diag_upd_rsp_valid);
+    assert property (diag_retire_upd |-> diag_upd_rsp_valid);
 
-    a_diag_answers_only_after_retire :
-    assert property ((diag_ctl_rsp_valid |-> $past(
-        diag_retire_ctl
-    )) and(diag_upd_rsp_valid |-> $past(
-        diag_retire_upd
-    )));
+    a_diag_answers_only_at_retire :
+    assert property ((diag_ctl_rsp_valid |-> diag_retire_ctl)
+                     and (diag_upd_rsp_valid |-> diag_retire_upd));
 
     // The reciprocal answers in a fixed number of cycles
     a_recip_latency :
     assert property (rst_n && g_diag.u_diag.u_recip.in_valid
-                     |-> ##13 g_diag.u_diag.u_recip.out_valid);
+                     |-> ##14 g_diag.u_diag.u_recip.out_valid);
 
     c_diag_list_full :
     cover property (diag_slot_valid == '1);
@@ -340,7 +330,6 @@ bind gmb_vec_coef gmb_vec_coef_chk #(
     .rst_n               (rst_n),
     .mat_coef_rd_valid   (mat_coef_rd_valid),
     .mat_coef_rd_row     (mat_coef_rd_row),
-    .coef_mat_rd_data    (coef_mat_rd_data),
     .upd_coef_req_valid  (upd_coef_req_valid),
     .coef_upd_req_ready  (coef_upd_req_ready),
     .upd_coef_req        (upd_coef_req),
@@ -366,7 +355,6 @@ bind gmb_vec_coef gmb_vec_coef_chk #(
     .coef_ram_en         (u_store.ram_en),
     .coef_ram_we         (u_store.ram_we),
     .coef_ram_addr       (u_store.ram_addr),
-    .coef_ram_rdata      (u_store.ram_rdata),
     .coef_clear_busy     (coef_clr_busy),
     .clear_running       (u_clear.state_q != 2'd0),
     .diag_clear_busy     (diag_clr_busy)

@@ -88,15 +88,14 @@ module gmb_vec_coef_store
   logic              [VecRowAddrWidth-1:0]                      ram_addr;
   logic              [    VecRowWidth-1:0]                      ram_rdata;
 
-  logic                                                         mat_valid_s1;
+  logic                                                         mat_rd_q;
+  logic              [VecRowAddrWidth-1:0]                      mat_row_q;
   logic                                                         rmw_valid_s1;
   logic              [      SlotWidth-1:0]                      rmw_slot_s1;
   logic                                                         rmw_valid_s2;
   gmb_vec_coef_req_t                                            rmw_req_s2;
   logic              [    VecRowWidth-1:0]                      rmw_row_s2;
   logic              [    VecRowWidth-1:0]                      rmw_new_row;
-  logic                                                         rsp_valid_q;
-  logic              [    VecRowWidth-1:0]                      rsp_row_q;
 
   // Acceptance, APB first, then update, then clear. A waiting window request
   // holds the other sources back, so that nothing new queues ahead of it and
@@ -172,8 +171,10 @@ module gmb_vec_coef_store
     end
   end
 
-  // RAM port, matrix first, then the head write, then the next read
-  assign ram_free = !mat_coef_rd_valid;
+  // RAM port, matrix first, then the head write, then the next read. The
+  // matrix read is registered first to keep the port off the macro pins, and
+  // its data leaves straight from the RAM in the cycle after.
+  assign ram_free = !mat_rd_q;
   assign head_answer = head_valid && slot_req_q[head_slot].op == COEF_OP_READ;
   assign head_write = ram_free && head_valid && !head_answer;
   assign read_issue = ram_free && !head_write && read_valid;
@@ -182,13 +183,13 @@ module gmb_vec_coef_store
   always_comb begin
     ram_en   = 1'b1;
     ram_we   = 1'b0;
-    ram_addr = mat_coef_rd_row;
+    ram_addr = mat_row_q;
     if (head_write) begin
       ram_we   = 1'b1;
       ram_addr = head_row;
     end else if (read_issue) begin
       ram_addr = read_row;
-    end else if (!mat_coef_rd_valid) begin
+    end else if (!mat_rd_q) begin
       ram_en = 1'b0;
     end
   end
@@ -208,11 +209,11 @@ module gmb_vec_coef_store
   // Read data, one cycle after the RAM read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mat_valid_s1 <= 1'b0;
+      mat_rd_q     <= 1'b0;
       rmw_valid_s1 <= 1'b0;
       rmw_valid_s2 <= 1'b0;
     end else begin
-      mat_valid_s1 <= mat_coef_rd_valid;
+      mat_rd_q     <= mat_coef_rd_valid;
       rmw_valid_s1 <= read_issue;
       rmw_valid_s2 <= rmw_valid_s1;
     end
@@ -222,8 +223,8 @@ module gmb_vec_coef_store
     if (read_issue) begin
       rmw_slot_s1 <= read_slot;
     end
-    if (mat_valid_s1) begin
-      coef_mat_rd_data <= ram_rdata;
+    if (mat_coef_rd_valid) begin
+      mat_row_q <= mat_coef_rd_row;
     end
     if (rmw_valid_s1) begin
       rmw_row_s2 <= ram_rdata;
@@ -296,22 +297,10 @@ module gmb_vec_coef_store
     end
   end
 
-  // APB answers, when the row is written or, for a read, when it retires
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= retire && slot_source_q[head_slot] == FROM_CTL;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (retire && slot_source_q[head_slot] == FROM_CTL) begin
-      rsp_row_q <= slot_row_q[head_slot];
-    end
-  end
-
-  assign coef_ctl_rsp_valid = rsp_valid_q;
-  assign coef_ctl_rsp_row   = rsp_row_q;
+  // APB answers, in the cycle the row is written or, for a read, retires.
+  // Retirement depends on flops alone, so the answer needs no register.
+  assign coef_mat_rd_data   = ram_rdata;
+  assign coef_ctl_rsp_valid = retire && slot_source_q[head_slot] == FROM_CTL;
+  assign coef_ctl_rsp_row   = slot_row_q[head_slot];
 
 endmodule

@@ -9,7 +9,7 @@
 module gmb_vec_diag
   import gmb_vec_pkg::*;
 #(
-    parameter int unsigned PEND_DEPTH = 8
+    parameter int unsigned PEND_DEPTH = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -76,9 +76,9 @@ module gmb_vec_diag
   logic                                                           retire;
   logic              [       PEND_DEPTH-1:0]                      slot_valid;
 
-  gmb_vec_diag_req_t                                              slot_req_q      [PEND_DEPTH];
-  source_e                                                        slot_source_q   [PEND_DEPTH];
-  gmb_vec_diag_row_t                                              slot_row_q      [PEND_DEPTH];
+  gmb_vec_diag_req_t                                              slot_req_q    [PEND_DEPTH];
+  source_e                                                        slot_source_q [PEND_DEPTH];
+  gmb_vec_diag_row_t                                              slot_row_q    [PEND_DEPTH];
 
   logic                                                           ctl_grant;
   logic                                                           upd_grant;
@@ -91,7 +91,8 @@ module gmb_vec_diag
   logic              [  VecRowAddrWidth-1:0]                      ram_addr;
   logic              [         RowWidth-1:0]                      ram_rdata;
 
-  logic                                                           mat_valid_s1;
+  logic                                                           mat_rd_q;
+  logic              [  VecRowAddrWidth-1:0]                      mat_row_q;
   logic                                                           rmw_valid_s1;
   logic              [        SlotWidth-1:0]                      rmw_slot_s1;
   gmb_vec_diag_req_t                                              rmw_req_s1;
@@ -110,9 +111,6 @@ module gmb_vec_diag
   logic signed       [VecRecipPartWidth-1:0]                      recip_r_re;
   logic signed       [VecRecipPartWidth-1:0]                      recip_r_im;
 
-  logic                                                           ctl_rsp_valid_q;
-  logic                                                           upd_rsp_valid_q;
-  gmb_vec_diag_row_t                                              rsp_row_q;
 
   // Acceptance, APB first, then update, then clear. A waiting window request
   // holds the other sources back, so that nothing new queues ahead of it and
@@ -187,8 +185,10 @@ module gmb_vec_diag
     end
   end
 
-  // RAM port, matrix first, then the head write, then the next read
-  assign ram_free = !mat_diag_rd_valid;
+  // RAM port, matrix first, then the head write, then the next read. The
+  // matrix read is registered first to keep the port off the macro pins, and
+  // its data leaves straight from the RAM in the cycle after.
+  assign ram_free = !mat_rd_q;
   assign head_answer = head_valid && slot_req_q[head_slot].op == DIAG_OP_READ;
   assign head_write = ram_free && head_valid && !head_answer;
   assign read_issue = ram_free && !head_write && read_valid;
@@ -197,13 +197,13 @@ module gmb_vec_diag
   always_comb begin
     ram_en   = 1'b1;
     ram_we   = 1'b0;
-    ram_addr = mat_diag_rd_row;
+    ram_addr = mat_row_q;
     if (head_write) begin
       ram_we   = 1'b1;
       ram_addr = head_row;
     end else if (read_issue) begin
       ram_addr = read_row;
-    end else if (!mat_diag_rd_valid) begin
+    end else if (!mat_rd_q) begin
       ram_en = 1'b0;
     end
   end
@@ -223,11 +223,11 @@ module gmb_vec_diag
   // Read data, one cycle after the RAM read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mat_valid_s1 <= 1'b0;
+      mat_rd_q     <= 1'b0;
       rmw_valid_s1 <= 1'b0;
       rmw_valid_s2 <= 1'b0;
     end else begin
-      mat_valid_s1 <= mat_diag_rd_valid;
+      mat_rd_q     <= mat_diag_rd_valid;
       rmw_valid_s1 <= read_issue;
       rmw_valid_s2 <= rmw_valid_s1;
     end
@@ -237,8 +237,8 @@ module gmb_vec_diag
     if (read_issue) begin
       rmw_slot_s1 <= read_slot;
     end
-    if (mat_valid_s1) begin
-      diag_mat_rd_data <= ram_rdata;
+    if (mat_diag_rd_valid) begin
+      mat_row_q <= mat_diag_rd_row;
     end
   end
 
@@ -332,26 +332,12 @@ module gmb_vec_diag
 
   assign ready_mark = recip_valid;
 
-  // Answers, when the row is written or, for a read, when it retires
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctl_rsp_valid_q <= 1'b0;
-      upd_rsp_valid_q <= 1'b0;
-    end else begin
-      ctl_rsp_valid_q <= retire && slot_source_q[head_slot] == FROM_CTL;
-      upd_rsp_valid_q <= retire && slot_source_q[head_slot] == FROM_UPD;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (retire) begin
-      rsp_row_q <= slot_row_q[head_slot];
-    end
-  end
-
-  assign diag_ctl_rsp_valid = ctl_rsp_valid_q;
-  assign diag_upd_rsp_valid = upd_rsp_valid_q;
-  assign diag_ctl_rsp_row   = rsp_row_q;
-  assign diag_upd_rsp_row   = rsp_row_q;
+  // Answers, in the cycle the row is written or, for a read, retires.
+  // Retirement depends on flops alone, so the answers need no register.
+  assign diag_mat_rd_data = ram_rdata;
+  assign diag_ctl_rsp_valid = retire && slot_source_q[head_slot] == FROM_CTL;
+  assign diag_upd_rsp_valid = retire && slot_source_q[head_slot] == FROM_UPD;
+  assign diag_ctl_rsp_row = slot_row_q[head_slot];
+  assign diag_upd_rsp_row = slot_row_q[head_slot];
 
 endmodule

@@ -38,7 +38,7 @@ module gmb_vec_recip
   localparam int unsigned DivisorWidth = SquareWidth + 1;
   localparam int unsigned RemWidth = DivisorWidth + 1;
   localparam int unsigned TrialWidth = RemWidth + 2;
-  localparam int unsigned Stages = 4 + DivStages + 1;
+  localparam int unsigned Stages = 5 + DivStages + 1;
   localparam int unsigned ExpOffset = VecRecipFracBase - NormBits;
 
   // Stage 1: bit length of the larger magnitude
@@ -63,15 +63,24 @@ module gmb_vec_recip
   logic                                             im_neg_s3;
   logic        [ LengthWidth-1:0]                   length_s3;
 
-  // Stage 4: dividends and divisor multiples
+  // Stage 4: q
   logic                                             valid_s4;
-  logic        [    NumWidth-1:0]                   re_num_s4;
-  logic        [    NumWidth-1:0]                   im_num_s4;
-  logic        [DivisorWidth+1:0]                   div3_s4;
-  logic        [DivisorWidth-1:0]                   div_s4;
+  logic        [ SquareWidth-1:0]                   q_s4;
+  logic        [   NormWidth-1:0]                   re_mag_s4;
+  logic        [   NormWidth-1:0]                   im_mag_s4;
   logic                                             re_neg_s4;
   logic                                             im_neg_s4;
   logic        [ LengthWidth-1:0]                   length_s4;
+
+  // Stage 5: dividends and divisor multiples
+  logic                                             valid_s5;
+  logic        [    NumWidth-1:0]                   re_num_s5;
+  logic        [    NumWidth-1:0]                   im_num_s5;
+  logic        [DivisorWidth+1:0]                   div3_s5;
+  logic        [DivisorWidth-1:0]                   div_s5;
+  logic                                             re_neg_s5;
+  logic                                             im_neg_s5;
+  logic        [ LengthWidth-1:0]                   length_s5;
 
   // Divider stages
   logic        [     DivStages:0]                   div_valid;
@@ -114,11 +123,13 @@ module gmb_vec_recip
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
       valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
     end else begin
       valid_s1 <= in_valid;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
       valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
     end
   end
 
@@ -162,37 +173,41 @@ module gmb_vec_recip
     end
   end
 
-  // Dividends 2|u| + q and divisors 2q and 6q, each one carry-save sum of
-  // the squares so that q needs no stage of its own
+  // q, then the dividends 2|u| + q and the divisors 2q and 6q
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      re_num_s4 <= {re_mag_s3, (VecRecipFracBase + 1)'(0)} + NumWidth'(re_square_s3)
-          + NumWidth'(im_square_s3);
-      im_num_s4 <= {im_mag_s3, (VecRecipFracBase + 1)'(0)} + NumWidth'(re_square_s3)
-          + NumWidth'(im_square_s3);
-      div_s4 <= {re_square_s3, 1'b0} + {im_square_s3, 1'b0};
-      div3_s4 <= (DivisorWidth + 2)'({re_square_s3, 1'b0}) + (DivisorWidth + 2)'({re_square_s3, 2'b0})
-          + (DivisorWidth + 2)'({im_square_s3, 1'b0}) + (DivisorWidth + 2)'({im_square_s3, 2'b0});
+      q_s4      <= re_square_s3 + im_square_s3;
+      re_mag_s4 <= re_mag_s3;
+      im_mag_s4 <= im_mag_s3;
       re_neg_s4 <= re_neg_s3;
       im_neg_s4 <= im_neg_s3;
       length_s4 <= length_s3;
+    end
+    if (valid_s4) begin
+      re_num_s5 <= {re_mag_s4, (VecRecipFracBase + 1)'(0)} + NumWidth'(q_s4);
+      im_num_s5 <= {im_mag_s4, (VecRecipFracBase + 1)'(0)} + NumWidth'(q_s4);
+      div_s5    <= {q_s4, 1'b0};
+      div3_s5   <= (DivisorWidth + 2)'({q_s4, 1'b0}) + (DivisorWidth + 2)'({q_s4, 2'b0});
+      re_neg_s5 <= re_neg_s4;
+      im_neg_s5 <= im_neg_s4;
+      length_s5 <= length_s4;
     end
   end
 
   // The quotient is below 2^15, so the dividend without its low 16 bits is
   // already smaller than the divisor.
-  assign div_valid[0] = valid_s4;
-  assign re_rem[0]    = RemWidth'(re_num_s4 >> QuotientBits);
-  assign im_rem[0]    = RemWidth'(im_num_s4 >> QuotientBits);
-  assign re_num[0]    = re_num_s4;
-  assign im_num[0]    = im_num_s4;
+  assign div_valid[0] = valid_s5;
+  assign re_rem[0]    = RemWidth'(re_num_s5 >> QuotientBits);
+  assign im_rem[0]    = RemWidth'(im_num_s5 >> QuotientBits);
+  assign re_num[0]    = re_num_s5;
+  assign im_num[0]    = im_num_s5;
   assign re_quo[0]    = '0;
   assign im_quo[0]    = '0;
-  assign div3[0]      = div3_s4;
-  assign div[0]       = div_s4;
-  assign re_neg[0]    = re_neg_s4;
-  assign im_neg[0]    = im_neg_s4;
-  assign length[0]    = length_s4;
+  assign div3[0]      = div3_s5;
+  assign div[0]       = div_s5;
+  assign re_neg[0]    = re_neg_s5;
+  assign im_neg[0]    = im_neg_s5;
+  assign length[0]    = length_s5;
 
   for (genvar stage = 0; stage < DivStages; stage++) begin : g_divide
     localparam int unsigned BitLow = QuotientBits - 2 * (stage + 1);

@@ -11,7 +11,7 @@ module tb_vec_coef_recip
     output int unsigned check_count
 );
 
-  localparam int unsigned Latency = 13;
+  localparam int unsigned Latency = 14;
   localparam int unsigned TagWidth = 16;
 
   typedef struct {

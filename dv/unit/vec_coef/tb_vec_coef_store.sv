@@ -149,6 +149,7 @@ module tb_vec_coef_store
 
   bit                random_on;
   bit                stream_on;
+  bit                chase_on;
   int unsigned       stream_index;
   int unsigned       diag_stream_index;
   int unsigned       ctl_coef_start;
@@ -669,6 +670,18 @@ module tb_vec_coef_store
     end
     if (!ctl_diag_req_valid || diag_ctl_req_ready) begin
       ctl_diag_req_valid <= 1'b0;
+      // Window requests on the row the update stream sent last, so that each
+      // one waits for that row's trip through a full list
+      if (UPSTREAM && chase_on && ctl_diag_todo.size() == 0 && ctl_diag_expect.size() == 0) begin
+        diag_item_t item;
+        item.req = random_diag_req(DIAG_OP_WRITE, hot_row[(diag_stream_index+HotRows-1)%HotRows]);
+        ctl_diag_todo.push_back(item);
+      end
+      if (chase_on && ctl_coef_todo.size() == 0 && ctl_coef_expect.size() == 0) begin
+        coef_item_t item;
+        item.req = random_coef_req(COEF_OP_WRITE, hot_row[(stream_index+HotRows-1)%HotRows]);
+        ctl_coef_todo.push_back(item);
+      end
       if (UPSTREAM && random_on && ctl_diag_todo.size() == 0 && $urandom_range(0, 99) < 4) begin
         diag_item_t item;
         item.req =
@@ -822,6 +835,16 @@ module tb_vec_coef_store
     stream_on = 1'b0;
     mat_every_other = 1'b0;
     wait_quiet();
+
+    // Window requests against a saturating update stream
+    mat_every_other = 1'b1;
+    stream_on = 1'b1;
+    chase_on = 1'b1;
+    wait_cycles(RateWindow);
+    chase_on = 1'b0;
+    stream_on = 1'b0;
+    mat_every_other = 1'b0;
+    wait_quiet();
   endtask
 
   // Figures for the unit document: one window access on an idle store
@@ -862,6 +885,7 @@ module tb_vec_coef_store
     hot_check_on = 1'b0;
     random_on = 1'b0;
     stream_on = 1'b0;
+    chase_on = 1'b0;
     stream_index = 0;
     diag_stream_index = 0;
     mat_every_other = 1'b0;
