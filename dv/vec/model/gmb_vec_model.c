@@ -71,11 +71,13 @@ typedef struct {
   long long stamp[COUNTER_RING];
   int ring_count;
   int ring_next;
+  int maybe;
 } counter_t;
 
 typedef struct {
   long long first;
   long long last;
+  long long maybe;
 } status_bit_t;
 
 typedef struct symbol {
@@ -109,6 +111,8 @@ typedef struct {
   int count;
   int skipped;
   int stall_unsure;
+  long long due;
+  int due_history;
   int32_t *err_re[GMB_VEC_LINES];
   int32_t *err_im[GMB_VEC_LINES];
 } set_t;
@@ -138,6 +142,7 @@ typedef struct {
   int diag_addr;
   int diag_stage_re;
   int snap[6];
+  int snap_unknown;
   uint32_t pilot[GMB_VEC_LINES][8];
   uint8_t pattern[GMB_VEC_TONES_MAX];
   uint8_t pattern_known[GMB_VEC_TONES_MAX];
@@ -280,8 +285,9 @@ static int counter_after(const counter_t *counter, long long cycle) {
 }
 
 static void counter_range(const counter_t *counter, long long cycle, int *low, int *high) {
-  *high = counter->total - counter_after(counter, cycle);
+  *high = counter->total - counter_after(counter, cycle) + counter->maybe;
   *low = counter->total - counter_after(counter, cycle - SLACK);
+  if (*high > 0xFFFF) *high = 0xFFFF;
   if (*high < 0) *high = 0;
   if (*low < 0) *low = 0;
 }
@@ -314,18 +320,28 @@ static void status_clear(int word, uint32_t mask, long long cycle) {
       entry->first = NEVER;
       entry->last = NEVER;
     }
+    if (entry->maybe < cycle) entry->maybe = NEVER;
   }
 }
+
+static int sending_line(int dir, long long cycle);
 
 /* Bits that are surely set, and bits that may be set */
 static void status_range(int word, long long cycle, uint32_t *sure, uint32_t *maybe) {
   int bit;
+  int dir;
   *sure = 0;
   *maybe = 0;
+
+  /* The SAT events of a member being sent are known only at its last tone */
+  for (dir = 0; dir < 2 && word == 0; dir++) {
+    int line = sending_line(dir, cycle);
+    if (line >= 0) *maybe |= 1u << (dir * 16 + KIND_SAT * 4 + line);
+  }
   for (bit = 0; bit < 32; bit++) {
     long long first = status[word][bit].first;
     if (first <= cycle - SLACK) *sure |= 1u << bit;
-    if (first <= cycle) *maybe |= 1u << bit;
+    if (first <= cycle || status[word][bit].maybe <= cycle) *maybe |= 1u << bit;
   }
 }
 
@@ -335,6 +351,14 @@ static void line_event(int dir, int kind, int line, long long cycle) {
     status_event(1, line, cycle);
   else
     status_event(0, dir * 16 + kind * 4 + line, cycle);
+}
+
+/* An event that may or may not have happened, from a row the model does not know */
+static void line_event_maybe(int dir, int kind, int line, long long cycle) {
+  counter_t *counter = &dirs[dir].counters[kind][line];
+  status_bit_t *entry = &status[0][dir * 16 + kind * 4 + line];
+  if (counter->maybe < 0xFFFF) counter->maybe++;
+  if (cycle < entry->maybe) entry->maybe = cycle;
 }
 
 static void global_event(int which, long long cycle) { counter_event(&globals[which], cycle); }
@@ -509,6 +533,7 @@ void gmb_vec_m_reset(long long cycle) {
   for (index = 0; index < 32; index++) {
     status[0][index].first = status[1][index].first = NEVER;
     status[0][index].last = status[1][index].last = NEVER;
+    status[0][index].maybe = status[1][index].maybe = NEVER;
   }
   irq_enable[0] = irq_enable[1] = 0;
   for (index = 0; index < GROUPS; index++)
@@ -578,7 +603,11 @@ static void advance(int dir, long long cycle) {
     set_t *set = &d->sets[index];
     long long due;
     if (!set->used || set->forgotten || set->state != SET_OPEN) continue;
-    due = timeout_cycle(dir, set->open_cycle, set->open_cycle);
+    if (set->due_history != d->history_count) {
+      set->due = timeout_cycle(dir, set->open_cycle, set->open_cycle);
+      set->due_history = d->history_count;
+    }
+    due = set->due;
     if (due <= cycle) set_close(dir, set, due);
   }
   if (cycle > now) now = cycle;
@@ -609,6 +638,13 @@ static set_t *set_open(int dir, int index, long long cycle, const regs_t *cfg) {
   }
   complain("%s", "set table of the model overflowed", cycle);
   return NULL;
+}
+
+/* Line of a member whose output has begun and not ended, else -1 */
+static int sending_line(int dir, long long cycle) {
+  const symbol_t *symbol = dirs[dir].head;
+  if (symbol && symbol->begun && symbol->member && symbol->out_first <= cycle) return symbol->line;
+  return -1;
 }
 
 static int set_slot(direction_t *d, const set_t *set) { return (int)(set - d->sets); }
@@ -1008,11 +1044,18 @@ int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, cons
           matched = 1;
         }
       }
-      if ((cell->known & used_terms(set, symbol->line)) != used_terms(set, symbol->line))
-        matched = 1;
       z_re = best_re;
       z_im = best_im;
-      if (best_clamped) line_event(dir, KIND_SAT, symbol->line, first_cycle + 2LL * tone);
+      if ((cell->known & used_terms(set, symbol->line)) != used_terms(set, symbol->line)) {
+        int64_t high = ((int64_t)1 << (width - 1)) - 1;
+        matched = 1;
+        z_re = re_seen[tone];
+        z_im = im_seen[tone];
+        if (z_re == high || z_re == -high - 1 || z_im == high || z_im == -high - 1)
+          line_event_maybe(dir, KIND_SAT, symbol->line, first_cycle + 2LL * tone);
+      } else if (best_clamped) {
+        line_event(dir, KIND_SAT, symbol->line, first_cycle + 2LL * tone);
+      }
     } else {
       matched = z_re == re_seen[tone] && z_im == im_seen[tone];
     }
@@ -1042,7 +1085,7 @@ int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, cons
     if (set->ended >= members_of(set) && set->state != SET_OPEN) {
       if (dir == GMB_VEC_DIR_US && set->sync && !set->skipped && set->state == SET_COMPLETE &&
           !set->forgotten && update_pending_set == set_slot(d, set))
-        us_update(set, last_cycle);
+        us_update(set, symbol->out_first);
       set_free(set);
     }
   } else {
@@ -1694,11 +1737,13 @@ static int direction_access(int dir, long long setup, long long access, int writ
         vec_d_set_diag(diag_line, tone, d->diag_stage_re, (int32_t)wdata);
       } else if (offset == 0x0D8) {
         response->rdata = (uint32_t)d->snap[1];
+        if (d->snap_unknown) response->dont_care = 0xFFFFFFFFu;
       } else {
         int list[HISTORY];
         int count;
         int pick;
         static const int32_t zero[6];
+        d->snap_unknown = !cell->known;
         if (cell->count == 0) {
           diag_snapshot(d, zero);
           response->rdata = 0;
@@ -1722,15 +1767,21 @@ static int direction_access(int dir, long long setup, long long access, int writ
     case 0x0E0:
       if (!us || write) return APB_ERROR;
       response->rdata = (uint32_t)d->snap[offset == 0x0DC ? 2 : 3];
+      if (d->snap_unknown) response->dont_care = 0xFFFFFFFFu;
       break;
     default:
       if (offset >= 0x060 && offset < 0x0B0) {
         int kind = (offset - 0x060) / 0x10;
         if (kind == KIND_ERR_DROP && us) return APB_ERROR;
-        if (write)
+        if (write) {
           counter_clear(&d->counters[kind][line], access);
-        else
+        } else {
           read_counter(response, &d->counters[kind][line], access);
+          if (kind == KIND_SAT && sending_line(dir, access) == line) {
+            response->range_high += d->head->tones;
+            if (response->range_high > 0xFFFF) response->range_high = 0xFFFF;
+          }
+        }
         break;
       }
       if (offset >= 0x100 && offset < 0x180) {
@@ -1799,6 +1850,8 @@ int gmb_vec_m_irq(long long cycle) {
   int word;
   int sure = 0;
   int maybe = 0;
+  advance(0, cycle);
+  advance(1, cycle);
   for (word = 0; word < 2; word++) {
     uint32_t bits_sure;
     uint32_t bits_maybe;
