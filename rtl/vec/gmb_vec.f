@@ -4,6 +4,9 @@
 ../common/gmb_fifo.sv
 gmb_vec_pkg.sv
 gmb_vec_buffer.sv
+gmb_vec_sync.sv
+gmb_vec_matrix_cmul.sv
+gmb_vec_matrix_path.sv
 gmb_vec_matrix.sv
 gmb_vec_coef_pend.sv
 gmb_vec_coef_store.sv

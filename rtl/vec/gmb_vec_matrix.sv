@@ -1,3 +1,13 @@
+// Vectoring matrix of one direction
+//
+// The matrix takes the buffer's head symbol and issues one read per tone every
+// two cycles, with the coefficient row of member tones in the band and, on
+// upstream sync sets, the direct-path estimate and pattern byte. Results run
+// through a fixed pipeline into an output FIFO, and a tone is issued only when
+// the FIFO has room for it and every tone in flight. The sync tracker gives
+// each set its sync state when its first member is taken, and a small table
+// keeps that state for the set's later members.
+
 module gmb_vec_matrix
   import gmb_vec_pkg::*;
 #(
@@ -70,5 +80,420 @@ module gmb_vec_matrix
 
     output gmb_vec_mask_t mat_ctl_sat
 );
+
+  localparam int unsigned OutDepth = 12;
+  localparam int unsigned CreditWidth = $clog2(OutDepth + 1);
+  localparam int unsigned OutWidth = 2 * PART_WIDTH + VecLineWidth + USER_WIDTH + 1;
+  localparam int unsigned SetSlots = 8;
+  localparam int unsigned SlotWidth = $clog2(SetSlots);
+  localparam int unsigned GuardCycles = 3;
+  localparam int unsigned GuardWidth = $clog2(GuardCycles + 1);
+
+  typedef struct packed {
+    logic                   valid;
+    logic [VecSeqWidth-1:0] index;
+    logic                   is_sync;
+    logic [VecSeqWidth-1:0] count;
+    logic                   skipped;
+  } set_slot_t;
+
+  logic                                         run_q;
+  logic                                         head_first;
+  logic                                         head_take;
+  logic                                         sync_ready;
+  logic                                         sync_is_sync;
+  logic                [       VecSeqWidth-1:0] sync_count;
+
+  // Sets in flight
+  set_slot_t                                    slot_q           [SetSlots];
+  logic                [         SlotWidth-1:0] slot_alloc_q;
+  logic                [          SetSlots-1:0] slot_hit;
+  set_slot_t                                    slot_found;
+  logic                                         set_is_sync;
+  logic                [       VecSeqWidth-1:0] set_count;
+  logic                                         set_skipped;
+  logic                                         update_busy;
+
+  // Held upstream sync set, whose errors the update unit has not taken yet
+  logic                                         hold_q;
+  logic                                         hold_open_q;
+  logic                [         SlotWidth-1:0] hold_slot_q;
+  logic                [        GuardWidth-1:0] guard_q;
+
+  // Symbol being issued
+  logic                                         sym_active_q;
+  logic                [      VecLineWidth-1:0] sym_line_q;
+  logic                [        USER_WIDTH-1:0] sym_user_q;
+  logic                [ VecToneCountWidth-1:0] sym_left_q;
+  logic                [      VecToneWidth-1:0] sym_tone_q;
+  logic                                         sym_compute_q;
+  logic                [          VecTerms-1:0] sym_term_en_q;
+  logic                                         sym_error_q;
+  logic                                         sym_done_q;
+  logic                                         sym_skipped_q;
+  logic                                         sym_complete_q;
+  logic                [       VecSeqWidth-1:0] sym_count_q;
+  gmb_vec_cfg_t                                 sym_cfg_q;
+  logic                                         sym_pilot;
+  logic                [VecPilotIndexWidth-1:0] pilot_index;
+  logic                [VecPilotIndexWidth-1:0] pilot_mask;
+  logic                                         sym_in_band;
+  logic                                         sym_last_tone;
+
+  // Issue
+  logic                                         issue;
+  logic                                         rd_valid_q;
+  logic                [      VecToneWidth-1:0] rd_tone_q;
+  logic                                         rd_last_q;
+  logic                                         coef_rd_valid_q;
+  logic                [   VecRowAddrWidth-1:0] coef_rd_row_q;
+  logic                [      VecLineWidth-1:0] issue_line_q;
+  logic                [        USER_WIDTH-1:0] issue_user_q;
+  logic                                         issue_compute_q;
+  logic                [          VecTerms-1:0] issue_term_en_q;
+  logic                                         issue_error_q;
+  logic                                         issue_done_q;
+  logic                                         issue_pilot_q;
+  logic                [       CreditWidth-1:0] credit_q;
+  gmb_vec_sync_done_t                           done_q;
+
+  // Pattern reads of the datapath
+  logic                                         mat_pat_rd_valid;
+  logic                [      VecToneWidth-1:0] mat_pat_rd_tone;
+  logic                [   VecPatternWidth-1:0] pat_mat_rd_data;
+
+  // Results
+  logic                                         path_out_valid;
+  logic                [      2*PART_WIDTH-1:0] path_out_data;
+  logic                [      VecLineWidth-1:0] path_out_line;
+  logic                [        USER_WIDTH-1:0] path_out_user;
+  logic                                         path_out_last;
+  logic                                         path_done;
+  logic                                         out_ready;
+  logic                                         out_pop;
+  logic                [          OutWidth-1:0] out_data;
+  logic                [$clog2(OutDepth+1)-1:0] out_fill;
+
+  logic                                         table_write;
+  gmb_vec_sync_entry_t                          table_entry;
+  logic                                         unused_inputs;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // Head symbol
+  // The first member of a set waits for its sync state, which the tracker
+  // works out while the symbol before it is still being issued.
+  assign head_first = buf_mat_sym_valid && buf_mat_sym.in_set && buf_mat_sym.set_first;
+  assign mat_buf_sym_ready = run_q && !sym_active_q
+      && (!(buf_mat_sym.in_set && buf_mat_sym.set_first) || sync_ready);
+  assign head_take = buf_mat_sym_valid && mat_buf_sym_ready;
+
+  gmb_vec_sync #(
+      .UPSTREAM(UPSTREAM)
+  ) u_sync (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .head_valid         (head_first),
+      .head_index         (buf_mat_sym.set_index),
+      .sync_ready         (sync_ready),
+      .sync_is_sync       (sync_is_sync),
+      .sync_count         (sync_count),
+      .head_take          (head_take && head_first),
+      .sync_period        (ctl_mat_live.sync_period),
+      .ctl_mat_sync_commit(ctl_mat_sync_commit),
+      .ctl_mat_sync_ref   (ctl_mat_sync_ref),
+      .mat_ctl_sync_ref   (mat_ctl_sync_ref),
+      .table_write        (table_write),
+      .table_entry        (table_entry),
+      .upd_sync_rd_count  (upd_sync_rd_count),
+      .sync_upd_entry     (sync_upd_entry),
+      .mat_pat_rd_valid   (mat_pat_rd_valid),
+      .mat_pat_rd_tone    (mat_pat_rd_tone),
+      .pat_mat_rd_data    (pat_mat_rd_data),
+      .upd_pat_rd_valid   (upd_pat_rd_valid),
+      .pat_upd_rd_ready   (pat_upd_rd_ready),
+      .upd_pat_rd_tone    (upd_pat_rd_tone),
+      .pat_upd_rsp_valid  (pat_upd_rsp_valid),
+      .pat_upd_rsp_data   (pat_upd_rsp_data),
+      .ctl_pat_req_valid  (ctl_pat_req_valid),
+      .pat_ctl_req_ready  (pat_ctl_req_ready),
+      .ctl_pat_req        (ctl_pat_req),
+      .pat_ctl_rsp_valid  (pat_ctl_rsp_valid),
+      .pat_ctl_rsp_data   (pat_ctl_rsp_data)
+  );
+
+  // Sync state of the head's set
+  always_comb begin
+    slot_found = '0;
+    for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+      slot_hit[slot] = slot_q[slot].valid && (slot_q[slot].index == buf_mat_sym.set_index);
+      if (slot_hit[slot]) begin
+        slot_found = slot_q[slot];
+      end
+    end
+  end
+
+  assign update_busy = upd_mat_busy || hold_q || (guard_q != '0);
+
+  always_comb begin
+    if (buf_mat_sym.set_first) begin
+      set_is_sync = sync_is_sync;
+      set_count   = sync_count;
+      set_skipped = UPSTREAM && sync_is_sync && update_busy;
+    end else begin
+      set_is_sync = slot_found.is_sync;
+      set_count   = slot_found.count;
+      set_skipped = slot_found.skipped;
+    end
+  end
+
+  // Slots are taken in turn. A set whose later members were flushed never
+  // frees its slot, and the turn comes back to it long after.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+        slot_q[slot].valid <= 1'b0;
+      end
+      slot_alloc_q <= '0;
+    end else if (head_take && buf_mat_sym.in_set) begin
+      // The last member frees the slot, and a first member drops a stale one
+      for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+        if (slot_hit[slot] && (buf_mat_sym.set_first || buf_mat_sym.set_last)) begin
+          slot_q[slot].valid <= 1'b0;
+        end
+      end
+      if (buf_mat_sym.set_first && !buf_mat_sym.set_last) begin
+        slot_q[slot_alloc_q] <= '{
+            valid: 1'b1,
+            index: buf_mat_sym.set_index,
+            is_sync: set_is_sync,
+            count: set_count,
+            skipped: set_skipped
+        };
+        slot_alloc_q <= slot_alloc_q + 1'b1;
+      end
+    end
+  end
+
+  // Upstream sync set held from its first member to its update's start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q      <= 1'b0;
+      hold_open_q <= 1'b0;
+      hold_slot_q <= '0;
+      guard_q     <= '0;
+    end else begin
+      if (guard_q != '0) begin
+        guard_q <= guard_q - 1'b1;
+      end
+      if (path_done && !done_q.skipped) begin
+        hold_q  <= 1'b0;
+        guard_q <= GuardWidth'(GuardCycles);
+      end
+      if (UPSTREAM && head_take && buf_mat_sym.in_set) begin
+        if (buf_mat_sym.set_first && set_is_sync && !set_skipped) begin
+          hold_q      <= 1'b1;
+          hold_open_q <= !buf_mat_sym.set_last;
+          hold_slot_q <= slot_alloc_q;
+        end else if (buf_mat_sym.set_last && set_is_sync && !set_skipped) begin
+          hold_open_q <= 1'b0;
+        end else if (hold_open_q && buf_mat_sym.set_first && !buf_mat_sym.set_last
+                     && (slot_alloc_q == hold_slot_q)) begin
+          hold_q      <= 1'b0;
+          hold_open_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Downstream sync table entry of a set leaving
+  assign table_write = !UPSTREAM && head_take && buf_mat_sym.in_set && buf_mat_sym.set_first
+      && sync_is_sync;
+  assign table_entry = '{
+          valid: 1'b1,
+          count: sync_count,
+          complete: buf_mat_sym.complete,
+          cfg: buf_mat_sym.cfg
+      };
+
+  // Symbol registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_active_q <= 1'b0;
+    end else if (head_take) begin
+      sym_active_q <= 1'b1;
+    end else if (issue && sym_last_tone) begin
+      sym_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_take) begin
+      sym_line_q <= buf_mat_sym.line;
+      sym_user_q <= buf_mat_sym.user[USER_WIDTH-1:0];
+      sym_left_q <= buf_mat_sym.tones;
+      sym_tone_q <= '0;
+      sym_compute_q <= buf_mat_sym.in_set && buf_mat_sym.cfg.vec_mask[buf_mat_sym.line];
+      sym_cfg_q <= buf_mat_sym.cfg;
+      sym_count_q <= set_count;
+      sym_skipped_q <= set_skipped;
+      sym_complete_q <= buf_mat_sym.complete;
+      sym_error_q    <= UPSTREAM && buf_mat_sym.in_set && buf_mat_sym.cfg.vec_mask[buf_mat_sym.line]
+          && set_is_sync && !set_skipped;
+      sym_done_q <= UPSTREAM && buf_mat_sym.in_set && buf_mat_sym.set_last && set_is_sync;
+      for (int unsigned term = 0; term < VecTerms; term++) begin
+        sym_term_en_q[term] <=
+            buf_mat_sym.cfg.vec_mask[term_line(buf_mat_sym.line, VecTermIndexWidth'(term))];
+      end
+    end else if (issue) begin
+      sym_left_q <= sym_left_q - 1'b1;
+      sym_tone_q <= sym_tone_q + 1'b1;
+    end
+  end
+
+  // Pilot entry of the line at the set's sync count
+  assign pilot_mask = VecPilotIndexWidth'((1 << ctl_mat_live.pilot_log2) - 1);
+  assign pilot_index = sym_count_q[VecPilotIndexWidth-1:0] & pilot_mask;
+  assign sym_pilot = ctl_mat_pilot[sym_line_q][pilot_index];
+
+  // Issue, one tone every two cycles while every result has room
+  assign sym_in_band = (sym_tone_q >= sym_cfg_q.band_lo) && (sym_tone_q <= sym_cfg_q.band_hi);
+  assign sym_last_tone = (sym_left_q <= VecToneCountWidth'(1));
+  assign issue = sym_active_q && !rd_valid_q && (credit_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q      <= 1'b0;
+      coef_rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q      <= issue;
+      coef_rd_valid_q <= issue && sym_compute_q && sym_in_band;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      rd_tone_q       <= sym_tone_q;
+      rd_last_q       <= sym_last_tone;
+      coef_rd_row_q   <= {sym_tone_q, sym_line_q};
+      issue_line_q    <= sym_line_q;
+      issue_user_q    <= sym_user_q;
+      issue_compute_q <= sym_compute_q && sym_in_band;
+      issue_term_en_q <= sym_term_en_q;
+      issue_error_q   <= sym_error_q && sym_in_band;
+      issue_done_q    <= sym_done_q && sym_last_tone;
+      issue_pilot_q   <= sym_pilot;
+    end
+  end
+
+  assign mat_buf_rd_valid  = rd_valid_q;
+  assign mat_buf_rd_tone   = rd_tone_q;
+  assign mat_buf_rd_last   = rd_last_q;
+  assign mat_coef_rd_valid = coef_rd_valid_q;
+  assign mat_coef_rd_row   = coef_rd_row_q;
+
+  // Payload of a finished upstream sync set, loaded at its last tone
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= '0;
+    end else if (issue && sym_last_tone && sym_done_q) begin
+      done_q <= '{
+          skipped: sym_skipped_q,
+          complete: sym_complete_q,
+          count: sym_count_q,
+          cfg: sym_cfg_q
+      };
+    end
+  end
+
+  assign mat_upd_done_valid = path_done;
+  assign mat_upd_done       = done_q;
+
+  // Credits: free output entries less the tones in flight
+  assign out_pop            = m_tvalid && m_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= CreditWidth'(OutDepth);
+    end else if (issue && !out_pop) begin
+      credit_q <= credit_q - 1'b1;
+    end else if (out_pop && !issue) begin
+      credit_q <= credit_q + 1'b1;
+    end
+  end
+
+  // Datapath
+  gmb_vec_matrix_path #(
+      .PART_WIDTH(PART_WIDTH),
+      .USER_WIDTH(USER_WIDTH),
+      .UPSTREAM  (UPSTREAM)
+  ) u_path (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .issue_valid      (rd_valid_q),
+      .issue_line       (issue_line_q),
+      .issue_user       (issue_user_q),
+      .issue_last       (rd_last_q),
+      .issue_compute    (issue_compute_q),
+      .issue_term_en    (issue_term_en_q),
+      .issue_error      (issue_error_q),
+      .issue_done       (issue_done_q),
+      .issue_tone       (rd_tone_q),
+      .issue_pilot      (issue_pilot_q),
+      .buf_mat_rd_data  (buf_mat_rd_data),
+      .coef_mat_rd_data (coef_mat_rd_data),
+      .mat_diag_rd_valid(mat_diag_rd_valid),
+      .mat_diag_rd_row  (mat_diag_rd_row),
+      .diag_mat_rd_data (diag_mat_rd_data),
+      .mat_pat_rd_valid (mat_pat_rd_valid),
+      .mat_pat_rd_tone  (mat_pat_rd_tone),
+      .pat_mat_rd_data  (pat_mat_rd_data),
+      .path_out_valid   (path_out_valid),
+      .path_out_data    (path_out_data),
+      .path_out_line    (path_out_line),
+      .path_out_user    (path_out_user),
+      .path_out_last    (path_out_last),
+      .mat_ctl_sat      (mat_ctl_sat),
+      .mat_upd_err_valid(mat_upd_err_valid),
+      .mat_upd_err_row  (mat_upd_err_row),
+      .mat_upd_err_data (mat_upd_err_data),
+      .path_done        (path_done)
+  );
+
+  // Output FIFO
+  // Credits keep it from filling, so its input is never refused.
+  gmb_fifo #(
+      .WIDTH(OutWidth),
+      .DEPTH(OutDepth)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (path_out_valid),
+      .in_ready (out_ready),
+      .in_data  ({path_out_data, path_out_line, path_out_user, path_out_last}),
+      .out_valid(m_tvalid),
+      .out_ready(m_tready),
+      .out_data (out_data),
+      .fill     (out_fill)
+  );
+
+  assign {m_tdata, m_tid, m_tuser, m_tlast} = out_data;
+
+  assign unused_inputs = ^{
+          buf_mat_sym.present,
+          buf_mat_sym.user,
+          ctl_mat_live,
+          slot_found.valid,
+          slot_found.index,
+          out_ready,
+          out_fill
+      };
 
 endmodule

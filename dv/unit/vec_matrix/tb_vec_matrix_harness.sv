@@ -1,0 +1,1063 @@
+// One matrix against models of its neighbours and a reference of its results
+
+module tb_vec_matrix_harness
+  import gmb_vec_pkg::*;
+#(
+    parameter int unsigned PART_WIDTH = VecUsPartWidth,
+    parameter int unsigned USER_WIDTH = VecUsUserWidth,
+    parameter bit          UPSTREAM   = 1'b1,
+    parameter int unsigned PHASES     = 12,
+    parameter string       NAME       = "us"
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic        done,
+    output int unsigned error_count,
+    output int unsigned check_count
+);
+
+  localparam int unsigned ToneWidth = 2 * PART_WIDTH;
+  localparam int unsigned PathLatency = 11;
+  localparam int unsigned DoneLatency = 14;
+  localparam int unsigned GuardCycles = 3;
+  localparam int unsigned WindowBound = 32;
+  localparam longint PartMax = (64'sd1 <<< (PART_WIDTH - 1)) - 1;
+  localparam longint PartMin = -(64'sd1 <<< (PART_WIDTH - 1));
+  localparam longint ErrMax = (64'sd1 <<< 31) - 1;
+  localparam longint ErrMin = -(64'sd1 <<< 31);
+
+  typedef logic [VecLines-1:0][ToneWidth-1:0] tone_set_t;
+
+  typedef struct {
+    logic [ToneWidth-1:0]    data;
+    logic [VecLineWidth-1:0] line;
+    logic [USER_WIDTH-1:0]   user;
+    logic                    last;
+  } out_tone_t;
+
+  typedef struct {
+    logic [VecRowAddrWidth-1:0] row;
+    longint                     z_re;
+    longint                     z_im;
+  } err_candidate_t;
+
+  typedef struct {
+    logic [VecRowAddrWidth-1:0] row;
+    logic [VecSyncErrWidth-1:0] data;
+  } err_write_t;
+
+  typedef struct {
+    logic                   is_sync;
+    logic [VecSeqWidth-1:0] count;
+    logic                   skipped;
+  } set_state_t;
+
+  // Ports of the matrix
+  logic                                      buf_mat_sym_valid;
+  logic                                      mat_buf_sym_ready;
+  gmb_vec_sym_t                              buf_mat_sym;
+  logic                                      mat_buf_rd_valid;
+  logic                [   VecToneWidth-1:0] mat_buf_rd_tone;
+  logic                                      mat_buf_rd_last;
+  tone_set_t                                 buf_mat_rd_data;
+  logic                                      m_tvalid;
+  logic                                      m_tready;
+  logic                [      ToneWidth-1:0] m_tdata;
+  logic                [   VecLineWidth-1:0] m_tid;
+  logic                [     USER_WIDTH-1:0] m_tuser;
+  logic                                      m_tlast;
+  logic                                      mat_coef_rd_valid;
+  logic                [VecRowAddrWidth-1:0] mat_coef_rd_row;
+  logic                [    VecRowWidth-1:0] coef_mat_rd_data;
+  logic                                      mat_diag_rd_valid;
+  logic                [VecRowAddrWidth-1:0] mat_diag_rd_row;
+  gmb_vec_diag_row_t                         diag_mat_rd_data;
+  logic                                      mat_upd_err_valid;
+  logic                [VecRowAddrWidth-1:0] mat_upd_err_row;
+  logic                [VecSyncErrWidth-1:0] mat_upd_err_data;
+  logic                                      mat_upd_done_valid;
+  gmb_vec_sync_done_t                        mat_upd_done;
+  logic                                      upd_mat_busy;
+  logic                [    VecSeqWidth-1:0] upd_sync_rd_count;
+  gmb_vec_sync_entry_t                       sync_upd_entry;
+  logic                                      upd_pat_rd_valid;
+  logic                                      pat_upd_rd_ready;
+  logic                [   VecToneWidth-1:0] upd_pat_rd_tone;
+  logic                                      pat_upd_rsp_valid;
+  logic                [VecPatternWidth-1:0] pat_upd_rsp_data;
+  gmb_vec_live_t                             ctl_mat_live;
+  gmb_vec_pilot_t                            ctl_mat_pilot;
+  logic                                      ctl_mat_sync_commit;
+  gmb_vec_sync_ref_t                         ctl_mat_sync_ref;
+  gmb_vec_sync_ref_t                         mat_ctl_sync_ref;
+  logic                                      ctl_pat_req_valid;
+  logic                                      pat_ctl_req_ready;
+  gmb_vec_pat_req_t                          ctl_pat_req;
+  logic                                      pat_ctl_rsp_valid;
+  logic                [VecPatternWidth-1:0] pat_ctl_rsp_data;
+  gmb_vec_mask_t                             mat_ctl_sat;
+
+  gmb_vec_matrix #(
+      .PART_WIDTH(PART_WIDTH),
+      .USER_WIDTH(USER_WIDTH),
+      .UPSTREAM  (UPSTREAM)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .buf_mat_sym_valid  (buf_mat_sym_valid),
+      .mat_buf_sym_ready  (mat_buf_sym_ready),
+      .buf_mat_sym        (buf_mat_sym),
+      .mat_buf_rd_valid   (mat_buf_rd_valid),
+      .mat_buf_rd_tone    (mat_buf_rd_tone),
+      .mat_buf_rd_last    (mat_buf_rd_last),
+      .buf_mat_rd_data    (buf_mat_rd_data),
+      .m_tvalid           (m_tvalid),
+      .m_tready           (m_tready),
+      .m_tdata            (m_tdata),
+      .m_tid              (m_tid),
+      .m_tuser            (m_tuser),
+      .m_tlast            (m_tlast),
+      .mat_coef_rd_valid  (mat_coef_rd_valid),
+      .mat_coef_rd_row    (mat_coef_rd_row),
+      .coef_mat_rd_data   (coef_mat_rd_data),
+      .mat_diag_rd_valid  (mat_diag_rd_valid),
+      .mat_diag_rd_row    (mat_diag_rd_row),
+      .diag_mat_rd_data   (diag_mat_rd_data),
+      .mat_upd_err_valid  (mat_upd_err_valid),
+      .mat_upd_err_row    (mat_upd_err_row),
+      .mat_upd_err_data   (mat_upd_err_data),
+      .mat_upd_done_valid (mat_upd_done_valid),
+      .mat_upd_done       (mat_upd_done),
+      .upd_mat_busy       (upd_mat_busy),
+      .upd_sync_rd_count  (upd_sync_rd_count),
+      .sync_upd_entry     (sync_upd_entry),
+      .upd_pat_rd_valid   (upd_pat_rd_valid),
+      .pat_upd_rd_ready   (pat_upd_rd_ready),
+      .upd_pat_rd_tone    (upd_pat_rd_tone),
+      .pat_upd_rsp_valid  (pat_upd_rsp_valid),
+      .pat_upd_rsp_data   (pat_upd_rsp_data),
+      .ctl_mat_live       (ctl_mat_live),
+      .ctl_mat_pilot      (ctl_mat_pilot),
+      .ctl_mat_sync_commit(ctl_mat_sync_commit),
+      .ctl_mat_sync_ref   (ctl_mat_sync_ref),
+      .mat_ctl_sync_ref   (mat_ctl_sync_ref),
+      .ctl_pat_req_valid  (ctl_pat_req_valid),
+      .pat_ctl_req_ready  (pat_ctl_req_ready),
+      .ctl_pat_req        (ctl_pat_req),
+      .pat_ctl_rsp_valid  (pat_ctl_rsp_valid),
+      .pat_ctl_rsp_data   (pat_ctl_rsp_data),
+      .mat_ctl_sat        (mat_ctl_sat)
+  );
+
+  // Stimulus and expectations, in symbol order
+  tone_set_t set_tones_store[logic [VecSeqWidth-1:0]][];
+  gmb_vec_sym_t gen_desc_q[$];
+  int unsigned gen_err_count_q[$];
+  tone_set_t gen_tone_q[$];
+  gmb_vec_mask_t gen_sat_q[$];
+  logic [VecRowAddrWidth-1:0] gen_coef_row_q[$];
+  err_candidate_t gen_err_q[$];
+  out_tone_t exp_out_q[$];
+  err_write_t exp_err_q[$];
+  logic [VecRowAddrWidth-1:0] exp_diag_row_q[$];
+  gmb_vec_sync_done_t exp_done_q[$];
+  longint unsigned exp_done_cycle_q[$];
+
+  // Store contents
+  logic [VecRowWidth-1:0] coef_table[logic [VecRowAddrWidth-1:0]];
+  gmb_vec_diag_row_t diag_table[logic [VecRowAddrWidth-1:0]];
+  logic [VecPatternWidth-1:0] pattern_model[VecTonesMax];
+  logic [VecTonesMax-1:0] pattern_known;
+
+  // Reference sync state
+  gmb_vec_sync_ref_t ref_model;
+  set_state_t set_model[logic [VecSeqWidth-1:0]];
+  gmb_vec_sync_entry_t table_model[VecSyncTableDepth];
+  logic hold_active;
+  logic hold_done_seen;
+  longint unsigned hold_done_cycle;
+
+  // Read timing
+  tone_set_t buf_pipe[VecBufferReadLatency];
+  logic buf_pipe_valid[VecBufferReadLatency];
+  logic [VecRowWidth-1:0] coef_pipe[VecCoefReadLatency];
+  logic coef_pipe_valid[VecCoefReadLatency];
+  gmb_vec_diag_row_t diag_pipe[VecDiagReadLatency];
+  logic diag_pipe_valid[VecDiagReadLatency];
+  gmb_vec_mask_t sat_pipe[PathLatency+1];
+  logic [VecSeqWidth-1:0] upd_sync_rd_count_q;
+  longint unsigned last_buf_read;
+  longint unsigned last_coef_read;
+  longint unsigned last_diag_read;
+  int unsigned reads_left;
+  logic symbol_open;
+  logic symbol_done_flag;
+
+  // Settings of the running phase
+  int unsigned ready_percent;
+  int unsigned head_percent;
+  int unsigned commit_per_mille;
+  int unsigned busy_min;
+  int unsigned busy_max;
+  int unsigned busy_left;
+  int unsigned value_mode;
+  logic rate_phase;
+  logic quiet;
+  longint unsigned cycle;
+  longint unsigned last_out_cycle;
+  int unsigned rate_outputs;
+  int unsigned sat_seen;
+  int unsigned sync_sets_seen;
+  int unsigned skips_seen;
+  int unsigned errors_seen;
+  int unsigned wraps_seen;
+  int unsigned reset_generation;
+  int unsigned rate_phases_seen;
+
+  // Window and update pattern ports
+  logic [VecPatternWidth-1:0] ctl_rsp_expect_q[$];
+  logic ctl_rsp_is_read_q[$];
+  logic [VecPatternWidth-1:0] upd_rsp_expect_q[$];
+  int unsigned ctl_wait;
+  int unsigned ctl_writes_left;
+  logic [VecToneWidth-1:0] ctl_write_tone;
+
+  task automatic check(input bit condition, input string what);
+    check_count++;
+    if (!condition) begin
+      error_count++;
+      $error("%s matrix: %s (cycle %0d)", NAME, what, cycle);
+    end
+  endtask
+
+  function automatic longint part(input logic [ToneWidth-1:0] tone, input int unsigned index);
+    logic [PART_WIDTH-1:0] bits;
+    bits = tone[index*PART_WIDTH+:PART_WIDTH];
+    return longint'($signed(bits));
+  endfunction
+
+  function automatic longint clamp(input longint value, input longint low, input longint high,
+                                   inout bit clamped);
+    if (value > high) begin
+      clamped = 1'b1;
+      return high;
+    end
+    if (value < low) begin
+      clamped = 1'b1;
+      return low;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [VecRowWidth-1:0] coef_row(input logic [VecRowAddrWidth-1:0] row);
+    if (!coef_table.exists(row)) begin
+      logic [VecRowWidth-1:0] value;
+      for (int unsigned word = 0; word < VecRowWidth / 32; word++) begin
+        value[word*32+:32] = $urandom();
+      end
+      if (value_mode == 0) begin
+        // Small couplings, as after convergence
+        for (int unsigned term = 0; term < 2 * VecTerms; term++) begin
+          value[term*16+:16] = 16'($signed(value[term*16+:16]) >>> 6);
+        end
+      end
+      coef_table[row] = value;
+    end
+    return coef_table[row];
+  endfunction
+
+  function automatic gmb_vec_diag_row_t diag_row(input logic [VecRowAddrWidth-1:0] row);
+    if (!diag_table.exists(row)) begin
+      gmb_vec_diag_row_t value;
+      value.d_re = $urandom();
+      value.d_im = $urandom();
+      unique case ($urandom_range(
+          7
+      ))
+        0: value.d_re = 32'h8000_0000;
+        1: value.d_im = 32'h7FFF_FFFF;
+        2: value.d_re = 32'($signed(value.d_re) >>> 12);
+        default: ;
+      endcase
+      value.r_valid = $urandom();
+      value.r_exp = $urandom();
+      value.r_re = $urandom();
+      value.r_im = $urandom();
+      diag_table[row] = value;
+    end
+    return diag_table[row];
+  endfunction
+
+  function automatic logic [ToneWidth-1:0] random_tone();
+    logic [ToneWidth-1:0] value;
+    for (int unsigned word = 0; word < (ToneWidth + 31) / 32; word++) begin
+      value[word*32+:32] = $urandom();
+    end
+    unique case (value_mode)
+      0: begin
+        for (int unsigned index = 0; index < 2; index++) begin
+          value[index*PART_WIDTH+:PART_WIDTH] =
+              PART_WIDTH'($signed(value[index*PART_WIDTH+:PART_WIDTH]) >>> 3);
+        end
+      end
+      2: begin
+        for (int unsigned index = 0; index < 2; index++) begin
+          if ($urandom_range(1)) begin
+            value[index*PART_WIDTH+:PART_WIDTH] = $urandom_range(1) ? PART_WIDTH'(PartMax) :
+                PART_WIDTH'(PartMin);
+          end
+        end
+      end
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  // Output tone of line i at tone k, straight from the Matrix section
+  function automatic void reference_tone(input tone_set_t tones, input logic [1:0] line,
+                                         input logic compute, input logic [VecRowWidth-1:0] row,
+                                         input gmb_vec_mask_t vec_mask, output longint z_re,
+                                         output longint z_im, output bit clamped);
+    longint acc_re;
+    longint acc_im;
+    acc_re  = 0;
+    acc_im  = 0;
+    clamped = 1'b0;
+    if (compute) begin
+      for (int unsigned column = 0; column < VecLines; column++) begin
+        if (column != line && vec_mask[column]) begin
+          logic [1:0] term;
+          longint m_re;
+          longint m_im;
+          term = line_term(line, 2'(column));
+          m_re = longint'($signed(row[term*32+:16]));
+          m_im = longint'($signed(row[term*32+16+:16]));
+          acc_re += m_re * part(tones[column], 0) - m_im * part(tones[column], 1);
+          acc_im += m_re * part(tones[column], 1) + m_im * part(tones[column], 0);
+        end
+      end
+    end
+    z_re = clamp(part(tones[line], 0) + ((acc_re + 8192) >>> 14), PartMin, PartMax, clamped);
+    z_im = clamp(part(tones[line], 1) + ((acc_im + 8192) >>> 14), PartMin, PartMax, clamped);
+  endfunction
+
+  // One symbol into the stimulus and its results into the expectations
+  task automatic add_symbol(input gmb_vec_sym_t desc, input tone_set_t tones[]);
+    int unsigned err_count;
+    err_count = 0;
+    gen_desc_q.push_back(desc);
+    for (int unsigned tone = 0; tone < desc.tones; tone++) begin
+      logic in_band;
+      logic compute;
+      logic [VecRowAddrWidth-1:0] row;
+      logic [VecRowWidth-1:0] coefs;
+      longint z_re;
+      longint z_im;
+      bit clamped;
+      out_tone_t out;
+      row = {12'(tone), desc.line};
+      in_band = (tone >= desc.cfg.band_lo) && (tone <= desc.cfg.band_hi);
+      compute = desc.in_set && desc.cfg.vec_mask[desc.line] && in_band;
+      coefs = compute ? coef_row(row) : '0;
+      if (compute) begin
+        gen_coef_row_q.push_back(row);
+      end
+      reference_tone(tones[tone], desc.line, compute, coefs, desc.cfg.vec_mask, z_re, z_im,
+                     clamped);
+      out.data = {PART_WIDTH'(z_im), PART_WIDTH'(z_re)};
+      out.line = desc.line;
+      out.user = desc.user[USER_WIDTH-1:0];
+      out.last = (tone == desc.tones - 1);
+      exp_out_q.push_back(out);
+      gen_tone_q.push_back(tones[tone]);
+      gen_sat_q.push_back(clamped ? gmb_vec_mask_t'(1 << desc.line) : '0);
+      if (compute && UPSTREAM) begin
+        gen_err_q.push_back('{row: row, z_re: z_re, z_im: z_im});
+        err_count++;
+      end
+    end
+    gen_err_count_q.push_back(err_count);
+  endtask
+
+  function automatic gmb_vec_cfg_t random_cfg(input int unsigned tones);
+    gmb_vec_cfg_t cfg;
+    cfg = {$urandom(), $urandom(), $urandom()};
+    cfg.vec_mask = $urandom_range(1, 15);
+    if ($urandom_range(2) != 0) begin
+      cfg.vec_mask = 4'hF;
+    end
+    cfg.band_lo = $urandom_range(2) == 0 ? 12'($urandom_range(tones / 2)) : 12'd0;
+    cfg.band_hi = $urandom_range(2) == 0 ? 12'($urandom_range(cfg.band_lo, tones + 2)) : 12'hFFF;
+    return cfg;
+  endfunction
+
+  function automatic tone_set_t masked(input tone_set_t tones, input gmb_vec_mask_t keep);
+    tone_set_t value;
+    for (int unsigned line = 0; line < VecLines; line++) begin
+      value[line] = keep[line] ? tones[line] : '0;
+    end
+    return value;
+  endfunction
+
+  // A non-member symbol of random length
+  task automatic add_passing(input logic [VecSeqWidth-1:0] seq, input int unsigned max_tones);
+    gmb_vec_sym_t desc;
+    tone_set_t tones[];
+    desc = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    desc.in_set = 1'b0;
+    desc.line = $urandom();
+    desc.user = {5'($urandom()), seq};
+    desc.tones = $urandom_range(1, max_tones);
+    tones = new[desc.tones];
+    for (int unsigned tone = 0; tone < desc.tones; tone++) begin
+      tones[tone] = masked(
+          {
+            random_tone(), random_tone(), random_tone(), random_tone()
+          },
+          gmb_vec_mask_t'(1 << desc.line)
+      );
+    end
+    add_symbol(desc, tones);
+  endtask
+
+  // Sets with members in random order, non-members between them, a missing
+  // member now and then, and the last member of a set held back behind the
+  // first member of the next as when lines run out of step
+  task automatic add_sets(input logic [VecSeqWidth-1:0] first_index, input int unsigned sets,
+                          input int unsigned min_tones, input int unsigned max_tones,
+                          input bit passing);
+    logic [VecSeqWidth-1:0] index;
+    gmb_vec_sym_t held[$];
+    index = first_index;
+    for (int unsigned set = 0; set < sets; set++) begin
+      gmb_vec_cfg_t cfg;
+      gmb_vec_mask_t present;
+      int unsigned tones;
+      int unsigned order[$];
+      tone_set_t member_tones[];
+      gmb_vec_sym_t members[$];
+      tones = $urandom_range(min_tones, max_tones);
+      cfg = random_cfg(tones);
+      present = cfg.vec_mask;
+      if ($urandom_range(5) == 0) begin
+        present = cfg.vec_mask & 4'($urandom());
+      end
+      if (present == '0) begin
+        index += 16'($urandom_range(1, 3));
+        continue;
+      end
+      member_tones = new[tones];
+      for (int unsigned tone = 0; tone < tones; tone++) begin
+        member_tones[tone] =
+            masked({random_tone(), random_tone(), random_tone(), random_tone()}, present);
+      end
+      for (int unsigned line = 0; line < VecLines; line++) begin
+        if (present[line]) begin
+          order.push_back(line);
+        end
+      end
+      order.shuffle();
+      foreach (order[position]) begin
+        gmb_vec_sym_t desc;
+        desc = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+        desc.line = 2'(order[position]);
+        desc.user = {5'($urandom()), 16'(index + 16'(3 * order[position]))};
+        desc.tones = 13'(tones);
+        desc.in_set = 1'b1;
+        desc.set_index = index;
+        desc.present = present;
+        desc.complete = (present == cfg.vec_mask);
+        desc.set_first = (position == 0);
+        desc.set_last = (position == order.size() - 1);
+        desc.cfg = cfg;
+        members.push_back(desc);
+      end
+
+      // Members, a held member of the set before after the first one
+      foreach (members[position]) begin
+        if (passing && $urandom_range(3) == 0) begin
+          add_passing(16'($urandom()), 12);
+        end
+        if (position == members.size() - 1 && members.size() > 1 && $urandom_range(4) == 0) begin
+          held.push_back(members[position]);
+          set_tones_store[members[position].set_index] = member_tones;
+        end else begin
+          add_symbol(members[position], member_tones);
+        end
+        if (position == 0) begin
+          while (held.size() != 0 && held[0].set_index != index) begin
+            gmb_vec_sym_t late;
+            late = held.pop_front();
+            add_symbol(late, set_tones_store[late.set_index]);
+          end
+        end
+      end
+      index += ($urandom_range(5) == 0) ? 16'($urandom_range(2, 4)) : 16'd1;
+    end
+    while (held.size() != 0) begin
+      gmb_vec_sym_t late;
+      late = held.pop_front();
+      add_symbol(late, set_tones_store[late.set_index]);
+    end
+  endtask
+
+  // Sync state of a set, from the Sync symbols section
+  function automatic void take_sync(input logic [VecSeqWidth-1:0] index, output logic is_sync,
+                                    output logic [VecSeqWidth-1:0] count);
+    int unsigned period;
+    int unsigned step;
+    int unsigned total;
+    period = ctl_mat_live.sync_period;
+    step   = 16'(index - ref_model.index);
+    if (period == 0) begin
+      is_sync = 1'b0;
+      count = ref_model.count;
+      ref_model.index = index;
+      return;
+    end
+    total = ref_model.phase + step;
+    if (ref_model.count + 16'(total / period) < ref_model.count) begin
+      wraps_seen++;
+    end
+    count = ref_model.count + 16'(total / period);
+    is_sync = (total % period) == 0;
+    ref_model.index = index;
+    ref_model.phase = 9'(total % period);
+    ref_model.count = count;
+  endfunction
+
+  // Everything that happens at a clock edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      gen_desc_q.delete();
+      gen_err_count_q.delete();
+      gen_tone_q.delete();
+      gen_sat_q.delete();
+      gen_coef_row_q.delete();
+      gen_err_q.delete();
+      exp_out_q.delete();
+      exp_err_q.delete();
+      exp_diag_row_q.delete();
+      exp_done_q.delete();
+      exp_done_cycle_q.delete();
+      ctl_rsp_expect_q.delete();
+      ctl_rsp_is_read_q.delete();
+      upd_rsp_expect_q.delete();
+      set_model.delete();
+      ref_model = '0;
+      for (int unsigned slot = 0; slot < VecSyncTableDepth; slot++) begin
+        table_model[slot].valid = 1'b0;
+      end
+      for (int unsigned stage = 0; stage <= PathLatency; stage++) begin
+        sat_pipe[stage] = '0;
+      end
+      for (int unsigned stage = 0; stage < VecBufferReadLatency; stage++) begin
+        buf_pipe_valid[stage]  = 1'b0;
+        coef_pipe_valid[stage] = 1'b0;
+        diag_pipe_valid[stage] = 1'b0;
+      end
+      hold_active = 1'b0;
+      reads_left = 0;
+      symbol_open = 1'b0;
+      busy_left = 0;
+      ctl_wait = 0;
+      reset_generation++;
+      buf_mat_sym_valid <= 1'b0;
+      upd_mat_busy <= 1'b0;
+      ctl_mat_sync_commit <= 1'b0;
+      ctl_pat_req_valid <= 1'b0;
+      upd_pat_rd_valid <= 1'b0;
+      m_tready <= 1'b0;
+    end else begin
+      // Reference of the direction
+      check(mat_ctl_sync_ref == ref_model, $sformatf(
+            "sync reference %p, expected %p", mat_ctl_sync_ref, ref_model));
+
+      // Downstream sync table, read one cycle late
+      if (!UPSTREAM) begin
+        gmb_vec_sync_entry_t expected;
+        expected = table_model[upd_sync_rd_count_q[3:0]];
+        expected.valid = expected.valid && (expected.count == upd_sync_rd_count_q);
+        if (expected.valid || sync_upd_entry.valid) begin
+          check(sync_upd_entry == expected, $sformatf(
+                "sync table entry %p, expected %p", sync_upd_entry, expected));
+        end
+      end
+
+      // Commit first, so a set leaving in this cycle is judged against it
+      if (ctl_mat_sync_commit) begin
+        ref_model = ctl_mat_sync_ref;
+      end
+
+      // Buffer reads, before a take in the same cycle
+      if (mat_buf_rd_valid) begin
+        check(cycle >= last_buf_read + 2, "buffer reads closer than two cycles");
+        last_buf_read = cycle;
+        check(symbol_open && reads_left != 0, "buffer read with no symbol");
+        if (gen_tone_q.size() != 0) begin
+          buf_pipe[0] = gen_tone_q.pop_front();
+          sat_pipe[0] = gen_sat_q.pop_front();
+        end
+        check(mat_buf_rd_last == (reads_left == 1), "rd_last");
+        reads_left--;
+        if (reads_left == 0 && symbol_done_flag) begin
+          exp_done_cycle_q.push_back(cycle + DoneLatency);
+        end
+      end else begin
+        sat_pipe[0] = '0;
+      end
+      buf_pipe_valid[0] = mat_buf_rd_valid;
+
+      // Head symbol taken
+      if (buf_mat_sym_valid && mat_buf_sym_ready) begin
+        gmb_vec_sym_t desc;
+        set_state_t   state;
+        int unsigned  err_count;
+        desc = gen_desc_q.pop_front();
+        err_count = gen_err_count_q.pop_front();
+        check(desc == buf_mat_sym, "taken head differs from the one shown");
+        check(!symbol_open || reads_left == 0, "head taken before the last read of the one before");
+        state = '{is_sync: 1'b0, count: '0, skipped: 1'b0};
+        if (desc.in_set) begin
+          if (desc.set_first) begin
+            logic busy;
+            take_sync(desc.set_index, state.is_sync, state.count);
+            busy = upd_mat_busy || (hold_active && (!hold_done_seen
+                || cycle <= hold_done_cycle + GuardCycles));
+            state.skipped = UPSTREAM && state.is_sync && busy;
+            if (state.is_sync) begin
+              sync_sets_seen++;
+            end
+            if (state.skipped) begin
+              skips_seen++;
+            end
+            if (UPSTREAM && state.is_sync && !state.skipped) begin
+              hold_active = 1'b1;
+              hold_done_seen = 1'b0;
+            end
+            if (!UPSTREAM && state.is_sync) begin
+              table_model[state.count[3:0]] = '{
+                  valid: 1'b1,
+                  count: state.count,
+                  complete: desc.complete,
+                  cfg: desc.cfg
+              };
+            end
+            set_model[desc.set_index] = state;
+          end else if (set_model.exists(desc.set_index)) begin
+            state = set_model[desc.set_index];
+          end else begin
+            check(1'b0, "member of a set that never started");
+          end
+          if (desc.set_last) begin
+            set_model.delete(desc.set_index);
+            if (UPSTREAM && state.is_sync) begin
+              exp_done_q.push_back('{skipped: state.skipped, complete: desc.complete,
+                                   count: state.count, cfg: desc.cfg});
+            end
+          end
+        end
+
+        // Errors of this symbol
+        for (int unsigned index = 0; index < err_count; index++) begin
+          err_candidate_t candidate;
+          candidate = gen_err_q.pop_front();
+          if (state.is_sync && !state.skipped) begin
+            gmb_vec_diag_row_t diag;
+            logic [VecPatternWidth-1:0] pattern;
+            logic pilot;
+            longint x_re;
+            longint x_im;
+            longint e_re;
+            longint e_im;
+            bit clamped;
+            diag = diag_row(candidate.row);
+            pattern = pattern_model[candidate.row[VecRowAddrWidth-1:VecLineWidth]];
+            check(pattern_known[candidate.row[VecRowAddrWidth-1:VecLineWidth]],
+                  "test error: sync tone without a pattern");
+            pilot = ctl_mat_pilot[desc.line][8'(state.count&((1<<ctl_mat_live.pilot_log2)-1))];
+            x_re  = (pilot ^ pattern[2*desc.line]) ? -1 : 1;
+            x_im  = (pilot ^ pattern[2*desc.line+1]) ? -1 : 1;
+            e_re  = candidate.z_re - (longint'(diag.d_re) * x_re - longint'(diag.d_im) * x_im);
+            e_im  = candidate.z_im - (longint'(diag.d_re) * x_im + longint'(diag.d_im) * x_re);
+            e_re  = clamp(e_re, ErrMin, ErrMax, clamped);
+            e_im  = clamp(e_im, ErrMin, ErrMax, clamped);
+            exp_err_q.push_back('{row: candidate.row, data: {32'(e_im), 32'(e_re)}});
+            exp_diag_row_q.push_back(candidate.row);
+          end
+        end
+        symbol_done_flag = UPSTREAM && desc.in_set && desc.set_last && state.is_sync;
+        reads_left = desc.tones;
+        symbol_open = 1'b1;
+      end
+
+      // Coefficient reads
+      coef_pipe_valid[0] = mat_coef_rd_valid;
+      if (mat_coef_rd_valid) begin
+        logic [VecRowAddrWidth-1:0] row;
+        check(cycle >= last_coef_read + 2, "coefficient reads closer than two cycles");
+        last_coef_read = cycle;
+        row = gen_coef_row_q.size() != 0 ? gen_coef_row_q.pop_front() : '1;
+        check(mat_coef_rd_row == row, $sformatf(
+              "coefficient row %h, expected %h", mat_coef_rd_row, row));
+        coef_pipe[0] = coef_row(mat_coef_rd_row);
+      end
+
+      // Direct-path reads
+      diag_pipe_valid[0] = mat_diag_rd_valid;
+      if (mat_diag_rd_valid) begin
+        logic [VecRowAddrWidth-1:0] row;
+        check(UPSTREAM, "direct-path read downstream");
+        check(cycle >= last_diag_read + 2, "direct-path reads closer than two cycles");
+        last_diag_read = cycle;
+        row = exp_diag_row_q.size() != 0 ? exp_diag_row_q.pop_front() : '1;
+        check(mat_diag_rd_row == row, $sformatf(
+              "direct-path row %h, expected %h", mat_diag_rd_row, row));
+        diag_pipe[0] = diag_row(mat_diag_rd_row);
+      end
+
+      // Read data, junk when nothing was read
+      buf_mat_rd_data <= buf_pipe_valid[VecBufferReadLatency-1] ?
+          buf_pipe[VecBufferReadLatency-1] : {$urandom(), $urandom(), $urandom(), $urandom(),
+          $urandom(), $urandom(), $urandom(), $urandom()};
+      coef_mat_rd_data <= coef_pipe_valid[VecCoefReadLatency-1] ?
+          coef_pipe[VecCoefReadLatency-1] : {$urandom(), $urandom(), $urandom()};
+      diag_mat_rd_data <= diag_pipe_valid[VecDiagReadLatency-1] ?
+          diag_pipe[VecDiagReadLatency-1] : {$urandom(), $urandom(), $urandom(), $urandom()};
+      for (int stage = VecBufferReadLatency - 1; stage > 0; stage--) begin
+        buf_pipe[stage] = buf_pipe[stage-1];
+        buf_pipe_valid[stage] = buf_pipe_valid[stage-1];
+        coef_pipe[stage] = coef_pipe[stage-1];
+        coef_pipe_valid[stage] = coef_pipe_valid[stage-1];
+        diag_pipe[stage] = diag_pipe[stage-1];
+        diag_pipe_valid[stage] = diag_pipe_valid[stage-1];
+      end
+
+      // Saturation pulses at their tone's place
+      check(mat_ctl_sat == sat_pipe[PathLatency], $sformatf(
+            "SAT pulse %b, expected %b", mat_ctl_sat, sat_pipe[PathLatency]));
+      sat_seen += $countones(mat_ctl_sat);
+      for (int stage = PathLatency; stage > 0; stage--) begin
+        sat_pipe[stage] = sat_pipe[stage-1];
+      end
+
+      // Output tones
+      if (m_tvalid && m_tready) begin
+        out_tone_t expected;
+        check(exp_out_q.size() != 0, "output tone with none expected");
+        if (exp_out_q.size() != 0) begin
+          expected = exp_out_q.pop_front();
+          check(m_tdata == expected.data, $sformatf("TDATA %h, expected %h", m_tdata, expected.data
+                ));
+          check(m_tid == expected.line, "TID");
+          check(m_tuser == expected.user, "TUSER");
+          check(m_tlast == expected.last, "TLAST");
+        end
+        if (rate_phase) begin
+          if (rate_outputs != 0) begin
+            check(cycle == last_out_cycle + 2, $sformatf(
+                  "output rate: %0d cycles between tones", cycle - last_out_cycle));
+          end
+          rate_outputs++;
+        end
+        last_out_cycle = cycle;
+      end
+
+      // Sync errors and finished sync sets
+      if (mat_upd_err_valid) begin
+        err_write_t expected;
+        errors_seen++;
+        check(exp_err_q.size() != 0, "sync error with none expected");
+        if (exp_err_q.size() != 0) begin
+          expected = exp_err_q.pop_front();
+          check(mat_upd_err_row == expected.row, "sync error row");
+          check(
+              mat_upd_err_data == expected.data, $sformatf(
+              "sync error %h, expected %h at row %h", mat_upd_err_data, expected.data, expected.row
+              ));
+        end
+      end
+      if (mat_upd_done_valid) begin
+        check(exp_done_q.size() != 0, "done pulse with none expected");
+        if (exp_done_q.size() != 0) begin
+          gmb_vec_sync_done_t expected;
+          expected = exp_done_q.pop_front();
+          check(mat_upd_done == expected, $sformatf("done %p, expected %p", mat_upd_done, expected
+                ));
+          if (!expected.skipped) begin
+            hold_done_seen  = 1'b1;
+            hold_done_cycle = cycle;
+            if (expected.complete) begin
+              busy_left = $urandom_range(busy_min, busy_max);
+            end
+          end
+        end
+        check(exp_done_cycle_q.size() != 0 && exp_done_cycle_q[0] == cycle, "done pulse timing");
+        if (exp_done_cycle_q.size() != 0) begin
+          void'(exp_done_cycle_q.pop_front());
+        end
+      end else if (exp_done_cycle_q.size() != 0) begin
+        check(exp_done_cycle_q[0] > cycle, "done pulse missing");
+        if (exp_done_cycle_q[0] <= cycle) begin
+          void'(exp_done_cycle_q.pop_front());
+        end
+      end
+      if (hold_active && hold_done_seen && cycle > hold_done_cycle + GuardCycles) begin
+        hold_active = 1'b0;
+      end
+
+      // Pattern window
+      if (pat_ctl_rsp_valid) begin
+        check(ctl_rsp_expect_q.size() != 0, "window response with no request");
+        if (ctl_rsp_expect_q.size() != 0) begin
+          logic [VecPatternWidth-1:0] expected;
+          logic is_read;
+          expected = ctl_rsp_expect_q.pop_front();
+          is_read  = ctl_rsp_is_read_q.pop_front();
+          if (is_read) begin
+            check(pat_ctl_rsp_data == expected, "window read data");
+          end
+        end
+      end
+      if (ctl_pat_req_valid && pat_ctl_req_ready) begin
+        ctl_rsp_is_read_q.push_back(!ctl_pat_req.write);
+        ctl_rsp_expect_q.push_back(pattern_model[ctl_pat_req.tone]);
+        if (ctl_pat_req.write) begin
+          pattern_model[ctl_pat_req.tone] = ctl_pat_req.data;
+          pattern_known[ctl_pat_req.tone] = 1'b1;
+        end
+        ctl_wait = 0;
+      end else if (ctl_pat_req_valid) begin
+        ctl_wait++;
+        check(ctl_wait < WindowBound, "window request waits too long");
+      end
+
+      // Update unit's pattern reads
+      if (pat_upd_rsp_valid) begin
+        check(upd_rsp_expect_q.size() != 0, "update response with no request");
+        if (upd_rsp_expect_q.size() != 0) begin
+          check(pat_upd_rsp_data == upd_rsp_expect_q.pop_front(), "update pattern data");
+        end
+      end
+      if (upd_pat_rd_valid && pat_upd_rd_ready) begin
+        upd_rsp_expect_q.push_back(pattern_model[upd_pat_rd_tone]);
+      end
+
+      // Drive the next cycle
+      if (buf_mat_sym_valid && !mat_buf_sym_ready) begin
+        buf_mat_sym_valid <= 1'b1;
+      end else if (gen_desc_q.size() != 0 && $urandom_range(99) < head_percent) begin
+        buf_mat_sym_valid <= 1'b1;
+        buf_mat_sym <= gen_desc_q[0];
+      end else begin
+        buf_mat_sym_valid <= 1'b0;
+        buf_mat_sym <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+      end
+      m_tready <= $urandom_range(99) < ready_percent;
+
+      if (busy_left != 0) begin
+        busy_left--;
+      end
+      upd_mat_busy <= UPSTREAM && (busy_left > 1);
+
+      ctl_mat_sync_commit <= 1'b0;
+      if (!quiet && $urandom_range(999) < commit_per_mille) begin
+        gmb_vec_sync_ref_t commit;
+        commit.index = ref_model.index + 16'($urandom_range(6)) - 16'd3;
+        commit.phase = ctl_mat_live.sync_period == 0 ? 9'd0 :
+            9'($urandom_range(ctl_mat_live.sync_period - 1));
+        commit.count = $urandom();
+        ctl_mat_sync_commit <= 1'b1;
+        ctl_mat_sync_ref <= commit;
+      end
+
+      upd_sync_rd_count_q <= upd_sync_rd_count;
+      upd_sync_rd_count <= $urandom_range(
+          1
+      ) ? ref_model.count - 16'($urandom_range(
+          3
+      )) : 16'($urandom());
+
+      // Window: a burst of writes in quiet phases, reads at any time
+      if (!(ctl_pat_req_valid && !pat_ctl_req_ready)) begin
+        ctl_pat_req_valid <= 1'b0;
+        if (quiet && ctl_writes_left != 0) begin
+          ctl_pat_req_valid <= 1'b1;
+          ctl_pat_req <= '{write: 1'b1, tone: ctl_write_tone, data: 8'($urandom())};
+          ctl_write_tone <= ctl_write_tone + 1'b1;
+          ctl_writes_left <= ctl_writes_left - 1;
+        end else if ($urandom_range(15) == 0) begin
+          logic [VecToneWidth-1:0] tone;
+          tone = 12'($urandom_range(255));
+          ctl_pat_req_valid <= pattern_known[tone];
+          ctl_pat_req <= '{write: 1'b0, tone: tone, data: 8'($urandom())};
+        end
+      end
+      if (!(upd_pat_rd_valid && !pat_upd_rd_ready)) begin
+        logic [VecToneWidth-1:0] tone;
+        tone = 12'($urandom_range(255));
+        upd_pat_rd_valid <= pattern_known[tone] && ($urandom_range(3) == 0);
+        upd_pat_rd_tone  <= tone;
+      end
+    end
+  end
+
+  // Phases
+  task automatic wait_drained(input int unsigned generation);
+    int unsigned idle;
+    idle = 0;
+    while (idle < 40 && reset_generation == generation) begin
+      @(posedge clk);
+      if (gen_desc_q.size() == 0 && exp_out_q.size() == 0 && exp_err_q.size() == 0
+          && exp_done_q.size() == 0 && reads_left == 0) begin
+        idle++;
+      end else begin
+        idle = 0;
+      end
+    end
+  endtask
+
+  task automatic run_phase(input int unsigned phase);
+    int unsigned generation;
+    logic [VecSeqWidth-1:0] first_index;
+    wait (rst_n === 1'b1);
+    @(posedge clk);
+    generation = reset_generation;
+
+    // Settings and tables, with traffic stopped
+    quiet = 1'b1;
+    rate_phase = 1'b0;
+    value_mode = $urandom_range(2);
+    ready_percent = $urandom_range(1) ? 100 : $urandom_range(20, 95);
+    head_percent = $urandom_range(1) ? 100 : $urandom_range(30, 90);
+    commit_per_mille = $urandom_range(3);
+    busy_min = 10;
+    busy_max = $urandom_range(1) ? 60 : 2000;
+    coef_table.delete();
+    diag_table.delete();
+    case (phase % 6)
+      0: ctl_mat_live.sync_period = 9'd1;
+      1: ctl_mat_live.sync_period = 9'd2;
+      2: ctl_mat_live.sync_period = 9'd0;
+      3: ctl_mat_live.sync_period = 9'd3;
+      4: ctl_mat_live.sync_period = 9'd257;
+      default: ctl_mat_live.sync_period = 9'($urandom_range(1, 7));
+    endcase
+    ctl_mat_live.pilot_log2 = 4'($urandom_range(8));
+    ctl_mat_pilot = {
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom()
+    };
+    ctl_write_tone = phase == 0 ? 12'd0 : 12'($urandom_range(255));
+    ctl_writes_left = phase == 0 ? 256 : $urandom_range(16);
+    while (ctl_writes_left != 0 || ctl_pat_req_valid) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    if (reset_generation != generation) begin
+      return;
+    end
+    quiet = 1'b0;
+
+    // Traffic
+    first_index = (phase % 4 == 1) ? 16'hFFF0 + 16'($urandom_range(15)) : 16'($urandom());
+    if (phase % 5 == 4) begin
+      // Steady rate: back to back members, output always ready
+      rate_phase = 1'b1;
+      ready_percent = 100;
+      head_percent = 100;
+      rate_outputs = 0;
+      commit_per_mille = 0;
+      add_sets(first_index, 24, 24, 64, 1'b0);
+    end else begin
+      add_sets(first_index, 30, 8, 40, 1'b1);
+    end
+    wait_drained(generation);
+    if (rate_phase && reset_generation == generation) begin
+      check(rate_outputs > 600, $sformatf("rate phase measured only %0d tones", rate_outputs));
+      rate_phases_seen++;
+    end
+    rate_phase = 1'b0;
+  endtask
+
+  initial begin
+    done = 1'b0;
+    error_count = 0;
+    check_count = 0;
+    cycle = 0;
+    last_buf_read = 0;
+    last_coef_read = 0;
+    last_diag_read = 0;
+    last_out_cycle = 0;
+    reset_generation = 0;
+    sat_seen = 0;
+    sync_sets_seen = 0;
+    skips_seen = 0;
+    errors_seen = 0;
+    wraps_seen = 0;
+    rate_phases_seen = 0;
+    hold_active = 1'b0;
+    hold_done_seen = 1'b0;
+    hold_done_cycle = 0;
+    pattern_known = '0;
+    quiet = 1'b1;
+    rate_phase = 1'b0;
+    ctl_writes_left = 0;
+    ctl_write_tone = '0;
+    ctl_mat_live = '0;
+    ctl_mat_pilot = '0;
+    ctl_mat_sync_ref = '0;
+    buf_mat_sym = '0;
+    ctl_pat_req = '0;
+    upd_pat_rd_tone = '0;
+    upd_sync_rd_count = '0;
+    wait (rst_n === 1'b1);
+    for (int unsigned phase = 0; phase < PHASES; phase++) begin
+      run_phase(phase);
+      $display("%s matrix: phase %0d done at cycle %0d, %0d checks, %0d errors", NAME, phase,
+               cycle, check_count, error_count);
+    end
+    repeat (20) @(posedge clk);
+    check(sat_seen != 0, "no tone saturated");
+    check(!UPSTREAM || sync_sets_seen != 0, "no sync set");
+    check(!UPSTREAM || skips_seen != 0, "no skipped sync set");
+    check(!UPSTREAM || errors_seen != 0, "no sync error");
+    check(rate_phases_seen != 0, "no rate phase");
+    check(wraps_seen != 0, "the sync count never wrapped");
+    $display("%s matrix: %0d sync sets, %0d skipped, %0d errors, %0d SAT, %0d count wraps", NAME,
+             sync_sets_seen, skips_seen, errors_seen, sat_seen, wraps_seen);
+    done = 1'b1;
+  end
+
+endmodule
