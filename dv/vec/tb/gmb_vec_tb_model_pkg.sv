@@ -248,6 +248,7 @@ package gmb_vec_tb_model_pkg;
 
   // Thin layer between the scoreboard and the model's calls
   class gmb_vec_ref;
+    bit     debug;
     int     begun_line    [2];
     int     begun_user    [2];
     int     begun_tones   [2];
@@ -258,6 +259,7 @@ package gmb_vec_tb_model_pkg;
     longint err_verdicts  [5];
 
     function new();
+      debug = $test$plusargs("VEC_DEBUG");
       for (int dir = 0; dir < 2; dir++) begin
         begun[dir] = 0;
         out_early[dir] = 0;
@@ -302,6 +304,10 @@ package gmb_vec_tb_model_pkg;
       verdict = gmb_vec_m_in_symbol(dir, symbol.first_cycle, symbol.last_cycle, symbol.line,
                                     symbol.user, symbol.tones(), re, im);
       if (verdict >= 0 && verdict < 5) verdicts[dir][verdict]++;
+      if (debug)
+        $display("GMB-DEBUG %s in line %0d tag 0x%0x tones %0d cycles %0d..%0d verdict %0d",
+                 dir_name(dir), symbol.line, symbol.user, symbol.tones(), symbol.first_cycle,
+                 symbol.last_cycle, verdict);
       case (verdict)
         SymMember: gmb_vec_cover::hit($sformatf("%s_member", dir_name(dir)));
         SymLate: gmb_vec_cover::hit($sformatf("%s_late", dir_name(dir)));
@@ -316,6 +322,9 @@ package gmb_vec_tb_model_pkg;
                               int tones_taken);
       int verdict;
       verdict = gmb_vec_m_in_stall(dir, cycle, line, user, first_cycle, tones_taken);
+      if (debug && (verdict != 0 || tones_taken == 0))
+        $display("GMB-DEBUG %s stall cycle %0d line %0d tag 0x%0x taken %0d verdict %0d",
+                 dir_name(dir), cycle, line, user, tones_taken, verdict);
       if (verdict == 1) gmb_vec_cover::hit($sformatf("%s_stall_closure", dir_name(dir)));
     endfunction
 
@@ -329,6 +338,9 @@ package gmb_vec_tb_model_pkg;
     function void output_start(int dir, int line, int user, longint cycle);
       int result;
       result = gmb_vec_m_out_begin(dir, cycle, begun_line[dir], begun_user[dir], begun_tones[dir]);
+      if (debug)
+        $display("GMB-DEBUG %s out line %0d tag 0x%0x cycle %0d result %0d", dir_name(dir), line,
+                 user, cycle, result);
       begun[dir] = result != OutNone;
       if (result == OutEarly) begin
         out_early[dir]++;

@@ -81,7 +81,7 @@ module tb_vec;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "vec_smoke";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("SEED=%d", seed)) seed = $urandom();
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2_000_000;
     $display("GMB-TB test %s seed %0d", test_name, seed);
     env  = new(bus, seed);
