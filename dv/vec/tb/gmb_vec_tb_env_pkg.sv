@@ -169,7 +169,7 @@ package gmb_vec_tb_env_pkg;
       if (value) gmb_vec_cover::hit("irq_high");
     endfunction
 
-    function int pending(int dir);
+    function longint pending(int dir);
       return ref_model.pending_outputs(dir);
     endfunction
   endclass
@@ -371,7 +371,9 @@ package gmb_vec_tb_env_pkg;
       end
     endtask
 
+    // The model cannot time the end of an update, so irq is not compared while we watch it
     task watch_update_irq();
+      sb.irq_check = 0;
       write(RegIrqEnable, 0);
       write(RegIrqEnable2, 1 << 11);
       watch_updates = 1;
@@ -639,18 +641,33 @@ package gmb_vec_tb_env_pkg;
       end
     endtask
 
-    // Wait until the sources are empty and every expected output has left
+    // Wait until the sources are empty, every symbol taken has left and the outputs have been
+    // quiet for a while. Symbols dropped by a flush stay in the count, so a test that flushes
+    // turns the order check off and waits for quiet outputs alone.
     task drain(longint limit = 600000);
       longint start;
+      longint quiet;
+      longint seen_us;
+      longint seen_ds;
       start = state.now();
-      while ((!src[PortUs].idle() || !src[PortDs].idle() ||
-              sb.pending(DirUs) > 0 || sb.pending(DirDs) > 0 ||
-              mon.out_symbol[0] != null || mon.out_symbol[1] != null) &&
-             state.now() - start < limit)
+      quiet = 0;
+      seen_us = mon.out_tones[0];
+      seen_ds = mon.out_tones[1];
+      while (state.now() - start < limit) begin
         @(negedge vif.clk);
+        if (mon.out_tones[0] != seen_us || mon.out_tones[1] != seen_ds) begin
+          quiet = 0;
+          seen_us = mon.out_tones[0];
+          seen_ds = mon.out_tones[1];
+        end else quiet++;
+        if (src[PortUs].idle() && src[PortDs].idle() && mon.out_symbol[0] == null &&
+            mon.out_symbol[1] == null && quiet > 200 &&
+            (!sb.order_check || (sb.pending(DirUs) <= 0 && sb.pending(DirDs) <= 0)))
+          break;
+      end
       if (state.now() - start >= limit)
         gmb_vec_log::error($sformatf(
-                           "outputs did not drain within %0d cycles (us %0d, ds %0d still expected)",
+                           "outputs did not drain within %0d cycles (us %0d, ds %0d symbols waiting)",
                            limit,
                            sb.pending(DirUs),
                            sb.pending(DirDs)

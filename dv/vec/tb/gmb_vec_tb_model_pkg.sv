@@ -256,12 +256,16 @@ package gmb_vec_tb_model_pkg;
     longint out_early     [2];
     longint symbols_member[2];
     longint verdicts      [2] [5];
+    longint taken         [2];
+    longint begun_count   [2];
     longint err_verdicts  [5];
 
     function new();
       debug = $test$plusargs("VEC_DEBUG");
       for (int dir = 0; dir < 2; dir++) begin
         begun[dir] = 0;
+        taken[dir] = 0;
+        begun_count[dir] = 0;
         out_early[dir] = 0;
         symbols_member[dir] = 0;
         for (int kind = 0; kind < 5; kind++) verdicts[dir][kind] = 0;
@@ -271,8 +275,11 @@ package gmb_vec_tb_model_pkg;
 
     function void reset(longint cycle);
       gmb_vec_m_reset(cycle);
-      begun[0] = 0;
-      begun[1] = 0;
+      for (int dir = 0; dir < 2; dir++) begin
+        begun[dir] = 0;
+        taken[dir] = 0;
+        begun_count[dir] = 0;
+      end
     endfunction
 
     function void apb(bit write, int addr, int wdata, int strb, int rdata, bit slverr,
@@ -304,6 +311,7 @@ package gmb_vec_tb_model_pkg;
       verdict = gmb_vec_m_in_symbol(dir, symbol.first_cycle, symbol.last_cycle, symbol.line,
                                     symbol.user, symbol.tones(), re, im);
       if (verdict >= 0 && verdict < 5) verdicts[dir][verdict]++;
+      if (verdict != SymFlushed) taken[dir]++;
       if (debug)
         $display("GMB-DEBUG %s in line %0d tag 0x%0x tones %0d cycles %0d..%0d verdict %0d",
                  dir_name(dir), symbol.line, symbol.user, symbol.tones(), symbol.first_cycle,
@@ -342,6 +350,7 @@ package gmb_vec_tb_model_pkg;
         $display("GMB-DEBUG %s out line %0d tag 0x%0x cycle %0d result %0d", dir_name(dir), line,
                  user, cycle, result);
       begun[dir] = result != OutNone;
+      begun_count[dir]++;
       if (result == OutEarly) begin
         out_early[dir]++;
         gmb_vec_log::error($sformatf("%s output symbol line %0d tag 0x%0x left while its set was open",
@@ -411,8 +420,9 @@ package gmb_vec_tb_model_pkg;
       return gmb_vec_m_irq(cycle);
     endfunction
 
-    function int pending_outputs(int dir);
-      return gmb_vec_m_pending(dir) + (begun[dir] ? 1 : 0);
+    // Symbols taken whole that have not started to leave; flushes are not subtracted
+    function longint pending_outputs(int dir);
+      return taken[dir] - begun_count[dir];
     endfunction
 
     function void final_check();

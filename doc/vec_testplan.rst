@@ -1,0 +1,290 @@
+Gambrel-VX test plan
+====================
+
+The top-level testbench of ``gmb_vec`` drives every port of the block with plain
+SystemVerilog classes and judges what comes out against the C reference model
+of the block, called over DPI-C. It was written from the interface
+specification alone, without the RTL. The same sources run in the simulator
+and in Verilator, so that Verilator can measure line and branch coverage.
+
+Testbench
+---------
+
+``tb_vec`` holds the clock (388.608 MHz), the reset, the block under test with
+its ports connected by name, and a cycle watchdog. The test is chosen with
+``+TEST=name``, the stimulus seed with ``+SEED=n`` (the simulator's seed when
+it is absent) and the watchdog limit with ``+MAX_CYCLES=n`` (2,000,000 by
+default). A test prints ``GMB-RESULT PASS`` only when every check passed and
+at least one check ran. A run that hits the watchdog prints
+``GMB-RESULT FAIL`` and stops with an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``gmb_vec_tb_if.sv``
+     - the block's pins
+   * - ``gmb_vec_tb_util_pkg.sv``
+     - seeded generator (xorshift64*), error log, cover points, register map
+   * - ``gmb_vec_tb_agents_pkg.sv``
+     - stream sources, ready drivers, APB master, monitor
+   * - ``gmb_vec_tb_model_pkg.sv``
+     - DPI-C imports of the model, the binder and the double-precision path
+   * - ``gmb_vec_tb_env_pkg.sv``
+     - scoreboard, environment, set-up and binder helpers
+   * - ``gmb_vec_tb_tests_pkg.sv``
+     - the tests
+   * - ``tb_vec.sv``
+     - top module
+
+Stimulus is drawn from one seeded generator and never from ``randomize()``,
+which Verilator runs too slowly for bulk data.
+
+Agents
+~~~~~~
+
+Each of ``s_us``, ``s_ds`` and ``s_err`` has a source that sends bursts of 1 to
+16 transfers with random gaps, or a set pace. TVALID, once raised, holds its
+transfer until it is taken. Each of ``m_us`` and ``m_ds`` has a ready driver
+with random backpressure (a percentage and stalls of up to 8 cycles) that a
+test can set to full rate. The APB master adds random idle cycles and random
+``pprot``, and checks that a register access completes in its first access
+cycle and a window access (``COEF_DATA``, ``PATTERN_DATA``, ``DIAG_*``) within
+64 cycles of its setup phase.
+
+The monitor samples every port at each rising edge and judges the samples a
+picosecond later, after the APB master has passed on the access of the same
+edge, because the model takes an APB access before a symbol of the same
+cycle. It checks the following on its own:
+
+* no port is ready and no output is valid, nor ``irq`` high, during reset and
+  the two edges after its release;
+* a held output keeps TVALID and every bit of its transfer until it is taken;
+* an output transfer carries no unknown bit;
+* TID and TUSER stay constant within a symbol.
+
+Scoreboard
+~~~~~~~~~~
+
+The scoreboard passes the model every input symbol at its last tone, every
+report sample, the first cycle of every input stall, every APB access at its
+completion, and the first cycle the ports are live after a reset. For each
+output symbol it asks the model at the first tone which line, tag and tone
+count are due, and at the last tone compares every tone. Besides the model,
+it keeps its own record of the input order and checks TID, TUSER and the tone
+count of every output symbol against it, and a test can ask it to check that
+every tone passes unchanged. Every cycle, ``irq`` is compared with the model
+(the model can allow either value where the timing is free).
+
+Events that the model cannot time itself are passed in when the testbench
+sees them: the end of an upstream update (on ``irq``, with only
+``IRQ_STATUS2[11]`` enabled, cleared at once), the end of a clear or a flush
+(``STATUS`` read back idle), and the moment every report and APB change has
+landed (the report port idle for some thousand cycles).
+
+Closed loops
+~~~~~~~~~~~~
+
+The convergence tests use the model's four-line binder. Upstream, the binder
+gives the FFT engine's tones of every line for a seq, with the sync points
+``x_j(k,t)`` on sync sets. Downstream, the testbench hands the precoded
+symbols of a sync set to the binder, which forms what each CPE receives and
+the error it reports, and the testbench sends those reports on ``s_err``. The
+testbench keeps its own copy of each direction's sync reference, stepped by
+the set index as the specification gives it, to know which sets carry sync
+points and with which count.
+
+The residual crosstalk of a line is the power of the other lines in its output
+over that of its own, summed over every eighth tone of the band. We compute it
+from the coefficients read over APB and the binder's gains, with
+G = (I + C) H upstream and G = diag(H)^-1 H (I + P) downstream, and print it
+beside the model's figures for its own coefficients, for the double-precision
+adaptation, for the first-order solution (C_ij = -H_ij / H_jj upstream,
+P_ij = -H_ij / H_ii downstream) and for no canceller.
+
+Tests
+-----
+
+Every test runs with random backpressure on both outputs unless it measures
+the rate, with random gaps on the inputs, with the bound checkers of the RTL,
+and with the model judging every output tone, register read and PSLVERR.
+Symbols are 256 tones (N = 512) except where a test needs N = 8,192.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``vec_smoke``
+     - Three sets pass unchanged with clear masks, then four lines are vectored
+       in both directions with loaded coefficients on tones 0 to 31.
+   * - ``vec_steady_us``, ``vec_steady_ds``
+     - Sixteen sets of four vectored lines with every tone's coefficients
+       loaded, random set offsets and band, full-scale and silent symbols
+       (SAT), sets overlapping in arrival order, and upstream reference
+       symbols among the members. Every tone bit for bit.
+   * - ``vec_converge_us``, ``vec_converge_ds``
+     - Convergence from cleared tables on the binder, sync sets every other
+       set, steps of 2^-2, 40 sync sets. The residual must come within 3 dB of
+       the first-order solution and at least 20 dB below the raw crosstalk.
+   * - ``vec_join_leave``
+     - Three lines converge upstream while line 3 passes. Line 3 is cleared
+       (a ``VEC_MASK`` write during the clear is refused), joins the vectored
+       mask with D adapting from zero on the diagonal alone, then joins the
+       adapt mask. Its D must reach the direct path within 1 dB and the
+       residual the first-order solution within 3 dB. Line 1 then leaves in
+       mid-traffic.
+   * - ``vec_mixed_n``
+     - Line 3 at N = 512, not vectored, among three lines vectored at
+       N = 8,192.
+   * - ``vec_members``
+     - In each direction: a complete set, a missing member closed by the
+       time-out and then late, a duplicate, a wrong-size member followed by
+       the right one, a member cut at 4,096 tones, a set opened by a
+       wrong-size symbol that never gets a member, and closure by a stalled
+       input (one line sending more sets than the buffer holds). Upstream
+       reference symbols pass. All counters and interrupts.
+   * - ``vec_seq_wrap``
+     - Both directions from set index 0xFFE8 across the wrap to 0x0017, sync
+       count from 0xFFFE across its own wrap, with the sync set of index
+       0x0005 lost whole. ``SYNC_COUNT`` must equal our own count, and the
+       updates match the model bit for bit.
+   * - ``vec_sync_drop``
+     - After 12 sync sets in each direction, a sync set closes without line 2.
+       ``US_SYNC_DONE`` must not move, the sampled coefficient rows must read
+       as before, ``ERR_DROP_INCOMPLETE`` must rise by the samples sent, and
+       the residual must stay within 1 dB.
+   * - ``vec_row_meet``
+     - Downstream, two reports of one row, an APB write to it and a clear of
+       its line at random offsets. Upstream, APB coefficient and D writes and
+       a clear while the update walks the band. The rows read back must match
+       the model in acceptance order.
+   * - ``vec_err_queue``
+     - Every set a sync set, one closed incomplete. A burst of reports that
+       fills the queue (``s_err_tready`` must fall), then stale, unknown,
+       not-adapting, incomplete and out-of-band samples. Every drop reason
+       must count, ``ERR_APPLIED`` plus the drops must equal the samples
+       taken, and the lines' ``ERR_DROP`` must add up to the drops.
+   * - ``vec_flush_reset``
+     - ``FLUSH`` in each direction with symbols stored and one arriving, a
+       second ``FLUSH`` while one runs, then reset in mid-traffic with the
+       sources still presenting and an APB read whose setup phase falls in
+       reset. Pass-through after reset, then vectoring again.
+   * - ``vec_regs``
+     - Reset values, read/write registers, reserved bits, read-only and
+       unmapped addresses, registers of the other direction, partial strobes,
+       unaligned addresses, out-of-range values, the staged sync reference,
+       the diagonal window, the pattern address step, clear and
+       ``VEC_MASK`` refusals with ``VEC_REFUSED``, W1C and counter writes
+       meeting late symbols. Every ``GMB_VEC_*`` name of the register header
+       must have the value of the map, and each address is read in both
+       direction blocks for the model to judge.
+   * - ``vec_rate``
+     - Four lines vectored in both directions at N = 8,192 with inputs at the
+       CE = 0 pace (one tone per 5.5 cycles on average), upstream sync sets
+       every other set with adaptation on, and APB reads of random coefficient
+       rows throughout. Every output symbol must send its tones at one every
+       two cycles, and the first tone of a set must leave within 64 cycles of
+       the last member's last tone.
+   * - ``vec_random``
+     - Six phases of random masks, N, band, offsets, time-out, sync period,
+       steps, decimation, pattern, pilots and coefficients, each with random
+       traffic, missing members, random report samples and register writes in
+       flight.
+
+Figures
+-------
+
+The tests print each figure as ``GMB-VEC-FIGURE name value unit``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Test
+     - Meaning
+   * - ``residual_us``, ``residual_ds``
+     - ``vec_converge_*``
+     - residual crosstalk of the design's coefficients after 40 sync sets (dB)
+   * - ``residual_model_*``, ``residual_double_*``
+     - ``vec_converge_*``
+     - the same for the model's coefficients and the double-precision adaptation
+   * - ``residual_first_order_*``, ``residual_full_zf_*``, ``residual_raw_*``
+     - ``vec_converge_*``
+     - first-order solution, full zero forcing and no canceller
+   * - ``residual_vs_first_order_*``
+     - ``vec_converge_*``
+     - design against the first-order solution (dB)
+   * - ``sync_to_converge_us``, ``sync_to_converge_ds``
+     - ``vec_converge_*``
+     - sync sets until the residual stays within 1 dB of its final value
+   * - ``residual_join_us``, ``sync_to_converge_join_us``
+     - ``vec_join_leave``
+     - the same after line 3 joins the adapt mask
+   * - ``residual_after_drop_*``
+     - ``vec_sync_drop``
+     - residual four sync sets after the incomplete one
+   * - ``rate_us``, ``rate_ds``
+     - ``vec_rate``
+     - tones per cycle over the output symbols, from first to last tone
+   * - ``rate_worst_symbol_*``
+     - ``vec_rate``
+     - the slowest symbol
+   * - ``set_latency_us``, ``set_latency_ds``
+     - ``vec_rate``
+     - worst cycles from the last member's last tone to the set's first tone
+   * - ``apb_window_worst``
+     - ``vec_rate``
+     - worst window access during the run, from setup to completion (cycles)
+
+Cover points
+------------
+
+Every test prints its cover points as ``GMB-COVER name count``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reached by
+   * - ``us_member``, ``ds_member``, ``*_pass``, ``*_late``, ``*_size``
+     - ``vec_members``, ``vec_steady_*``, ``vec_random``
+   * - ``*_flushed``
+     - ``vec_flush_reset``
+   * - ``us_input_stall``, ``ds_input_stall``, ``*_stall_closure``
+     - ``vec_members`` and every test with backpressure
+   * - ``us_sync_set``, ``ds_sync_set``, ``us_update_done``
+     - the binder tests
+   * - ``sync_before_wrap``, ``sync_after_wrap``
+     - ``vec_seq_wrap``
+   * - ``err_verdict_0`` to ``err_verdict_4`` (applied and each drop reason)
+     - ``vec_err_queue``, ``vec_random``
+   * - ``err_queue_full``
+     - ``vec_err_queue``
+   * - ``apb_window_wait``, ``apb_during_us_update``
+     - ``vec_row_meet``, ``vec_rate``
+   * - ``apb_started_in_reset``, ``apb_first_cycle``,
+       ``us_transfer_first_cycle``, ``ds_transfer_first_cycle``,
+       ``reset_in_traffic``
+     - ``vec_flush_reset``
+   * - ``irq_high``
+     - ``vec_members``, ``vec_regs``, ``vec_random``
+
+Decisions
+---------
+
+Where the specification leaves a choice to the testbench, we made these:
+
+* The watchdog counts cycles from time 0 and defaults to 2,000,000. The rate
+  and mixed-size tests get 3,000,000.
+* The residual figure sums crosstalk and direct power over every eighth tone
+  of the band before taking their ratio, then averages that ratio over the
+  lines. The convergence targets (within 3 dB of the first-order solution,
+  20 dB below raw) are ours, since the specification gives none.
+* The set latency is measured only for output symbols that waited for an
+  input, which at the CE = 0 pace is the first member of every set.
+* The window and snapshot registers (``COEF_DATA``, ``PATTERN_DATA``,
+  ``DIAG_*``) are not read for reset values, because they show SRAM contents
+  or a snapshot that reset does not define.
+* A counter reaching 0xFFFF is not exercised, because it takes 65,535 events.
