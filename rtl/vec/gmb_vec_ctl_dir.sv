@@ -3,8 +3,8 @@
 // It holds the configuration that the sets capture, the live registers, the
 // pilot sequences, the staged sync reference and the per-line counters, and
 // it turns CTRL writes into flush and clear pulses. Commands leave one cycle
-// after their write. A pending flag covers that cycle and the next, until
-// the buffer or the store shows its own busy bit.
+// after their write. A pending flag keeps STATUS and the refusals busy from
+// the write until the buffer or the store shows its own busy bit.
 
 module gmb_vec_ctl_dir
   import gmb_vec_pkg::*;
