@@ -72,17 +72,34 @@ module gmb_vec_coef_pend
     end
   end
 
-  assign pend_full   = valid_q[tail_q];
-  assign accept_slot = tail_q;
+  // Pointer reads
+  // The slots are picked by compare rather than by index, because a depth
+  // that is not a power of two leaves pointer codes with no slot.
+  always_comb begin
+    pend_full  = 1'b0;
+    read_valid = 1'b0;
+    read_row   = '0;
+    head_valid = 1'b0;
+    head_row   = '0;
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      if (tail_q == SlotWidth'(slot)) begin
+        pend_full = valid_q[slot];
+      end
+      if (read_ptr_q == SlotWidth'(slot)) begin
+        read_valid = valid_q[slot] && !read_done_q[slot];
+        read_row   = row_q[slot];
+      end
+      if (head_q == SlotWidth'(slot)) begin
+        head_valid = valid_q[slot] && ready_q[slot];
+        head_row   = row_q[slot];
+      end
+    end
+  end
 
-  // Pointers and slot state
-  assign read_valid  = valid_q[read_ptr_q] && !read_done_q[read_ptr_q];
+  assign accept_slot = tail_q;
   assign read_slot   = read_ptr_q;
-  assign read_row    = row_q[read_ptr_q];
   assign ready_slot  = ready_ptr_q;
-  assign head_valid  = valid_q[head_q] && ready_q[head_q];
   assign head_slot   = head_q;
-  assign head_row    = row_q[head_q];
   assign slot_valid  = valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -134,8 +151,10 @@ module gmb_vec_coef_pend
   end
 
   always_ff @(posedge clk) begin
-    if (accept_valid) begin
-      row_q[tail_q] <= accept_row;
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      if (accept_valid && tail_q == SlotWidth'(slot)) begin
+        row_q[slot] <= accept_row;
+      end
     end
   end
 

@@ -96,6 +96,9 @@ module gmb_vec_diag
   logic                                                           rmw_valid_s1;
   logic              [        SlotWidth-1:0]                      rmw_slot_s1;
   gmb_vec_diag_req_t                                              rmw_req_s1;
+  gmb_vec_diag_op_e                                               head_op;
+  source_e                                                        head_source;
+  gmb_vec_diag_row_t                                              head_data;
   gmb_vec_diag_row_t                                              rmw_row_s1;
   part_t                                                          rmw_d_re;
   part_t                                                          rmw_d_im;
@@ -170,9 +173,29 @@ module gmb_vec_diag
   );
 
   always_ff @(posedge clk) begin
-    if (accept_valid) begin
-      slot_req_q[accept_slot]    <= accept_req;
-      slot_source_q[accept_slot] <= accept_source;
+    for (int unsigned slot = 0; slot < PEND_DEPTH; slot++) begin
+      if (accept_valid && accept_slot == SlotWidth'(slot)) begin
+        slot_req_q[slot]    <= accept_req;
+        slot_source_q[slot] <= accept_source;
+      end
+    end
+  end
+
+  // Slot reads by compare, since the depth is not a power of two
+  always_comb begin
+    head_op     = DIAG_OP_READ;
+    head_source = FROM_CTL;
+    head_data   = '0;
+    rmw_req_s1  = '0;
+    for (int unsigned slot = 0; slot < PEND_DEPTH; slot++) begin
+      if (head_slot == SlotWidth'(slot)) begin
+        head_op     = slot_req_q[slot].op;
+        head_source = slot_source_q[slot];
+        head_data   = slot_row_q[slot];
+      end
+      if (rmw_slot_s1 == SlotWidth'(slot)) begin
+        rmw_req_s1 = slot_req_q[slot];
+      end
     end
   end
 
@@ -189,7 +212,7 @@ module gmb_vec_diag
   // matrix read is registered first to keep the port off the macro pins, and
   // its data leaves straight from the RAM in the cycle after.
   assign ram_free = !mat_rd_q;
-  assign head_answer = head_valid && slot_req_q[head_slot].op == DIAG_OP_READ;
+  assign head_answer = head_valid && head_op == DIAG_OP_READ;
   assign head_write = ram_free && head_valid && !head_answer;
   assign read_issue = ram_free && !head_write && read_valid;
   assign retire = head_write || head_answer;
@@ -216,7 +239,7 @@ module gmb_vec_diag
       .ram_en   (ram_en),
       .ram_we   (ram_we),
       .ram_addr (ram_addr),
-      .ram_wdata(slot_row_q[head_slot]),
+      .ram_wdata(head_data),
       .ram_rdata(ram_rdata)
   );
 
@@ -245,7 +268,6 @@ module gmb_vec_diag
   // The new D is formed straight from the RAM output, to keep the window
   // access short. It is one add after the read data mux.
   assign rmw_row_s1 = ram_rdata;
-  assign rmw_req_s1 = slot_req_q[rmw_slot_s1];
 
   // New D
   function automatic part_t sat_add(input part_t value,
@@ -335,9 +357,9 @@ module gmb_vec_diag
   // Answers, in the cycle the row is written or, for a read, retires.
   // Retirement depends on flops alone, so the answers need no register.
   assign diag_mat_rd_data = ram_rdata;
-  assign diag_ctl_rsp_valid = retire && slot_source_q[head_slot] == FROM_CTL;
-  assign diag_upd_rsp_valid = retire && slot_source_q[head_slot] == FROM_UPD;
-  assign diag_ctl_rsp_row = slot_row_q[head_slot];
-  assign diag_upd_rsp_row = slot_row_q[head_slot];
+  assign diag_ctl_rsp_valid = retire && head_source == FROM_CTL;
+  assign diag_upd_rsp_valid = retire && head_source == FROM_UPD;
+  assign diag_ctl_rsp_row = head_data;
+  assign diag_upd_rsp_row = head_data;
 
 endmodule
