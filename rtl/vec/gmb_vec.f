@@ -3,6 +3,8 @@
 ../common/gmb_ram_sp.sv
 ../common/gmb_fifo.sv
 gmb_vec_pkg.sv
+gmb_vec_buffer_banks.sv
+gmb_vec_buffer_sets.sv
 gmb_vec_buffer.sv
 gmb_vec_sync.sv
 gmb_vec_matrix_cmul.sv

@@ -1,0 +1,344 @@
+Gambrel-VX buffer
+=================
+
+Each direction has one buffer (``gmb_vec_buffer``). It takes the symbols of
+all four lines from one AXI4-Stream input, keeps them in their arrival order,
+groups the symbols of vectored lines into sets, and hands the matrix one
+symbol at a time, together with the tones of the other members of its set.
+The upstream instance stores 2 x 32-bit tones and a 21-bit TUSER with the
+reference bit, the downstream one 2 x 16-bit tones and a 16-bit TUSER.
+
+The buffer is three modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``gmb_vec_buffer``
+     - input classification, slots, arrival order, line areas, hand-off,
+       flush and events
+   * - ``gmb_vec_buffer_sets``
+     - the table of four sets, closure and MISSING
+   * - ``gmb_vec_buffer_banks``
+     - the write queue, the four line banks and the matrix read path
+
+Storage
+-------
+
+Every line has its own bank, a ``gmb_ram_sp`` of 8,192 words of 2 x
+``PART_WIDTH`` bits (``VecAreaTones``), so the matrix can read tone k of all
+four lines in one cycle. A bank is a ring allocated in tones. Each line keeps
+a write pointer and a count of the tones in use. A symbol takes the next run
+of tones from its first tone on, so a line at N = 512 uses 256 words per
+symbol and a line at N = 8,192 uses 4,096.
+
+Every symbol also takes one of 16 slots from its first tone until its storage
+is given back. The slot holds the line, TUSER, the tone count, the area base,
+the set index and the symbol's state (decided, member, stored, freed). A
+16-entry FIFO of slot numbers keeps the global arrival order, and one FIFO per
+line keeps that line's slots in area order.
+
+Tones do not go to the bank in the cycle they arrive. They wait in a 16-entry
+write queue with their line, address and slot, and the head of the queue is
+written in the first cycle its bank has no read. Reads come at most every
+other cycle, so the queue drains at least one tone every two cycles, and at
+one tone per cycle while the matrix is idle. A symbol is marked stored when its
+last tone leaves the queue.
+
+Input
+-----
+
+``s_tready`` is high unless one of these holds:
+
+* the buffer is in reset or a flush is busy;
+* the write queue is full;
+* the tone cannot be stored.
+
+A tone cannot be stored when its line's area holds 8,192 tones, when it is the
+first tone of a symbol and all 16 slots are taken, or when it is the first
+tone of a symbol that would open a set and all four set entries are taken.
+Tones past the 4,096th of a symbol are not stored and never stall for room.
+Only these three reasons count as a stall for the closure of the head's set,
+never a full write queue or a flush.
+
+``s_tready`` depends on ``s_tid`` and ``s_tuser`` of the first tone, through
+the set lookup. The path is a 16-bit subtraction of ``SET_OFFSET``, four
+16-bit compares and the stall terms.
+
+Classification at the first tone
+--------------------------------
+
+The set index is ``s_tuser[15:0] - SET_OFFSET[s_tid]`` (mod 2^16), with the
+offset as it stands in that cycle. The first tone puts the symbol in one of
+four classes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case, first match wins
+     - Class
+   * - upstream reference bit set
+     - plain
+   * - an open set has the index, its captured mask has the line, and it has a
+       member of the line
+     - late
+   * - an open set has the index and its captured mask has the line
+     - candidate of that set
+   * - an open set has the index and its captured mask lacks the line
+     - plain
+   * - no open set has the index and the line is not in ``VEC_MASK``
+     - plain
+   * - no open set has the index and the index is not newer than the last
+       closed index
+     - late
+   * - otherwise
+     - candidate of a new set, which opens in this cycle
+
+A new set captures ``ctl_buf_cfg`` as it stands in the cycle of that first
+tone. The configuration seen by the buffer in a cycle is the one before any
+register write that the control unit takes in the same cycle, so the meeting
+rule of the interface specification holds.
+
+Decision at the last tone
+-------------------------
+
+At the last tone the symbol's tone count is known. A candidate becomes a
+member when its set is still open at the start of that cycle (or was opened
+by this very symbol) and the count equals N/2 of the set's captured
+``log2n``. The events of a symbol are raised one cycle after its last tone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Event
+   * - late class, or a candidate whose set closed while it arrived
+     - LATE of its line
+   * - a candidate of an open set with the wrong count
+     - SIZE of its line
+   * - any symbol over 4,096 tones
+     - SIZE of its line
+   * - plain, or member
+     - none
+
+A late symbol that is also cut counts in LATE and in SIZE. A candidate that is
+cut counts SIZE once. The set of a candidate with the wrong count stays open.
+
+Sets
+----
+
+The set table has four entries. An entry holds the index, the captured
+configuration, the open flag, the mask of lines with a member, each member's
+area base, the count of members not yet handed to the matrix, a flag for the
+first member handed, and the age of the set in cycles.
+
+An open set closes in the cycle where one of these holds:
+
+* it is complete, so every line of its captured mask has a member, including
+  a member decided in this cycle;
+* ``SET_TIMEOUT`` is not 0 and the set opened at least ``SET_TIMEOUT`` cycles
+  ago (the time-out uses the register's current value);
+* the input stalls for storage (see `Input`_) and the head of the arrival
+  order is a candidate that is still arriving, or a member, of this set;
+* a newer set closes in the same cycle.
+
+The last rule is our addition. When a set closes, every open set with an
+older index closes with it, as incomplete where it lacks members. Every open
+set is therefore newer than the last closed index, and a symbol that the
+half-range compare calls late never finds an open set. In practice this only
+matters when a line drops a symbol, because a newer set can only be complete
+once every line has sent its older symbols. The last closed index is the
+newest index among the sets that close, and a flush or a reset forgets it, so
+nothing is late until the next closure.
+
+A member decided in the cycle of a time-out still joins, so a set whose last
+member arrives in that cycle is complete. At each closure every line of the
+captured mask without a member raises MISSING. This includes a set that never
+got a member because its first symbol failed the size check. MISSING pulses
+leave one per line and cycle, one cycle after the closure, and queue up in a
+small counter when two sets that lack the same line close together.
+
+An entry is given back in the cycle after its closure when the set has no
+member, and otherwise once the storage of its members has been freed. An
+entry named by the candidate that is still arriving is kept until that
+symbol's last tone, so its lookup stays valid.
+
+Hand-off to the matrix
+----------------------
+
+The head is the oldest slot in the arrival order. It is offered on
+``buf_mat_sym_valid`` when all of these hold:
+
+* its last tone has arrived and is in its bank;
+* it is not a member, or its set has closed and every member of the set is in
+  its bank;
+* no symbol is being read by the matrix, and no flush is busy.
+
+The offered symbol is registered and holds until ``mat_buf_sym_ready``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Member
+     - Not a member
+   * - ``line``, ``user``, ``tones``
+     - its own (``user`` zero-extended, ``tones`` at most 4,096)
+     - its own
+   * - ``in_set``
+     - 1
+     - 0
+   * - ``set_index``
+     - the set index
+     - its own set index as computed at its first tone
+   * - ``present``
+     - lines of the set with a member
+     - 0
+   * - ``complete``
+     - ``present`` equals the captured mask
+     - 0
+   * - ``set_first``
+     - no member of the set was handed before
+     - 0
+   * - ``set_last``
+     - no other member of the set waits in the arrival order
+     - 0
+   * - ``cfg``
+     - the set's captured configuration
+     - 0
+
+Members of one set can be separated by other symbols in the order, and each
+keeps its place.
+
+Reads
+-----
+
+After the hand-off the matrix sends exactly ``tones`` reads, the last with
+``mat_buf_rd_last``. A read in cycle t is registered with one address per line
+(the member's area base plus the tone, mod 8,192). In cycle t + 1 it reaches
+every bank of the read, ahead of any write, and in cycle t + 2
+``buf_mat_rd_data`` carries the bank outputs. A member's read returns tone k of
+every present member and zero for the other lines. A non-member's read returns
+its own tone at its line and zero elsewhere. Outside the cycle after a read
+every lane reads zero.
+
+At the last read the storage is freed. A non-member frees its own slot. A
+member frees nothing unless it is the set's last member, which frees every
+member of the set, because each member's output needs the others' tones. A
+line gives its storage back oldest first, at most one symbol per cycle, so a
+freed symbol behind an older one that is still held waits for it.
+
+Flush
+-----
+
+``ctl_buf_flush`` sets ``buf_ctl_flush_busy`` from the next cycle, and the
+input stalls. A symbol already offered is still handed over, and the symbol
+being read finishes. In the first cycle after that, with no symbol offered,
+none read and no free pending, the drop happens: every slot, area, set, queue
+and the last closed index are cleared, and ``buf_ctl_flush_done`` pulses.
+Every symbol that had not been handed to the matrix counts one ``flush_drop``
+pulse, including a symbol that was arriving. The pulses leave one per cycle
+from the cycle after the drop. If a symbol was arriving, the input then takes
+and discards its tones up to TLAST without stalling. Members already handed
+whose set was not finished are dropped without a pulse, because they were
+sent. A flush command while busy, or in the drop cycle, has no effect.
+
+Reset
+-----
+
+In reset every slot, set, queue, counter and event is cleared and
+``s_tready`` and ``buf_mat_sym_valid`` are low. ``s_tready`` is gated by the
+synchronized reset, so the input can take a tone in the first cycle after the
+release. The banks are not reset.
+
+Timing
+------
+
+All figures are in cycles of ``clk`` and hold when the matrix is ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Figure
+   * - read request to ``buf_mat_rd_data``
+     - exactly 2
+   * - last tone of a non-member (write queue empty) to ``buf_mat_sym_valid``
+     - 3
+   * - last member's last tone (write queue empty) to the set's head offered
+     - 3
+   * - time-out or stall closure to the head offered, tones already stored
+     - 2
+   * - each tone ahead in the write queue
+     - adds 1 while the matrix is idle, at most 2 while it reads
+   * - last read request of a symbol to the next head offered
+     - 3
+   * - last read request to the storage given back (oldest of its line)
+     - 3
+   * - last read request to the drop of a waiting flush
+     - 2
+   * - input rate
+     - 1 tone per cycle in bursts of up to 16, and at least 1 tone every
+       2 cycles sustained while the area has room
+
+The head is therefore offered at most 3 + 15 = 18 cycles after the set becomes
+complete with the matrix idle, and 3 cycles in the usual case of an empty
+write queue. At four lines, N = 8,192 and CE = 0 the input brings one tone
+every 5.5 cycles on average and the matrix reads one every 2, so the write
+queue stays nearly empty. A set takes 4 x 4,096 tones and 32,768 read cycles,
+well within the 90,112 cycles of a symbol period, and each line needs at most
+two symbols of area, the one being read and the next.
+
+Checker
+-------
+
+``dv/chk/gmb_vec_buffer_chk.sv`` is bound to every instance. It checks that no
+transfer is taken in reset, that the input and the offered symbol hold while
+stalled, that slots and areas never pass their bounds and no tone is stored
+without room, that symbols leave from the head of the arrival order, decided,
+stored and with their slot's tone count, that reads come only while a symbol
+is handed and never touch a freed slot, that a head that may leave is offered
+within 40 cycles, and that a flush drops only when nothing is being sent and
+within 2 cycles of that. The write queue and the slot FIFOs carry the FIFO
+checker.
+
+Unit testbench
+--------------
+
+``dv/unit/vec_buffer`` runs the upstream and the downstream parameters side by
+side. Each harness drives random symbols with random gaps, plays the matrix
+with random ready and read spacing, and checks every hand-off field, every
+read word, ``s_tready`` against the storage rules, the flush handshake and
+the event counts against a reference written from the interface specification
+and this document. It tracks the slots, areas and set entries with the
+release timing given in `Timing`_, so it predicts stall closures exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Traffic
+   * - in step
+     - four vectored lines, complete sets at N = 512
+   * - mixed
+     - three vectored lines out of step by two sets, time-out, missing,
+       wrong-size, duplicate, reference and late symbols, a plain line with
+       random lengths
+   * - queue full
+     - a member waits while short plain symbols fill the slots
+   * - set table full
+     - one line runs five sets ahead of the other
+   * - area full
+     - one line sends three symbols at N = 8,192 before the other starts
+   * - cut
+     - symbols of 4,100 tones on a plain and a vectored line
+   * - configuration
+     - ``VEC_MASK`` and the rest of the configuration change while sets are
+       open
+   * - flush
+     - four flushes in mid-traffic, each with a second command during it
+   * - reset
+     - reset in mid-traffic, then traffic from the first cycle after it
+
+Results are in the Verification section of the Gambrel-VX design.
