@@ -9,5 +9,6 @@
 ../../../rtl/vec/gmb_vec_matrix_path.sv
 ../../../rtl/vec/gmb_vec_matrix.sv
 ../../chk/gmb_fifo_chk.sv
+../../chk/gmb_vec_matrix_chk.sv
 tb_vec_matrix_harness.sv
 tb_vec_matrix.sv

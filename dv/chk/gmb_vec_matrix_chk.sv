@@ -1,0 +1,384 @@
+// Checker for gmb_vec_matrix
+
+module gmb_vec_matrix_chk
+  import gmb_vec_pkg::*;
+#(
+    parameter  int unsigned PART_WIDTH  = VecUsPartWidth,
+    parameter  int unsigned USER_WIDTH  = VecUsUserWidth,
+    parameter  bit          UPSTREAM    = 1'b1,
+    parameter  int unsigned OUT_DEPTH   = 12,
+    localparam int unsigned CreditWidth = $clog2(OUT_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                    buf_mat_sym_valid,
+    input logic                                    mat_buf_sym_ready,
+    input gmb_vec_sym_t                            buf_mat_sym,
+    input logic                                    mat_buf_rd_valid,
+    input logic              [   VecToneWidth-1:0] mat_buf_rd_tone,
+    input logic                                    mat_buf_rd_last,
+    input logic                                    m_tvalid,
+    input logic                                    m_tready,
+    input logic              [   2*PART_WIDTH-1:0] m_tdata,
+    input logic              [   VecLineWidth-1:0] m_tid,
+    input logic              [     USER_WIDTH-1:0] m_tuser,
+    input logic                                    m_tlast,
+    input logic                                    mat_coef_rd_valid,
+    input logic              [VecRowAddrWidth-1:0] mat_coef_rd_row,
+    input logic                                    mat_diag_rd_valid,
+    input logic                                    mat_upd_err_valid,
+    input logic                                    mat_upd_done_valid,
+    input logic                                    upd_pat_rd_valid,
+    input logic                                    pat_upd_rd_ready,
+    input logic                                    pat_upd_rsp_valid,
+    input gmb_vec_live_t                           ctl_mat_live,
+    input logic                                    ctl_mat_sync_commit,
+    input gmb_vec_sync_ref_t                       ctl_mat_sync_ref,
+    input gmb_vec_sync_ref_t                       mat_ctl_sync_ref,
+    input logic                                    ctl_pat_req_valid,
+    input logic                                    pat_ctl_req_ready,
+    input logic                                    pat_ctl_rsp_valid,
+
+    // Internals
+    input logic                   head_first,
+    input logic                   sync_ready,
+    input logic                   set_is_sync,
+    input logic                   sym_active_q,
+    input logic                   issue,
+    input logic                   sym_last_tone,
+    input logic                   sym_done_q,
+    input logic                   path_done,
+    input logic                   path_out_valid,
+    input logic                   out_ready,
+    input logic [CreditWidth-1:0] credit_q,
+    input logic [CreditWidth-1:0] out_fill,
+    input logic                   mat_pat_rd_valid
+);
+
+  localparam int unsigned TrackDepth = 32;
+  localparam int unsigned TrackWidth = $clog2(TrackDepth);
+  localparam int unsigned DivisionBound = 20;
+
+  typedef struct packed {
+    logic [VecLineWidth-1:0] line;
+    logic [USER_WIDTH-1:0]   user;
+    logic                    last;
+  } tone_tag_t;
+
+  logic head_take;
+  logic out_pop;
+
+  assign head_take = buf_mat_sym_valid && mat_buf_sym_ready;
+  assign out_pop   = m_tvalid && m_tready;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Nothing taken in reset
+  a_no_take_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !mat_buf_sym_ready && !pat_ctl_req_ready
+                   && !pat_upd_rd_ready && !m_tvalid);
+
+  // Output held while stalled
+  a_output_held :
+  assert property (rst_n && m_tvalid && !m_tready |=> m_tvalid && $stable(
+      {m_tdata, m_tid, m_tuser, m_tlast}
+  ));
+
+  a_output_known :
+  assert property (m_tvalid |-> !$isunknown({m_tdata, m_tid, m_tuser, m_tlast}));
+
+  // Reads at most every other cycle
+  a_buffer_read_spacing :
+  assert property (rst_n && mat_buf_rd_valid |=> !mat_buf_rd_valid);
+
+  a_coef_read_spacing :
+  assert property (rst_n && mat_coef_rd_valid |=> !mat_coef_rd_valid);
+
+  a_diag_read_spacing :
+  assert property (rst_n && mat_diag_rd_valid |=> !mat_diag_rd_valid);
+
+  a_pattern_read_spacing :
+  assert property (rst_n && mat_pat_rd_valid |=> !mat_pat_rd_valid);
+
+  a_error_spacing :
+  assert property (rst_n && mat_upd_err_valid |=> !mat_upd_err_valid);
+
+  a_coef_read_with_tone :
+  assert property (mat_coef_rd_valid |-> mat_buf_rd_valid
+                   && mat_coef_rd_row[VecRowAddrWidth-1:VecLineWidth] == mat_buf_rd_tone);
+
+  a_downstream_no_sync_port :
+  assert property (!UPSTREAM |-> !mat_diag_rd_valid && !mat_upd_err_valid && !mat_upd_done_valid);
+
+  // Symbol reads: tone 0 up, exactly its tone count, the last one marked
+  logic      [VecToneCountWidth-1:0] reads_left_q;
+  logic      [     VecToneWidth-1:0] next_tone_q;
+  tone_tag_t                         sym_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_left_q <= '0;
+      next_tone_q  <= '0;
+    end else begin
+      if (mat_buf_rd_valid) begin
+        reads_left_q <= reads_left_q - 1'b1;
+        next_tone_q  <= next_tone_q + 1'b1;
+      end
+      if (head_take) begin
+        reads_left_q <= buf_mat_sym.tones;
+        next_tone_q  <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_take) begin
+      sym_tag_q.line <= buf_mat_sym.line;
+      sym_tag_q.user <= buf_mat_sym.user[USER_WIDTH-1:0];
+    end
+  end
+
+  a_read_has_symbol :
+  assert property (mat_buf_rd_valid |-> reads_left_q != '0);
+
+  a_read_in_order :
+  assert property (mat_buf_rd_valid |-> mat_buf_rd_tone == next_tone_q);
+
+  a_read_last :
+  assert property (mat_buf_rd_valid |-> mat_buf_rd_last == (reads_left_q == VecToneCountWidth'(1)));
+
+  a_take_after_reads :
+  assert property (head_take |-> reads_left_q == '0
+                   || (reads_left_q == VecToneCountWidth'(1) && mat_buf_rd_valid));
+
+  a_symbol_not_empty :
+  assert property (head_take |-> buf_mat_sym.tones != '0);
+
+  // One output per read, in order, with its tags unchanged
+  tone_tag_t                  track_q       [TrackDepth];
+  logic      [TrackWidth-1:0] track_write_q;
+  logic      [TrackWidth-1:0] track_read_q;
+  logic      [  TrackWidth:0] track_fill_q;
+  tone_tag_t                  read_tag;
+
+  assign read_tag = '{line: sym_tag_q.line, user: sym_tag_q.user, last: mat_buf_rd_last};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_write_q <= '0;
+      track_read_q  <= '0;
+      track_fill_q  <= '0;
+    end else begin
+      if (mat_buf_rd_valid) begin
+        track_write_q <= track_write_q + 1'b1;
+      end
+      if (out_pop) begin
+        track_read_q <= track_read_q + 1'b1;
+      end
+      track_fill_q <= track_fill_q + (TrackWidth + 1)'(mat_buf_rd_valid)
+          - (TrackWidth + 1)'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mat_buf_rd_valid) begin
+      track_q[track_write_q] <= read_tag;
+    end
+  end
+
+  a_output_has_read :
+  assert property (out_pop |-> track_fill_q != '0);
+
+  a_output_tags :
+  assert property (out_pop |-> {m_tid, m_tuser, m_tlast} == track_q[track_read_q]);
+
+  // Credits: the FIFO and the tones in flight never pass its depth
+  a_credit_range :
+  assert property (credit_q <= CreditWidth'(OUT_DEPTH));
+
+  // A credit is spent the cycle before its read shows
+  a_credit_sum :
+  assert property (track_fill_q + (TrackWidth + 1)'(mat_buf_rd_valid) + (TrackWidth + 1)'(credit_q)
+                   == (TrackWidth + 1)'(OUT_DEPTH));
+
+  a_issue_needs_credit :
+  assert property (issue |-> credit_q != '0);
+
+  a_fifo_never_refuses :
+  assert property (path_out_valid |-> out_ready);
+
+  a_fill_within_credit :
+  assert property (out_fill <= CreditWidth'(OUT_DEPTH) - credit_q);
+
+  // Pattern ports answer the cycle after they take a request, and the window
+  // waits at most one cycle behind a matrix read
+  a_window_response :
+  assert property (rst_n && ctl_pat_req_valid && pat_ctl_req_ready |=> pat_ctl_rsp_valid);
+
+  a_window_no_stray_response :
+  assert property (rst_n && !(ctl_pat_req_valid && pat_ctl_req_ready) |=> !pat_ctl_rsp_valid);
+
+  a_window_wait :
+  assert property (rst_n && ctl_pat_req_valid && !pat_ctl_req_ready |=> pat_ctl_req_ready
+                   || !ctl_pat_req_valid);
+
+  a_update_response :
+  assert property (rst_n && upd_pat_rd_valid && pat_upd_rd_ready |=> pat_upd_rsp_valid);
+
+  a_update_no_stray_response :
+  assert property (rst_n && !(upd_pat_rd_valid && pat_upd_rd_ready) |=> !pat_upd_rsp_valid);
+
+  // Sync reference follows the set index across the wrap of 16-bit numbers
+  gmb_vec_sync_ref_t ref_expected;
+  logic              sync_expected;
+  int unsigned       sync_total;
+
+  always_comb begin
+    int unsigned period;
+    period = ctl_mat_live.sync_period;
+    sync_total = int'(mat_ctl_sync_ref.phase) + int'(16'(buf_mat_sym.set_index
+        - mat_ctl_sync_ref.index));
+    ref_expected = mat_ctl_sync_ref;
+    ref_expected.index = buf_mat_sym.set_index;
+    sync_expected = 1'b0;
+    if (period != 0) begin
+      ref_expected.phase = 9'(sync_total % period);
+      ref_expected.count = mat_ctl_sync_ref.count + 16'(sync_total / period);
+      sync_expected = (sync_total % period) == 0;
+    end
+  end
+
+  a_commit_wins :
+  assert property (ctl_mat_sync_commit |-> !(head_take && head_first));
+
+  a_commit_loads :
+  assert property (rst_n && ctl_mat_sync_commit |=> mat_ctl_sync_ref == $past(ctl_mat_sync_ref));
+
+  a_set_sync_state :
+  assert property (head_take && head_first |-> set_is_sync == sync_expected);
+
+  a_reference_step :
+  assert property (rst_n && head_take && head_first |=> mat_ctl_sync_ref == $past(ref_expected));
+
+  a_reference_still :
+  assert property (rst_n && !ctl_mat_sync_commit && !(head_take && head_first) |=> $stable(
+      mat_ctl_sync_ref
+  ));
+
+  // The division ends within its bound unless a commit restarts it
+  logic [               4:0] division_wait_q;
+  logic [   VecSeqWidth-1:0] wait_index_q;
+  logic [VecPeriodWidth-1:0] wait_period_q;
+
+  always_ff @(posedge clk) begin
+    wait_index_q  <= buf_mat_sym.set_index;
+    wait_period_q <= ctl_mat_live.sync_period;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      division_wait_q <= '0;
+    end else if (!head_first || sync_ready || ctl_mat_sync_commit || head_take
+                 || buf_mat_sym.set_index != wait_index_q
+                 || ctl_mat_live.sync_period != wait_period_q) begin
+      division_wait_q <= '0;
+    end else begin
+      division_wait_q <= division_wait_q + 1'b1;
+    end
+  end
+
+  a_division_bound :
+  assert property (division_wait_q < 5'(DivisionBound));
+
+  // A finished sync set keeps its payload until its pulse. Members carry at
+  // least 256 tones, so two such ends never meet in the pipeline.
+  logic [1:0] done_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_pending_q <= '0;
+    end else begin
+      done_pending_q <= done_pending_q + 2'(issue && sym_last_tone && sym_done_q) - 2'(path_done);
+    end
+  end
+
+  a_done_payload_kept :
+  assert property (issue && sym_last_tone && sym_done_q |-> done_pending_q == '0);
+
+  a_done_after_issue :
+  assert property (path_done |-> done_pending_q != '0);
+
+  a_take_when_idle :
+  assert property (head_take |-> !sym_active_q || (issue && sym_last_tone));
+
+  // Ends of the range
+  c_output_stall :
+  cover property (m_tvalid && !m_tready);
+
+  c_credit_empty :
+  cover property (credit_q == '0);
+
+  c_first_waits :
+  cover property (head_first && !sync_ready && !sym_active_q);
+
+  c_back_to_back :
+  cover property (head_take && mat_buf_rd_valid);
+
+  c_commit_in_division :
+  cover property (head_first && !sync_ready && ctl_mat_sync_commit);
+
+endmodule
+
+bind gmb_vec_matrix gmb_vec_matrix_chk #(
+    .PART_WIDTH(PART_WIDTH),
+    .USER_WIDTH(USER_WIDTH),
+    .UPSTREAM  (UPSTREAM),
+    .OUT_DEPTH (OutDepth)
+) u_gmb_vec_matrix_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .buf_mat_sym_valid  (buf_mat_sym_valid),
+    .mat_buf_sym_ready  (mat_buf_sym_ready),
+    .buf_mat_sym        (buf_mat_sym),
+    .mat_buf_rd_valid   (mat_buf_rd_valid),
+    .mat_buf_rd_tone    (mat_buf_rd_tone),
+    .mat_buf_rd_last    (mat_buf_rd_last),
+    .m_tvalid           (m_tvalid),
+    .m_tready           (m_tready),
+    .m_tdata            (m_tdata),
+    .m_tid              (m_tid),
+    .m_tuser            (m_tuser),
+    .m_tlast            (m_tlast),
+    .mat_coef_rd_valid  (mat_coef_rd_valid),
+    .mat_coef_rd_row    (mat_coef_rd_row),
+    .mat_diag_rd_valid  (mat_diag_rd_valid),
+    .mat_upd_err_valid  (mat_upd_err_valid),
+    .mat_upd_done_valid (mat_upd_done_valid),
+    .upd_pat_rd_valid   (upd_pat_rd_valid),
+    .pat_upd_rd_ready   (pat_upd_rd_ready),
+    .pat_upd_rsp_valid  (pat_upd_rsp_valid),
+    .ctl_mat_live       (ctl_mat_live),
+    .ctl_mat_sync_commit(ctl_mat_sync_commit),
+    .ctl_mat_sync_ref   (ctl_mat_sync_ref),
+    .mat_ctl_sync_ref   (mat_ctl_sync_ref),
+    .ctl_pat_req_valid  (ctl_pat_req_valid),
+    .pat_ctl_req_ready  (pat_ctl_req_ready),
+    .pat_ctl_rsp_valid  (pat_ctl_rsp_valid),
+    .head_first         (head_first),
+    .sync_ready         (sync_ready),
+    .set_is_sync        (set_is_sync),
+    .sym_active_q       (sym_active_q),
+    .issue              (issue),
+    .sym_last_tone      (sym_last_tone),
+    .sym_done_q         (sym_done_q),
+    .path_done          (path_done),
+    .path_out_valid     (path_out_valid),
+    .out_ready          (out_ready),
+    .credit_q           (credit_q),
+    .out_fill           (out_fill),
+    .mat_pat_rd_valid   (mat_pat_rd_valid)
+);
