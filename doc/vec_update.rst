@@ -77,7 +77,8 @@ Downstream reports
 ------------------
 
 A sample enters a 64-entry queue (``gmb_fifo``). ``s_err_tready`` is the queue's
-free state, and it stays low in reset and in the first cycle after it.
+free state, gated low in reset, so a sample offered through a reset is taken
+at the first clock edge after the release.
 
 The queue head goes to the judge stage. In the cycle it leaves the queue its
 count drives ``upd_sync_rd_count``, so in the judge stage ``sync_upd_entry``
@@ -268,6 +269,7 @@ copies of the stores. After each phase every word of the three stores is
 compared with its copy. The phases are reports of every outcome against a
 slow and a fast store, decimation at band edges, walks with valid and invalid
 reciprocals and with a band past N/2, skipped and incomplete sets, a set
-finishing during a walk, reports beside a walk, and a reset in mid-traffic
-followed by more reports and a walk. It passes in the simulator and in
+finishing during a walk, a walk with no base tone below N/2, reports beside a
+walk, and a reset in mid-traffic with a sample offered through it, followed by
+more reports and a walk. It passes in the simulator and in
 Verilator (``make unit-vec_update``).

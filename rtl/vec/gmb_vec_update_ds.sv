@@ -78,25 +78,16 @@ module gmb_vec_update_ds
   // Queue
   sample_t queue_in;
   sample_t queue_head;
-  logic    queue_open_q;
   logic    queue_in_ready;
   logic    queue_head_valid;
   logic    queue_pop;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_open_q <= 1'b0;
-    end else begin
-      queue_open_q <= 1'b1;
-    end
-  end
 
   assign queue_in.line   = s_err_tid;
   assign queue_in.tone   = s_err_tuser[VecErrToneLow+:VecToneWidth];
   assign queue_in.count  = s_err_tuser[VecErrCountLow+:VecSeqWidth];
   assign queue_in.err_re = s_err_tdata[VecErrPartWidth-1:0];
   assign queue_in.err_im = s_err_tdata[2*VecErrPartWidth-1:VecErrPartWidth];
-  assign s_err_tready    = queue_open_q && queue_in_ready;
+  assign s_err_tready    = rst_n && queue_in_ready;
 
   gmb_fifo #(
       .WIDTH($bits(sample_t)),
@@ -105,7 +96,7 @@ module gmb_vec_update_ds
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (s_err_tvalid && queue_open_q),
+      .in_valid (s_err_tvalid && rst_n),
       .in_ready (queue_in_ready),
       .in_data  (queue_in),
       .out_valid(queue_head_valid),

@@ -416,14 +416,23 @@ module tb_vec_update;
   endtask
 
   // Report driver
+  // A sample waiting in reset is offered all through it.
+  int unsigned last_take_cycle;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      s_err_tvalid <= 1'b0;
+      s_err_tvalid <= (samples.size() > 0);
+      if (samples.size() > 0) begin
+        s_err_tid   <= samples[0].line;
+        s_err_tdata <= {samples[0].err_im, samples[0].err_re};
+        s_err_tuser <= {samples[0].count, samples[0].tone};
+      end
     end else begin
       if (s_err_tvalid && s_err_tready) begin
         sample_t sample;
         gmb_vec_sync_entry_t entry;
         outcome_e outcome;
+        last_take_cycle <= cycle;
         sample  = samples.pop_front();
         outcome = judge(sample, entry);
         expected_outcomes.push_back('{sample.line, outcome});
@@ -663,6 +672,10 @@ module tb_vec_update;
   // Downstream phase: a table of recent sync sets and reports against it
   task automatic run_reports(input int unsigned count_samples, input string phase);
     logic [VecSeqWidth-1:0] base;
+    // The table and the reference change only between samples, away from
+    // the clock edge.
+    wait_reports_done();
+    @(negedge clk);
     base = 16'($urandom());
     ds_sync_ref.count = base + 16'd15 + 16'($urandom_range(0, 3));
     ds_live.err_age = 4'(($urandom_range(3) == 0) ? $urandom_range(0, 15) : $urandom_range(12, 15));
@@ -751,6 +764,8 @@ module tb_vec_update;
 
   // Reset in mid-traffic; the stores keep what they took
   task automatic pulse_reset();
+    sample_t sample;
+    int unsigned release_cycle;
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
@@ -758,9 +773,24 @@ module tb_vec_update;
     if (upd_mat_busy !== 1'b0) fail("busy high in reset");
     samples.delete();
     expected_outcomes.delete();
+    snapshot();
+    sample.line   = 2'd2;
+    sample.count  = sync_table[5].count;
+    sample.tone   = 12'd40;
+    sample.err_re = 16'd300;
+    sample.err_im = 16'd5;
+    samples.push_back(sample);
     @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
+    release_cycle = cycle;
+    repeat (3) @(posedge clk);
+    if (last_take_cycle != release_cycle + 1) begin
+      fail($sformatf(
+           "sample offered in reset taken %0d cycles after the release",
+           last_take_cycle - release_cycle
+           ));
+    end
+    wait_reports_done();
   endtask
 
   // Rates with stores that never refuse and answer in one cycle
@@ -774,7 +804,8 @@ module tb_vec_update;
     ready_percent = 100;
     gap_percent = 0;
     response_spread = 0;
-    repeat (8) @(posedge clk);
+    wait_reports_done();
+    @(negedge clk);
     entry.valid = 1'b1;
     entry.count = 16'h1234;
     entry.complete = 1'b1;
@@ -836,7 +867,10 @@ module tb_vec_update;
     gmb_vec_cfg_t cfg;
     int unsigned  skips;
 
-    rst_n = 1'b0;
+    // Reset with a falling edge, as at power-on, so that every flop with an
+    // asynchronous reset is cleared before the first clock edge.
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     errors = 0;
     checks = 0;
     cycle = 0;
@@ -915,6 +949,12 @@ module tb_vec_update;
     run_walk(cfg, "walk two lines band edge");
     compare_stores("walk two lines band edge");
 
+    cfg = random_cfg(4'd9);
+    cfg.band_lo = 12'd300;
+    cfg.band_hi = 12'd400;
+    run_walk(cfg, "walk without a base tone");
+    compare_stores("walk without a base tone");
+
     // Sets that make no walk
     skips = sync_skips;
     pulse_done(1'b1, 1'b1, 16'd5, cfg);
@@ -974,8 +1014,6 @@ module tb_vec_update;
     repeat (300) @(posedge clk);
     if (upd_mat_busy !== 1'b1) fail("walk not running before the reset");
     pulse_reset();
-    repeat (ResponseDelayMax + 4) @(posedge clk);
-    snapshot();
     ready_percent = 60;
     run_reports(200, "reports after reset");
     cfg = random_cfg(4'd9);
