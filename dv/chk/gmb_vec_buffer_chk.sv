@@ -134,6 +134,57 @@ module gmb_vec_buffer_chk
   a_one_symbol_at_a_time :
   assert property (handoff |-> !sending_q && !free_q);
 
+  // Arrival copy: line, TUSER and tone count of every symbol, in order
+  logic [VecLineWidth-1:0] copy_line_q [Slots];
+  logic [  USER_WIDTH-1:0] copy_user_q [Slots];
+  logic [VecToneCountWidth:0] copy_tones_q[Slots];
+  logic [   SlotWidth-1:0] copy_head_q;
+  logic [   SlotWidth-1:0] copy_tail_q;
+  logic [VecToneCountWidth:0] copy_count_q;
+  logic [VecToneCountWidth:0] copy_count;
+
+  assign copy_count = (in_first ? '0 : copy_count_q) + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_head_q  <= '0;
+      copy_tail_q  <= '0;
+      copy_count_q <= '0;
+    end else if (drop) begin
+      copy_head_q  <= '0;
+      copy_tail_q  <= '0;
+      copy_count_q <= '0;
+    end else begin
+      if (in_take) begin
+        copy_count_q <= copy_count;
+      end
+      if (in_last) begin
+        copy_tail_q <= copy_tail_q + 1'b1;
+      end
+      if (handoff) begin
+        copy_head_q <= copy_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_take && in_first) begin
+      copy_line_q[copy_tail_q] <= s_tid;
+      copy_user_q[copy_tail_q] <= s_tuser;
+    end
+    if (in_last) begin
+      copy_tones_q[copy_tail_q] <= copy_count;
+    end
+  end
+
+  a_handoff_in_order :
+  assert property (handoff |-> buf_mat_sym.line == copy_line_q[copy_head_q]
+                   && buf_mat_sym.user == VecUsUserWidth'(copy_user_q[copy_head_q]));
+
+  a_handoff_tone_count :
+  assert property (handoff |-> buf_mat_sym.tones == ((copy_tones_q[copy_head_q] > VecTonesMax) ?
+                   VecToneCountWidth'(VecTonesMax) : VecToneCountWidth'(copy_tones_q[copy_head_q])));
+
   // Reads only of the current symbol, never of freed storage
   a_read_while_sending :
   assert property (mat_buf_rd_valid |-> sending_q);

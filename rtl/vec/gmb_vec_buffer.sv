@@ -220,8 +220,7 @@ module gmb_vec_buffer
   assign in_stall = (in_store && area_full[s_tid])
       || (in_first && (queue_full || (in_class == CLASS_OPEN && set_full)));
 
-  assign s_tready = rst_n
-      && (in_discard_q || (!flush_busy_q && write_ready && order_ready && !in_stall));
+  assign s_tready = rst_n && (in_discard_q || (!flush_busy_q && write_ready && !in_stall));
   assign in_accept = s_tvalid && s_tready;
   assign in_take = in_accept && !in_discard_q;
   assign in_last = in_take && s_tlast;
@@ -606,7 +605,7 @@ module gmb_vec_buffer
 
   // The set index and the live fields other than the offsets and the
   // time-out are for the matrix and the update unit.
-  assign status_unused = ^{release_ready, release_fill, set_valid, set_index,
+  assign status_unused = ^{order_ready, release_ready, release_fill, set_valid, set_index,
                            ctl_buf_live.sync_period, ctl_buf_live.pilot_log2,
                            ctl_buf_live.sync_scale, ctl_buf_live.err_age};
 
