@@ -742,6 +742,8 @@ module tb_vec_update;
   endtask
 
   // Upstream phase: errors written by the matrix, then one walk
+  logic walk_interfered;
+
   task automatic run_walk(input gmb_vec_cfg_t cfg, input string phase);
     logic [VecSeqWidth-1:0] count;
     int unsigned dones;
@@ -755,6 +757,22 @@ module tb_vec_update;
     pulse_done(1'b0, 1'b1, count, cfg);
     @(posedge clk);
     if (upd_mat_busy !== 1'b1) fail($sformatf("%s: busy not raised by a complete set", phase));
+    if (walk_interfered) begin
+      // Errors of tones the walk never reads, written at the full rate
+      // while it runs, so every other RAM cycle belongs to the matrix.
+      while (upd_mat_busy === 1'b1) begin
+        mat_upd_err_valid <= 1'b1;
+        mat_upd_err_row <= VecRowAddrWidth'((4000 + $urandom_range(
+            95
+        )) * VecLines + $urandom_range(
+            3
+        ));
+        mat_upd_err_data <= {$urandom(), $urandom()};
+        @(posedge clk);
+        mat_upd_err_valid <= 1'b0;
+        @(posedge clk);
+      end
+    end
     wait_walk_done();
     if (sync_dones != dones + 1) fail($sformatf("%s: no sync_done pulse", phase));
     $display("%s: vec %b adapt %b band %0d..%0d decim %0d log2n %0d, %0d requests", phase,
@@ -877,6 +895,7 @@ module tb_vec_update;
     ready_percent = 60;
     gap_percent = 30;
     response_spread = ResponseDelayMax;
+    walk_interfered = 1'b0;
     mat_upd_err_valid = 1'b0;
     mat_upd_done_valid = 1'b0;
     mat_upd_done = '0;
@@ -929,7 +948,9 @@ module tb_vec_update;
     cfg.band_lo = 12'd0;
     cfg.band_hi = 12'd150;
     cfg.decim = 3'd0;
+    walk_interfered = 1'b1;
     run_walk(cfg, "walk four lines");
+    walk_interfered = 1'b0;
     compare_stores("walk four lines");
 
     cfg = random_cfg(4'd9);
