@@ -109,7 +109,8 @@ and a test that reaches one of them should be read with it in mind.
        tone, and a line outside the mask of an open set is neither a member
        nor counted
    * - late and wrong size at once
-     - counted in ``LATE`` only, and a cut symbol counts once in ``SIZE``
+     - counted in ``LATE`` only, but a cut symbol always counts once in
+       ``SIZE``, late or not
    * - last closed set
      - the newest index, in half-range order, of the sets that completed,
        closed or left, forgotten by a flush

@@ -189,6 +189,13 @@ static int updates_done;
 static int model_checks;
 static long long now;
 
+/* GMB_VEC_MODEL_TRACE=1 in the environment prints every decision */
+static int tracing(void) {
+  static int state = -1;
+  if (state < 0) state = getenv("GMB_VEC_MODEL_TRACE") != NULL;
+  return state;
+}
+
 static void complain(const char *format, const char *detail, long long cycle) {
   model_checks++;
   printf("VEC MODEL @%lld: ", cycle);
@@ -801,11 +808,14 @@ int gmb_vec_m_in_symbol(int dir, long long first_cycle, long long last_cycle, in
   }
 
   if (verdict == GMB_VEC_SYM_LATE) line_event(dir, KIND_LATE, line, last_cycle);
-  if (verdict == GMB_VEC_SYM_SIZE || (verdict != GMB_VEC_SYM_LATE && tones > GMB_VEC_TONES_MAX))
+  if (verdict == GMB_VEC_SYM_SIZE || tones > GMB_VEC_TONES_MAX)
     line_event(dir, KIND_SIZE, line, last_cycle);
 
   queue_append(d, symbol);
   advance(dir, last_cycle);
+  if (tracing())
+    printf("VEC TRACE @%lld: %s in line %d seq 0x%04X set 0x%04X tones %d verdict %d, %d open\n",
+           last_cycle, dir ? "ds" : "us", line, seq, index, tones, verdict, open_sets(d));
   return verdict;
 }
 
@@ -841,6 +851,10 @@ int gmb_vec_m_in_stall(int dir, long long cycle, int line, int tuser, long long 
   }
   sure = area_sure >= AREA_TONES;
   maybe = area_maybe >= AREA_TONES;
+  if (tracing())
+    printf("VEC TRACE @%lld: %s stall line %d taken %d, area %d to %d, queue %d to %d, %d open\n",
+           cycle, dir ? "ds" : "us", line, tones_taken, area_sure, area_maybe, queue_sure,
+           queue_maybe, open_sets(d));
   if (tones_taken == 0) {
     const regs_t *regs = regs_at(dir, first_cycle);
     int index = ((tuser & 0xFFFF) - regs->set_offset[line]) & 0xFFFF;
@@ -935,6 +949,9 @@ int gmb_vec_m_out_begin(int dir, long long cycle, int *line, int *tuser, int *to
   }
   head->begun = 1;
   head->out_first = cycle;
+  if (tracing())
+    printf("VEC TRACE @%lld: %s out line %d tuser 0x%X result %d\n", cycle, dir ? "ds" : "us",
+           head->line, head->tuser, result);
   *line = head->line;
   *tuser = head->tuser;
   *tones = head->tones;

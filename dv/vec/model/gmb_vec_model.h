@@ -25,7 +25,7 @@ extern "C" {
  * - A symbol counts as of a vectored line by the live VEC_MASK at its first
  *   tone. A line outside the mask of an already open set is not a member and
  *   is not counted. A late symbol counts in LATE only, even with the wrong
- *   size, and a cut symbol counts once in SIZE.
+ *   size, but a cut symbol always counts once in SIZE.
  * - The last closed index is the newest, in half-range order, of the sets
  *   that completed, closed or left.
  * - A symbol holds its area and queue entry until its last tone has been
