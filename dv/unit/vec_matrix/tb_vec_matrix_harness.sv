@@ -213,6 +213,15 @@ module tb_vec_matrix_harness
   int unsigned wraps_seen;
   int unsigned reset_generation;
   int unsigned rate_phases_seen;
+  int unsigned commit_waits_seen;
+  int unsigned orphans_seen;
+  int unsigned alloc_count;
+  int unsigned hold_alloc;
+  logic hold_open;
+  int unsigned back_to_back_seen;
+  int unsigned stalls_seen;
+  int unsigned after_reset_seen;
+  logic reset_past;
 
   // Window and update pattern ports
   logic [VecPatternWidth-1:0] ctl_rsp_expect_q[$];
@@ -473,6 +482,14 @@ module tb_vec_matrix_harness
         members.push_back(desc);
       end
 
+      // A set whose later members never come, as after a flush, keeps only
+      // its first member
+      if (passing && members.size() > 1 && $urandom_range(11) == 0) begin
+        add_symbol(members[0], member_tones);
+        index += 16'd1;
+        continue;
+      end
+
       // Members, a held member of the set before after the first one
       foreach (members[position]) begin
         if (passing && $urandom_range(3) == 0) begin
@@ -558,6 +575,8 @@ module tb_vec_matrix_harness
         diag_pipe_valid[stage] = 1'b0;
       end
       hold_active = 1'b0;
+      hold_open = 1'b0;
+      alloc_count = 0;
       reads_left = 0;
       symbol_open = 1'b0;
       busy_left = 0;
@@ -566,10 +585,30 @@ module tb_vec_matrix_harness
       buf_mat_sym_valid <= 1'b0;
       upd_mat_busy <= 1'b0;
       ctl_mat_sync_commit <= 1'b0;
-      ctl_pat_req_valid <= 1'b0;
-      upd_pat_rd_valid <= 1'b0;
       m_tready <= 1'b0;
+
+      // Requests held through the reset, to be taken after it
+      ctl_pat_req_valid <= pattern_known[0];
+      ctl_pat_req <= '{write: 1'b0, tone: '0, data: '0};
+      upd_pat_rd_valid <= pattern_known[1];
+      upd_pat_rd_tone <= 12'd1;
+      reset_past <= 1'b1;
     end else begin
+      if (reset_past && ctl_pat_req_valid) begin
+        after_reset_seen++;
+      end
+      reset_past <= 1'b0;
+      if (buf_mat_sym_valid && buf_mat_sym.in_set && buf_mat_sym.set_first && !mat_buf_sym_ready
+          && ctl_mat_sync_commit) begin
+        commit_waits_seen++;
+      end
+      if (buf_mat_sym_valid && mat_buf_sym_ready && mat_buf_rd_valid) begin
+        back_to_back_seen++;
+      end
+      if (m_tvalid && !m_tready) begin
+        stalls_seen++;
+      end
+
       // Reference of the direction
       check(mat_ctl_sync_ref == ref_model, $sformatf(
             "sync reference %p, expected %p", mat_ctl_sync_ref, ref_model));
@@ -632,9 +671,19 @@ module tb_vec_matrix_harness
             if (state.skipped) begin
               skips_seen++;
             end
+            // The held set is let go when its slot is taken again
             if (UPSTREAM && state.is_sync && !state.skipped) begin
               hold_active = 1'b1;
               hold_done_seen = 1'b0;
+              hold_open = !desc.set_last;
+              hold_alloc = alloc_count;
+            end else if (hold_open && !desc.set_last && alloc_count == hold_alloc + 8) begin
+              hold_active = 1'b0;
+              hold_open   = 1'b0;
+              orphans_seen++;
+            end
+            if (!desc.set_last) begin
+              alloc_count++;
             end
             if (!UPSTREAM && state.is_sync) begin
               table_model[state.count[3:0]] = '{
@@ -651,6 +700,9 @@ module tb_vec_matrix_harness
             check(1'b0, "member of a set that never started");
           end
           if (desc.set_last) begin
+            if (UPSTREAM && state.is_sync && !state.skipped) begin
+              hold_open = 1'b0;
+            end
             set_model.delete(desc.set_index);
             if (UPSTREAM && state.is_sync) begin
               exp_done_q.push_back('{skipped: state.skipped, complete: desc.complete,
@@ -1027,6 +1079,15 @@ module tb_vec_matrix_harness
     errors_seen = 0;
     wraps_seen = 0;
     rate_phases_seen = 0;
+    commit_waits_seen = 0;
+    orphans_seen = 0;
+    alloc_count = 0;
+    hold_alloc = 0;
+    hold_open = 1'b0;
+    back_to_back_seen = 0;
+    stalls_seen = 0;
+    after_reset_seen = 0;
+    reset_past = 1'b0;
     hold_active = 1'b0;
     hold_done_seen = 1'b0;
     hold_done_cycle = 0;
@@ -1055,8 +1116,15 @@ module tb_vec_matrix_harness
     check(!UPSTREAM || errors_seen != 0, "no sync error");
     check(rate_phases_seen != 0, "no rate phase");
     check(wraps_seen != 0, "the sync count never wrapped");
+    check(commit_waits_seen != 0, "no commit met a first member waiting");
+    check(back_to_back_seen != 0, "no head taken with the last read before it");
+    check(stalls_seen != 0, "no output stall");
+    check(after_reset_seen != 0, "no window request taken after the reset");
     $display("%s matrix: %0d sync sets, %0d skipped, %0d errors, %0d SAT, %0d count wraps", NAME,
              sync_sets_seen, skips_seen, errors_seen, sat_seen, wraps_seen);
+    $display("%s matrix: %0d commits at a waiting first member, %0d back-to-back takes", NAME,
+             commit_waits_seen, back_to_back_seen);
+    $display("%s matrix: %0d held sync sets let go at their slot", NAME, orphans_seen);
     done = 1'b1;
   end
 
