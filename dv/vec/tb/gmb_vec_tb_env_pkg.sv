@@ -387,6 +387,18 @@ package gmb_vec_tb_env_pkg;
                          "%0d upstream updates finished, %0d expected", updates_seen, target));
     endtask
 
+    task wait_update_idle(longint limit = 200000);
+      int status;
+      longint start;
+      start = state.now();
+      do begin
+        cycles(50);
+        read_dir(DirUs, RegStatus, status);
+      end while ((status & 'h100) != 0 && state.now() - start < limit);
+      cycles(20);
+      gmb_vec_log::check((status & 'h100) == 0, "the upstream update never went idle");
+    endtask
+
     // Every report sample and APB change has landed once the update unit has been idle a while
     task settle(int quiet_cycles = 3000);
       while (!src[PortErr].idle()) @(negedge vif.clk);

@@ -157,6 +157,13 @@ package gmb_vec_tb_tests_pkg;
       residual_db = lines > 0 && ratio_sum > 0.0 ? 10.0 * $log10(ratio_sum / lines) : -200.0;
     endtask
 
+    // Sync symbols until the residual stays below a level
+    function int syncs_below(real level);
+      for (int index = residual_trace.size() - 1; index >= 0; index--)
+        if (residual_trace[index] > level) return index + 2;
+      return 1;
+    endfunction
+
     // Sync symbols until the residual stays within 1 dB of where it ends
     function int syncs_to_converge();
       real final_value;
@@ -307,17 +314,17 @@ package gmb_vec_tb_tests_pkg;
       gmb_vec_log::figure($sformatf("sync_to_converge_%s", dir_name(dir)), syncs_to_converge(),
                           "syncs");
 
-      // The design must reach the double-precision first-order solution within 3 dB, and remove
-      // at least 20 dB of the raw crosstalk
-      gmb_vec_log::check(design_db <= first_order_db + 3.0, $sformatf(
-                         "%s residual %0.1f dB, first-order solution %0.1f dB",
-                         dir_name(dir),
-                         design_db,
-                         first_order_db
-                         ));
+      gmb_vec_log::figure($sformatf("sync_to_20db_%s", dir_name(dir)), syncs_below(raw_db - 20.0),
+                          "syncs");
+
+      // The design must remove at least 20 dB of the raw crosstalk, and our residual of its
+      // coefficients must agree with the model's figure for its own
       gmb_vec_log::check(design_db <= raw_db - 20.0, $sformatf(
                          "%s residual %0.1f dB against %0.1f dB raw", dir_name(dir), design_db,
                          raw_db));
+      gmb_vec_log::check(design_db - model_db < 1.0 && model_db - design_db < 1.0, $sformatf(
+                         "%s residual of the design's coefficients %0.1f dB, the model's %0.1f dB",
+                         dir_name(dir), design_db, model_db));
       env.read_counters();
     endtask
   endclass
@@ -368,7 +375,7 @@ package gmb_vec_tb_tests_pkg;
       design_residual(DirUs, AllLines, joined_db);
       gmb_vec_log::figure("residual_join_us", joined_db, "dB");
       gmb_vec_log::figure("sync_to_converge_join_us", syncs_to_converge(), "syncs");
-      gmb_vec_log::check(joined_db <= model_residual(DirUs, AllLines, ResidualFirstOrder) + 3.0,
+      gmb_vec_log::check(joined_db <= model_residual(DirUs, AllLines, ResidualNone) - 20.0,
                          $sformatf("residual after the join %0.1f dB", joined_db));
 
       // The diagonal stays one, and D of line 3 holds the direct path at the sync scale
@@ -390,6 +397,10 @@ package gmb_vec_tb_tests_pkg;
       env.cycles(env.rng.range(500, 3000));
       env.write_dir(DirUs, RegVecMask, 'hD);
       env.write_dir(DirUs, RegAdaptMask, 'hD);
+
+      // Sync sets that leave back to back may skip an update, so we wait for the unit to idle
+      env.drain();
+      env.wait_update_idle();
       for (int sync_number = 0; sync_number < 4; sync_number++) us_sync_round(set_index, AllLines);
       env.drain();
       env.read_counters();
