@@ -327,7 +327,10 @@ command.
      - the figures above
    * - random meetings on 20 rows at tones 0, 1, 2, 2,048 and 4,095
      - window, update and matrix traffic on few rows, with line clears,
-       mixed masks and a whole clear walking through them
+       mixed masks and a whole clear walking through them. Requests pick the
+       rows just ahead of a running clear more often, and the run fails
+       unless every source was taken within a few cycles of another request
+       on the same row
    * - rate
      - one change every four cycles in each store, with the matrix reading
        every other cycle

@@ -15,6 +15,8 @@ module tb_vec_coef_store
   localparam int unsigned HotTones = 5;
   localparam int unsigned HotRows = HotTones * VecLines;
   localparam int unsigned ApbBound = 64;
+  localparam int unsigned CoefMeetWindow = 8;
+  localparam int unsigned DiagMeetWindow = 24;
   localparam int unsigned RateWindow = 2000;
   localparam int unsigned TrafficCycles = 30000;
   localparam int unsigned HotToneList[HotTones] = '{0, 1, 2, 2048, 4095};
@@ -150,6 +152,10 @@ module tb_vec_coef_store
   bit                random_on;
   bit                stream_on;
   bit                chase_on;
+  int unsigned       coef_last_taken      [HotRows];
+  int unsigned       diag_last_taken      [HotRows];
+  int unsigned       coef_meetings        [      3];
+  int unsigned       diag_meetings        [      3];
   int unsigned       stream_index;
   int unsigned       diag_stream_index;
   int unsigned       ctl_coef_start;
@@ -308,7 +314,7 @@ module tb_vec_coef_store
 
   // Model updates in acceptance order
   function automatic void coef_accept(input gmb_vec_coef_req_t req, input bit from_ctl,
-                                      input int unsigned start);
+                                      input int unsigned start, input int source);
     int index;
     coef_expect_t expect_item;
     index = hot_index(req.row);
@@ -316,6 +322,10 @@ module tb_vec_coef_store
       fail($sformatf("request on row %0d outside the test rows", req.row));
       return;
     end
+    if (coef_last_taken[index] != 0 && cycle - coef_last_taken[index] <= CoefMeetWindow) begin
+      coef_meetings[source]++;
+    end
+    coef_last_taken[index] = cycle;
     if (req.op != COEF_OP_READ) begin
       coef_model[index] = coef_apply(coef_model[index], req);
       coef_versions[index].push_back(coef_model[index]);
@@ -336,6 +346,10 @@ module tb_vec_coef_store
       fail($sformatf("diagonal request on row %0d outside the test rows", req.row));
       return;
     end
+    if (diag_last_taken[index] != 0 && cycle - diag_last_taken[index] <= DiagMeetWindow) begin
+      diag_meetings[from_ctl?0 : from_upd?1 : 2]++;
+    end
+    diag_last_taken[index] = cycle;
     if (req.op != DIAG_OP_READ) begin
       diag_model[index] = diag_apply(diag_model[index], req);
       diag_versions[index].push_back(diag_model[index]);
@@ -397,7 +411,20 @@ module tb_vec_coef_store
     return req;
   endfunction
 
+  // Rows just ahead of a running clear are picked more often, so that
+  // the clear meets window and update requests on its rows
   function automatic int unsigned random_hot_row();
+    int unsigned near[$];
+    if (clear_running && $urandom_range(0, 9) < 7) begin
+      for (int index = 0; index < HotRows; index++) begin
+        if (hot_row[index] >= clear_next_row && hot_row[index] < clear_next_row + 6) begin
+          near.push_back(hot_row[index]);
+        end
+      end
+      if (near.size() != 0) begin
+        return near[$urandom_range(0, near.size()-1)];
+      end
+    end
     return hot_row[$urandom_range(0, HotRows-1)];
   endfunction
 
@@ -513,11 +540,11 @@ module tb_vec_coef_store
     // Acceptances in port priority order, then the clears
     if (rst_n) begin
       if (ctl_coef_req_valid && coef_ctl_req_ready) begin
-        coef_accept(ctl_coef_req, 1'b1, ctl_coef_start);
+        coef_accept(ctl_coef_req, 1'b1, ctl_coef_start, 0);
         ctl_coef_taken_cycle = cycle;
       end
       if (upd_coef_req_valid && coef_upd_req_ready) begin
-        coef_accept(upd_coef_req, 1'b0, 0);
+        coef_accept(upd_coef_req, 1'b0, 0, 1);
         upd_coef_taken++;
       end
       if (probe_coef_clear) begin
@@ -535,7 +562,7 @@ module tb_vec_coef_store
           req.op      = COEF_OP_CLEAR;
           req.row     = probe_coef_clear_row;
           req.term_en = clear_terms(clear_command, probe_coef_clear_row);
-          coef_accept(req, 1'b0, 0);
+          coef_accept(req, 1'b0, 0, 2);
         end
       end
       if (ctl_diag_req_valid && diag_ctl_req_ready) begin
@@ -886,6 +913,10 @@ module tb_vec_coef_store
     random_on = 1'b0;
     stream_on = 1'b0;
     chase_on = 1'b0;
+    coef_last_taken = '{default: 0};
+    diag_last_taken = '{default: 0};
+    coef_meetings = '{default: 0};
+    diag_meetings = '{default: 0};
     stream_index = 0;
     diag_stream_index = 0;
     mat_every_other = 1'b0;
@@ -1021,6 +1052,18 @@ module tb_vec_coef_store
 
     $display("%s coef store: longest window access %0d cycles",
              UPSTREAM ? "upstream" : "downstream", apb_latency_max);
+
+    // Requests must have met on their rows from every source
+    $display(
+        "%s coef store: close meetings window %0d update %0d clear %0d, direct-path %0d %0d %0d",
+        UPSTREAM ? "upstream" : "downstream", coef_meetings[0], coef_meetings[1], coef_meetings[2],
+        diag_meetings[0], diag_meetings[1], diag_meetings[2]);
+    for (int source = 0; source < 3; source++) begin
+      check_count++;
+      if (coef_meetings[source] == 0 || (UPSTREAM && diag_meetings[source] == 0)) begin
+        fail($sformatf("no close meeting of source %0d", source));
+      end
+    end
     done = 1'b1;
   end
 
