@@ -122,8 +122,10 @@ When the head symbol is the first member of a set (``in_set`` and
 ``set_first``), the tracker starts at once, usually while the previous symbol
 is still being issued. It forms the step ``d = set_index - ref.index`` in 16
 bits, so the wrap of the set index is taken care of, and divides
-``ref.phase + d`` (17 bits) by ``SYNC_PERIOD`` with a restoring division, one
-quotient bit per cycle. The result is ready 18 cycles after the head showed.
+``ref.phase + d`` (17 bits) by ``SYNC_PERIOD`` with a restoring division. Each
+cycle runs three restoring steps in a row (three compare-and-subtract stages
+of 10 bits), so six rounds give the quotient and the remainder, and the result
+is ready 7 cycles after the head showed.
 Taking the head then moves the reference to ``{set_index, remainder,
 ref.count + quotient}``. The set is a sync set when the remainder is zero. With
 a period of 0 the result is ready at once, no set is a sync set and only the
@@ -175,9 +177,14 @@ The payload is ``{skipped, complete, count, cfg}``. A set is skipped when its
 first member is taken while any of these hold:
 
 * ``upd_mat_busy`` is high;
-* an earlier sync set that forms errors has not yet sent its done pulse;
+* an earlier complete sync set that forms errors has not yet sent its done
+  pulse;
 * that pulse was sent less than four cycles ago, to cover the cycle the
   update unit takes to raise its busy flag.
+
+An incomplete sync set makes no update, so it holds nothing back. Its errors
+cannot spoil those of a later set either, because every line sends its member
+of the earlier set first.
 
 A skipped set forms no errors and reads no direct-path estimates, but it still
 sends its done pulse, so the update unit can count it.
@@ -195,7 +202,11 @@ Hazards
   second payload can arrive in between. The checker asserts it.
 * Sync sets that overlap in the order, which only happens with a period below
   about four sets and lines out of step, are handled by the skip rule above,
-  so no set's errors overwrite those of one the update unit has not read.
+  so no set's errors overwrite those of a complete set the update unit has
+  not read.
+* A complete sync set whose later members were flushed never sends its done
+  pulse. We let it go when its slot is taken again, eight sets later, and the
+  sync sets in between are skipped.
 
 Ports and timing
 ----------------
@@ -214,7 +225,7 @@ Ports and timing
    * - take to first output tone
      - 14 cycles
    * - first member of a set at an idle matrix, head valid to take
-     - 18 cycles (0 when it showed 18 cycles before the previous symbol's last read)
+     - 7 cycles (0 when it showed 7 cycles before the previous symbol's last read)
    * - buffer read to SAT pulse
      - 11 cycles
    * - buffer read to direct-path and pattern read

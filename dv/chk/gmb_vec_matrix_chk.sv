@@ -58,7 +58,7 @@ module gmb_vec_matrix_chk
 
   localparam int unsigned TrackDepth = 32;
   localparam int unsigned TrackWidth = $clog2(TrackDepth);
-  localparam int unsigned DivisionBound = 20;
+  localparam int unsigned DivisionBound = 10;
 
   typedef struct packed {
     logic [VecLineWidth-1:0] line;

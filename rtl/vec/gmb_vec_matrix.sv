@@ -282,6 +282,9 @@ module gmb_vec_matrix
   end
 
   // Upstream sync set held from its first member to its update's start
+  // Only a complete set is held, because only it makes an update. An
+  // incomplete set cannot spoil a later set's errors, since every line sends
+  // its member of the earlier set first.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q      <= 1'b0;
@@ -292,16 +295,17 @@ module gmb_vec_matrix
       if (guard_q != '0) begin
         guard_q <= guard_q - 1'b1;
       end
-      if (path_done && !done_q.skipped) begin
+      if (path_done && !done_q.skipped && done_q.complete) begin
         hold_q  <= 1'b0;
         guard_q <= GuardWidth'(GuardCycles);
       end
       if (UPSTREAM && head_take && buf_mat_sym.in_set) begin
-        if (buf_mat_sym.set_first && set_is_sync && !set_skipped) begin
+        if (buf_mat_sym.set_first && buf_mat_sym.complete && set_is_sync && !set_skipped) begin
           hold_q      <= 1'b1;
           hold_open_q <= !buf_mat_sym.set_last;
           hold_slot_q <= slot_alloc_q;
-        end else if (buf_mat_sym.set_last && set_is_sync && !set_skipped) begin
+        end else if (buf_mat_sym.set_last && buf_mat_sym.complete && set_is_sync && !set_skipped)
+            begin
           hold_open_q <= 1'b0;
         end else if (hold_open_q && buf_mat_sym.set_first && !buf_mat_sym.set_last
                      && (slot_alloc_q == hold_slot_q)) begin

@@ -1,7 +1,7 @@
 // Sync tracker of one direction: reference, phase and count, pattern RAM
 //
 // While the head symbol is the first member of a set, we divide the reference
-// phase plus the step in set index by the sync period, one quotient bit per
+// phase plus the step in set index by the sync period, three quotient bits per
 // cycle, and hold the result until the matrix takes the symbol. Taking it
 // moves the reference to the set. A commit from the registers restarts the
 // division, so it wins over a set leaving in the same window. The block also
@@ -56,7 +56,10 @@ module gmb_vec_sync
   // Dividend of ref phase + step, 17 bits; remainder one bit wider than the period
   localparam int unsigned DividendWidth = VecSeqWidth + 1;
   localparam int unsigned RemainderWidth = VecPeriodWidth + 1;
-  localparam int unsigned StepCountWidth = $clog2(DividendWidth + 1);
+  localparam int unsigned BitsPerCycle = 3;
+  localparam int unsigned Rounds = (DividendWidth + BitsPerCycle - 1) / BitsPerCycle;
+  localparam int unsigned PaddedWidth = Rounds * BitsPerCycle;
+  localparam int unsigned StepCountWidth = $clog2(Rounds + 1);
   localparam int unsigned TableIndexWidth = $clog2(VecSyncTableDepth);
 
   typedef enum logic [1:0] {
@@ -68,14 +71,14 @@ module gmb_vec_sync
   div_state_e                             div_state_q;
   logic              [   VecSeqWidth-1:0] div_index_q;
   logic              [VecPeriodWidth-1:0] div_period_q;
-  logic              [ DividendWidth-1:0] div_dividend_q;
-  logic              [ DividendWidth-1:0] div_quotient_q;
+  logic              [   PaddedWidth-1:0] div_dividend_q;
+  logic              [   PaddedWidth-1:0] div_quotient_q;
   logic              [RemainderWidth-1:0] div_remainder_q;
   logic              [StepCountWidth-1:0] div_steps_q;
   logic              [   VecSeqWidth-1:0] div_step;
   logic              [ DividendWidth-1:0] div_dividend;
-  logic              [RemainderWidth-1:0] div_trial;
-  logic                                   div_fits;
+  logic              [RemainderWidth-1:0] div_next_remainder;
+  logic              [  BitsPerCycle-1:0] div_bits;
   logic                                   div_restart;
   logic                                   div_start;
   gmb_vec_sync_ref_t                      ref_q;
@@ -87,8 +90,18 @@ module gmb_vec_sync
   // is not carried into the dividend.
   assign div_step = head_index - ref_q.index;
   assign div_dividend = DividendWidth'(ref_q.phase) + DividendWidth'(div_step);
-  assign div_trial = {div_remainder_q[RemainderWidth-2:0], div_dividend_q[DividendWidth-1]};
-  assign div_fits = (div_trial >= RemainderWidth'(div_period_q));
+
+  // Restoring steps of one round
+  always_comb begin
+    logic [RemainderWidth-1:0] trial;
+    div_next_remainder = div_remainder_q;
+    for (int unsigned bit_index = 0; bit_index < BitsPerCycle; bit_index++) begin
+      trial = {div_next_remainder[RemainderWidth-2:0], div_dividend_q[PaddedWidth-1-bit_index]};
+      div_bits[BitsPerCycle-1-bit_index] = (trial >= RemainderWidth'(div_period_q));
+      div_next_remainder = div_bits[BitsPerCycle-1-bit_index] ?
+          (trial - RemainderWidth'(div_period_q)) : trial;
+    end
+  end
 
   // A new head, a period change or a commit throws the result away
   assign div_restart = ctl_mat_sync_commit || head_take
@@ -108,7 +121,7 @@ module gmb_vec_sync
         DIV_IDLE: begin
           if (div_start) begin
             div_state_q <= (sync_period == '0) ? DIV_DONE : DIV_RUN;
-            div_steps_q <= StepCountWidth'(DividendWidth);
+            div_steps_q <= StepCountWidth'(Rounds);
           end
         end
         DIV_RUN: begin
@@ -127,20 +140,20 @@ module gmb_vec_sync
     if (div_start) begin
       div_index_q     <= head_index;
       div_period_q    <= sync_period;
-      div_dividend_q  <= div_dividend;
+      div_dividend_q  <= PaddedWidth'(div_dividend);
       div_quotient_q  <= '0;
       div_remainder_q <= '0;
     end else if (div_state_q == DIV_RUN) begin
-      div_dividend_q  <= {div_dividend_q[DividendWidth-2:0], 1'b0};
-      div_quotient_q  <= {div_quotient_q[DividendWidth-2:0], div_fits};
-      div_remainder_q <= div_fits ? (div_trial - RemainderWidth'(div_period_q)) : div_trial;
+      div_dividend_q  <= div_dividend_q << BitsPerCycle;
+      div_quotient_q  <= {div_quotient_q[PaddedWidth-BitsPerCycle-1:0], div_bits};
+      div_remainder_q <= div_next_remainder;
     end
   end
 
   assign sync_ready = (div_state_q == DIV_DONE) && head_valid && (head_index == div_index_q)
       && (sync_period == div_period_q) && !ctl_mat_sync_commit;
   assign sync_is_sync = (div_period_q != '0) && (div_remainder_q == '0);
-  assign unused_quotient = div_quotient_q[DividendWidth-1];
+  assign unused_quotient = ^div_quotient_q[PaddedWidth-1:VecSeqWidth];
   assign next_count = ref_q.count + div_quotient_q[VecSeqWidth-1:0];
   assign sync_count = (div_period_q == '0) ? ref_q.count : next_count;
 

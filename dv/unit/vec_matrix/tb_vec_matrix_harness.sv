@@ -672,7 +672,7 @@ module tb_vec_matrix_harness
               skips_seen++;
             end
             // The held set is let go when its slot is taken again
-            if (UPSTREAM && state.is_sync && !state.skipped) begin
+            if (UPSTREAM && state.is_sync && !state.skipped && desc.complete) begin
               hold_active = 1'b1;
               hold_done_seen = 1'b0;
               hold_open = !desc.set_last;
@@ -700,7 +700,7 @@ module tb_vec_matrix_harness
             check(1'b0, "member of a set that never started");
           end
           if (desc.set_last) begin
-            if (UPSTREAM && state.is_sync && !state.skipped) begin
+            if (UPSTREAM && state.is_sync && !state.skipped && desc.complete) begin
               hold_open = 1'b0;
             end
             set_model.delete(desc.set_index);
@@ -837,12 +837,10 @@ module tb_vec_matrix_harness
           expected = exp_done_q.pop_front();
           check(mat_upd_done == expected, $sformatf("done %p, expected %p", mat_upd_done, expected
                 ));
-          if (!expected.skipped) begin
-            hold_done_seen  = 1'b1;
+          if (!expected.skipped && expected.complete) begin
+            hold_done_seen = 1'b1;
             hold_done_cycle = cycle;
-            if (expected.complete) begin
-              busy_left = $urandom_range(busy_min, busy_max);
-            end
+            busy_left = $urandom_range(busy_min, busy_max);
           end
         end
         check(exp_done_cycle_q.size() != 0 && exp_done_cycle_q[0] == cycle, "done pulse timing");
