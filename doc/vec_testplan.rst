@@ -126,8 +126,9 @@ Symbols are 256 tones (N = 512) except where a test needs N = 8,192.
        symbols among the members. Every tone bit for bit.
    * - ``vec_converge_us``, ``vec_converge_ds``
      - Convergence from cleared tables on the binder, sync sets every other
-       set, steps of 2^-2, 40 sync sets. The residual must come within 3 dB of
-       the first-order solution and at least 20 dB below the raw crosstalk.
+       set, steps of 2^-2, 40 sync sets. The residual of the design's
+       coefficients must lie at least 20 dB below the raw crosstalk and within
+       1 dB of the model's figure for its own coefficients.
    * - ``vec_join_leave``
      - Three lines converge upstream while line 3 passes. Line 3 is cleared
        (a ``VEC_MASK`` write during the clear is refused), joins the vectored
@@ -148,7 +149,7 @@ Symbols are 256 tones (N = 512) except where a test needs N = 8,192.
    * - ``vec_seq_wrap``
      - Both directions from set index 0xFFE8 across the wrap to 0x0017, sync
        count from 0xFFFE across its own wrap, with the sync set of index
-       0x0005 lost whole. ``SYNC_COUNT`` must equal our own count, and the
+       0x0003 lost whole. ``SYNC_COUNT`` must equal our own count, and the
        updates match the model bit for bit.
    * - ``vec_sync_drop``
      - After 12 sync sets in each direction, a sync set closes without line 2.
@@ -219,6 +220,9 @@ The tests print each figure as ``GMB-VEC-FIGURE name value unit``.
    * - ``sync_to_converge_us``, ``sync_to_converge_ds``
      - ``vec_converge_*``
      - sync sets until the residual stays within 1 dB of its final value
+   * - ``sync_to_20db_us``, ``sync_to_20db_ds``
+     - ``vec_converge_*``
+     - sync sets until the residual stays 20 dB below the raw crosstalk
    * - ``residual_join_us``, ``sync_to_converge_join_us``
      - ``vec_join_leave``
      - the same after line 3 joins the adapt mask
@@ -280,8 +284,14 @@ Where the specification leaves a choice to the testbench, we made these:
   and mixed-size tests get 3,000,000.
 * The residual figure sums crosstalk and direct power over every eighth tone
   of the band before taking their ratio, then averages that ratio over the
-  lines. The convergence targets (within 3 dB of the first-order solution,
-  20 dB below raw) are ours, since the specification gives none.
+  lines. The specification gives no convergence target, so we ask for 20 dB
+  below the raw crosstalk. We first asked for the first-order solution within
+  3 dB, which the block cannot reach. Its update rounds each change, so a
+  coefficient stops moving once the change falls below half an LSB, about
+  2^(STEP-1) LSB from its target. At the binder's coupling of about -50 dB
+  this leaves the residual near -80 dB, where the unrounded first-order
+  solution reaches about -98 dB, and the figure ``residual_vs_first_order_*``
+  shows that gap.
 * The set latency is measured only for output symbols that waited for an
   input, which at the CE = 0 pace is the first member of every set.
 * The window and snapshot registers (``COEF_DATA``, ``PATTERN_DATA``,

@@ -521,11 +521,11 @@ package gmb_vec_tb_tests_pkg;
       end
       env.sb.capture[DirDs] = 1;
 
-      // Sets from 0xFFE8 to 0x0017, the sync set at 0x0005 lost whole in both directions
+      // Sets from 0xFFE8 to 0x0017, the sync set at 0x0003 lost whole in both directions
       dropped = 0;
       for (set_index = 'hFFE8; set_index < 'h10018; set_index++) begin
-        if ((set_index & 'hFFFF) == 'h0005) begin
-          gmb_vec_log::check(env.sync[DirUs].peek(5) >= 0, "the lost set is a sync set");
+        if ((set_index & 'hFFFF) == 'h0003) begin
+          gmb_vec_log::check(env.sync[DirUs].peek(3) >= 0, "the lost set is a sync set");
           dropped++;
           continue;
         end
@@ -671,8 +671,14 @@ package gmb_vec_tb_tests_pkg;
       int user;
       int delay_write;
       int delay_clear;
+      bit cleared;
       delay_write = env.rng.range(0, 40);
       delay_clear = env.rng.range(0, 80);
+      cleared = env.rng.chance(40);
+      if (env.ref_model.debug)
+        gmb_vec_log::note($sformatf(
+                          "meeting at tone %0d row %0d column %0d: write after %0d, clear %0b after %0d",
+                          tone, line, column, delay_write, cleared, delay_clear));
       for (int copy = 0; copy < 2; copy++) begin
         gmb_vec_ch_ds_report(line, tone, count, data, user);
         beat.data = longint'(unsigned'(data ^ (copy * 'h00050003)));
@@ -687,13 +693,13 @@ package gmb_vec_tb_tests_pkg;
           env.write_coef(DirDs, tone, line, column, env.rng.word());
         end
         begin
-          if (env.rng.chance(40)) begin
+          if (cleared) begin
             env.cycles(delay_clear);
             env.write_dir(DirDs, RegCtrl, (1 << line) << CtrlClearLineShift);
           end
         end
       join
-      env.wait_clear(DirDs);
+      if (cleared) env.wait_clear(DirDs);
       env.settle(500);
       env.read_rows(DirDs, tone, tone + (1 << env.decim[DirDs]), 1);
     endtask
