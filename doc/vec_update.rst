@@ -143,7 +143,8 @@ different tone:
 #. Work. The staging record moves to the work record when the previous tone
    has issued its last step and both row queues have room for one row per
    vectored line. The work record issues one line pair a cycle to the
-   arithmetic: for each vectored row i the three terms, then the diagonal.
+   arithmetic: for each vectored row i the three terms, then the diagonal. A
+   row that does not adapt takes only its diagonal step.
 #. Issue. Each finished row is queued twice, as a canceller row (three term
    deltas and ``term_en``) and as a direct-path ADD. Two request registers walk
    the rows k' of the block, up to ``BAND_HI``.
@@ -217,17 +218,23 @@ answer one cycle after taking it:
    * - 64 back-to-back samples at DECIM 0, last request taken
      - 73
    * - walk of 256 tones, four lines vectored and adapting, DECIM 0
-     - 4,118 (16 a tone, the work record's four steps per line)
-   * - walk of 64 tones, four lines, DECIM 2
-     - 1,289 (20 a tone, the direct-path port's 20 requests)
+     - 4,117 (16 a tone, four work steps per adapting line)
+   * - walk of 64 tones, four lines adapting, DECIM 2
+     - 1,288 (20 a tone, the direct-path port's 20 requests)
+   * - walk of 256 tones, four lines vectored, none adapting, DECIM 0
+     - 2,186 (8.5 a tone, the direct-path port's 8 requests)
+
+A walk is counted from the cycle after ``mat_upd_done_valid`` to the fall of
+``upd_mat_busy``.
 
 Synthesis of the unit alone at the slow corner meets the 2,573 ps clock with
 about 39,000 cells, 10,600 of them flops (most in the report queue). The
 latest path is a gain-by-reciprocal product of arithmetic stage 2.
 
 Downstream the unit takes one sample a cycle and issues one request a cycle.
-Upstream a tone takes the largest of four work cycles per vectored line, one
-direct-path request per READ and ADD, and one canceller request per row, so
+Upstream a tone takes the largest of its work cycles (four per adapting line
+and one per other vectored line), one direct-path request per READ and ADD,
+and one canceller request per row, so
 against a store that takes one change every four cycles the direct-path port
 sets the pace: 4 (1 + 2^DECIM) cycles per vectored line and base tone. A full
 walk at N = 8,192, four lines and DECIM 0 then takes about 4,096 x 32 =

@@ -67,6 +67,7 @@ module gmb_vec_update_us
     logic [SlotWidth-1:0]    slot;
     logic [VecToneWidth-1:0] tone;
     logic                    term_on;
+    logic                    row_adapts;
   } step_tag_t;
 
   typedef struct packed {
@@ -528,6 +529,7 @@ module gmb_vec_update_us
   logic          [   VecLineWidth-1:0]                      work_line;
   logic          [   VecLineWidth-1:0]                      work_column;
   logic                                                     work_row_last;
+  gmb_vec_mask_t                                            work_left_next;
   logic                                                     work_last;
   logic          [    CreditWidth-1:0]                      cancel_reserved_q;
   logic          [    CreditWidth-1:0]                      add_reserved_q;
@@ -546,6 +548,12 @@ module gmb_vec_update_us
   assign rows_room = (cancel_reserved_q + CreditWidth'(walk_lines) <= CreditWidth'(RowDepth)) &&
       (add_reserved_q + CreditWidth'(walk_lines) <= CreditWidth'(RowDepth));
   assign work_take = stage_full_q && (!work_valid_q || work_last) && rows_room;
+  assign work_left_next = work_left_q & ~(gmb_vec_mask_t'(1) << work_line);
+
+  // A row that does not adapt needs only its diagonal step.
+  function automatic logic [SlotWidth-1:0] row_first_slot(input gmb_vec_mask_t rows_left);
+    return walk_adapt[lowest_line(rows_left)] ? '0 : DiagSlot;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -555,10 +563,10 @@ module gmb_vec_update_us
     end else if (work_take) begin
       work_valid_q <= 1'b1;
       work_left_q  <= walk_cfg_q.vec_mask;
-      work_slot_q  <= '0;
+      work_slot_q  <= row_first_slot(walk_cfg_q.vec_mask);
     end else if (work_valid_q) begin
       work_valid_q <= !work_last;
-      work_slot_q  <= work_row_last ? '0 : work_slot_q + 1'b1;
+      work_slot_q  <= work_row_last ? row_first_slot(work_left_next) : work_slot_q + 1'b1;
       if (work_row_last) begin
         work_left_q <= work_left_q & ~(gmb_vec_mask_t'(1) << work_line);
       end
@@ -608,6 +616,7 @@ module gmb_vec_update_us
   assign step_tag.line = work_line;
   assign step_tag.slot = work_slot_q;
   assign step_tag.tone = work_tone_q;
+  assign step_tag.row_adapts = walk_adapt[work_line];
   assign step_tag.term_on = !work_row_last && walk_adapt[work_line] &&
       walk_cfg_q.vec_mask[work_column] && step_recip.r_valid;
 
@@ -688,7 +697,7 @@ module gmb_vec_update_us
 
   assign cancel_in.line    = result_tag.line;
   assign cancel_in.tone    = result_tag.tone;
-  assign cancel_in.term_en = row_term_en_q;
+  assign cancel_in.term_en = result_tag.row_adapts ? row_term_en_q : '0;
   assign cancel_in.data    = row_data_q;
   assign add_in.line       = result_tag.line;
   assign add_in.tone       = result_tag.tone;

@@ -863,20 +863,20 @@ module tb_vec_update;
     wait_reports_done();
 
     // Walks
-    for (int unsigned decim = 0; decim < 3; decim += 2) begin
+    for (int unsigned walk = 0; walk < 3; walk++) begin
       cfg = random_cfg(4'd9);
       cfg.vec_mask = 4'hf;
-      cfg.adapt_mask = 4'hf;
+      cfg.adapt_mask = (walk == 2) ? 4'h0 : 4'hf;
       cfg.band_lo = 12'd0;
       cfg.band_hi = 12'd255;
-      cfg.decim = 3'(decim);
+      cfg.decim = (walk == 1) ? 3'd2 : 3'd0;
       write_errors(cfg, 0);
       walk_reference(16'd9, cfg);
       pulse_done(1'b0, 1'b1, 16'd9, cfg);
       start = cycle;
       wait_walk_done();
-      $display("rate: walk of %0d tones, four lines, DECIM %0d: %0d cycles", 256 >> decim, decim,
-               cycle - start - ResponseDelayMax - 4);
+      $display("rate: walk of %0d tones, four lines, adapt %b, DECIM %0d: %0d cycles",
+               256 >> cfg.decim, cfg.adapt_mask, cfg.decim, cycle - start - ResponseDelayMax - 5);
     end
     compare_stores("rates");
   endtask
