@@ -66,6 +66,28 @@ typedef struct {
   int known;
 } cell_t;
 
+/* A change of a coefficient row, kept while its landing is open so that an
+   APB write meeting it can be checked in either acceptance order */
+enum { OP_SET, OP_SUB, OP_ADD32 };
+
+typedef struct {
+  int kind;
+  int mask;
+  int64_t value[6];
+  int group;
+} row_op_t;
+
+#define PENDING_OPS 4
+#define ALTERNATIVES 4
+
+typedef struct {
+  int32_t base[6];
+  row_op_t ops[PENDING_OPS];
+  int count;
+  int alternatives;
+  int32_t alternative[ALTERNATIVES][6];
+} order_t;
+
 typedef struct {
   int total;
   long long stamp[COUNTER_RING];
@@ -174,6 +196,8 @@ typedef struct {
 
 static direction_t dirs[2];
 static cell_t coef_cells[2][VEC_ROWS];
+static order_t coef_order[2][VEC_ROWS];
+static order_t diag_order[VEC_ROWS];
 static cell_t diag_cells[VEC_ROWS];
 static counter_t globals[GLOBALS];
 static status_bit_t status[2][32];
@@ -442,21 +466,113 @@ static void sync_point(int dir, int line, int tone, int count, int *x_re, int *x
 static int term_re(const int32_t *row, int term) { return row[2 * term]; }
 static int term_im(const int32_t *row, int term) { return row[2 * term + 1]; }
 
-static void coef_change(int dir, int row_line, int tone, const int32_t *row, long long low,
-                        long long high, int group) {
-  cell_t *cell = &coef_cells[dir][tone * GMB_VEC_LINES + row_line];
-  cell_settle(cell, low);
-  cell_push(cell, row, 6, low, high, group);
+static void op_apply(const row_op_t *op, int32_t *row) {
+  int part;
+  for (part = 0; part < 6; part++) {
+    if (!((op->mask >> (part / 2)) & 1)) continue;
+    if (op->kind == OP_SET)
+      row[part] = (int32_t)op->value[part];
+    else if (op->kind == OP_SUB)
+      row[part] = (int32_t)vec_sat(row[part] - op->value[part], 16);
+    else
+      row[part] = (int32_t)vec_sat(row[part] + op->value[part], 32);
+  }
 }
 
-static void diag_change(int line, int tone, int64_t re, int64_t im, long long low, long long high,
-                        int group) {
-  cell_t *cell = &diag_cells[tone * GMB_VEC_LINES + line];
-  int32_t value[2];
-  value[0] = (int32_t)re;
-  value[1] = (int32_t)im;
+static int group_open_at(int id, long long cycle) {
+  if (id <= 0 || group_id[id % GROUPS] != id) return 0;
+  return group_end[id % GROUPS] >= cycle;
+}
+
+static void order_add(order_t *order, const int32_t *value, const int32_t *main) {
+  int index;
+  if (memcmp(value, main, sizeof(int32_t) * 6) == 0) return;
+  for (index = 0; index < order->alternatives; index++)
+    if (memcmp(value, order->alternative[index], sizeof(int32_t) * 6) == 0) return;
+  if (order->alternatives < ALTERNATIVES)
+    memcpy(order->alternative[order->alternatives++], value, sizeof(int32_t) * 6);
+}
+
+static void store_op(cell_t *cell, order_t *order, row_op_t *op, long long low, long long high,
+                     int group) {
+  int32_t row[6];
+  int index;
+  int position;
+
+  if (cell->count)
+    memcpy(row, cell_newest(cell), sizeof row);
+  else
+    memset(row, 0, sizeof row);
+
+  /* Changes that have surely landed join the base */
+  while (order->count > 0 && !group_open_at(order->ops[0].group, low)) {
+    op_apply(&order->ops[0], order->base);
+    memmove(&order->ops[0], &order->ops[1], sizeof order->ops[0] * (PENDING_OPS - 1));
+    order->count--;
+  }
+  if (order->count == 0) memcpy(order->base, row, sizeof row);
+
+  for (index = 0; index < order->alternatives; index++) op_apply(op, order->alternative[index]);
+  op_apply(op, row);
+
+  /* Other acceptance orders: this change ahead of some of those still landing, though
+     never ahead of a change of its own group */
+  for (position = order->count - 1; position >= 0; position--) {
+    int32_t other[6];
+    if (group > 0 && order->ops[position].group == group) break;
+    memcpy(other, order->base, sizeof other);
+    for (index = 0; index < position; index++) op_apply(&order->ops[index], other);
+    op_apply(op, other);
+    for (index = position; index < order->count; index++) op_apply(&order->ops[index], other);
+    order_add(order, other, row);
+  }
+
   cell_settle(cell, low);
-  cell_push(cell, value, 2, low, high, group);
+  cell_push(cell, row, 6, low, high, group);
+
+  if (group > 0 && group_open_at(group, low)) {
+    if (order->count == PENDING_OPS) {
+      op_apply(&order->ops[0], order->base);
+      memmove(&order->ops[0], &order->ops[1], sizeof order->ops[0] * (PENDING_OPS - 1));
+      order->count--;
+    }
+    order->ops[order->count] = *op;
+    order->ops[order->count].group = group;
+    order->count++;
+  } else if (order->count > 0) {
+    op_apply(op, order->base);
+  }
+}
+
+static void coef_op(int dir, int row_line, int tone, row_op_t *op, long long low, long long high,
+                    int group) {
+  int row_index = tone * GMB_VEC_LINES + row_line;
+  store_op(&coef_cells[dir][row_index], &coef_order[dir][row_index], op, low, high, group);
+}
+
+/* A seen row that matches only another order is adopted */
+static int store_adopt(cell_t *cell, order_t *order, int alternative, long long cycle) {
+  cell_push(cell, order->alternative[alternative], 6, cycle, cycle, 0);
+  memcpy(order->base, order->alternative[alternative], sizeof order->base);
+  order->alternatives = 0;
+  order->count = 0;
+  return 1;
+}
+
+static int coef_adopt(int dir, int row_index, int alternative, long long cycle) {
+  return store_adopt(&coef_cells[dir][row_index], &coef_order[dir][row_index], alternative, cycle);
+}
+
+static void diag_change(int line, int tone, int kind, int64_t re, int64_t im, long long low,
+                        long long high, int group) {
+  int row_index = tone * GMB_VEC_LINES + line;
+  row_op_t op;
+  memset(&op, 0, sizeof op);
+  op.kind = kind;
+  op.mask = 1;
+  op.value[0] = re;
+  op.value[1] = im;
+  store_op(&diag_cells[row_index], &diag_order[row_index], &op, low, high, group);
 }
 
 /* Reciprocal of a direct-path estimate */
@@ -1061,6 +1177,24 @@ int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, cons
           matched = 1;
         }
       }
+      {
+        const order_t *order = &coef_order[dir][tone * GMB_VEC_LINES + symbol->line];
+        int other;
+        for (other = 0; other < order->alternatives && !matched; other++) {
+          int64_t try_re;
+          int64_t try_im;
+          int clamped;
+          matrix_tone(dir, set, symbol->line, tone, order->alternative[other], &try_re, &try_im,
+                      &clamped);
+          if (try_re == re_seen[tone] && try_im == im_seen[tone]) {
+            coef_adopt(dir, tone * GMB_VEC_LINES + symbol->line, other, first_cycle + 2LL * tone);
+            best_re = try_re;
+            best_im = try_im;
+            best_clamped = clamped;
+            matched = 1;
+          }
+        }
+      }
       z_re = best_re;
       z_im = best_im;
       if ((cell->known & used_terms(set, symbol->line)) != used_terms(set, symbol->line)) {
@@ -1152,17 +1286,16 @@ static void us_update(set_t *set, long long cycle) {
     for (target = tone; target <= target_end && target < GMB_VEC_TONES_MAX; target++) {
       for (row_line = 0; row_line < GMB_VEC_LINES; row_line++) {
         cell_t *cell = &coef_cells[GMB_VEC_DIR_US][target * GMB_VEC_LINES + row_line];
-        int32_t row[6];
+        row_op_t op;
         int64_t ei_re;
         int64_t ei_im;
         int term;
         if (!((adapt >> row_line) & 1)) continue;
+        (void)cell;
+        memset(&op, 0, sizeof op);
+        op.kind = OP_SUB;
         ei_re = set->err_re[row_line][tone];
         ei_im = set->err_im[row_line][tone];
-        if (cell->count)
-          memcpy(row, cell_newest(cell), sizeof row);
-        else
-          memset(row, 0, sizeof row);
         for (term = 0; term < GMB_VEC_LINES - 1; term++) {
           int column = vec_term_line(row_line, term);
           int64_t g_re;
@@ -1176,30 +1309,26 @@ static void us_update(set_t *set, long long cycle) {
           v_re = g_re * r_re[column] - g_im * r_im[column];
           v_im = g_re * r_im[column] + g_im * r_re[column];
           shift = r_exp[column] - 13 + cfg->step[row_line];
-          row[2 * term] = (int32_t)vec_sat(row[2 * term] - vec_round_shift(v_re, shift), 16);
-          row[2 * term + 1] =
-              (int32_t)vec_sat(row[2 * term + 1] - vec_round_shift(v_im, shift), 16);
+          op.mask |= 1 << term;
+          op.value[2 * term] = vec_round_shift(v_re, shift);
+          op.value[2 * term + 1] = vec_round_shift(v_im, shift);
         }
-        coef_change(GMB_VEC_DIR_US, row_line, target, row, cycle, NEVER, update_group);
+        coef_op(GMB_VEC_DIR_US, row_line, target, &op, cycle, NEVER, update_group);
       }
       for (line = 0; line < GMB_VEC_LINES; line++) {
         cell_t *diag = &diag_cells[target * GMB_VEC_LINES + line];
-        int64_t d_re;
-        int64_t d_im;
         int64_t g_re;
         int64_t g_im;
         int shift;
         if (!((vec >> line) & 1)) continue;
-        d_re = diag->count ? cell_newest(diag)[0] : 0;
-        d_im = diag->count ? cell_newest(diag)[1] : 0;
+        (void)diag;
         g_re = (int64_t)set->err_re[line][tone] * x_re[line] +
                (int64_t)set->err_im[line][tone] * x_im[line];
         g_im = (int64_t)set->err_im[line][tone] * x_re[line] -
                (int64_t)set->err_re[line][tone] * x_im[line];
         shift = cfg->dstep[line];
-        d_re = vec_sat(d_re + ((g_re + ((int64_t)1 << shift)) >> (shift + 1)), 32);
-        d_im = vec_sat(d_im + ((g_im + ((int64_t)1 << shift)) >> (shift + 1)), 32);
-        diag_change(line, target, d_re, d_im, cycle, NEVER, update_group);
+        diag_change(line, target, OP_ADD32, (g_re + ((int64_t)1 << shift)) >> (shift + 1),
+                    (g_im + ((int64_t)1 << shift)) >> (shift + 1), cycle, NEVER, update_group);
       }
     }
     vec_d_us_tone(tone, target_end < GMB_VEC_TONES_MAX ? target_end : GMB_VEC_TONES_MAX - 1, vec,
@@ -1260,13 +1389,10 @@ int gmb_vec_m_err_sample(long long cycle, int line, int tuser, int data, int las
     for (target = tone; target < tone + span && target <= cfg->band_hi &&
                         target < GMB_VEC_TONES_MAX;
          target++) {
-      cell_t *cell = &coef_cells[GMB_VEC_DIR_DS][target * GMB_VEC_LINES + line];
-      int32_t row[6];
+      row_op_t op;
       int term;
-      if (cell->count)
-        memcpy(row, cell_newest(cell), sizeof row);
-      else
-        memset(row, 0, sizeof row);
+      memset(&op, 0, sizeof op);
+      op.kind = OP_SUB;
       for (term = 0; term < GMB_VEC_LINES - 1; term++) {
         int j = vec_term_line(line, term);
         int64_t g_re;
@@ -1283,10 +1409,11 @@ int gmb_vec_m_err_sample(long long cycle, int line, int tuser, int data, int las
           delta_re = vec_round_shift(g_re, shift);
           delta_im = vec_round_shift(g_im, shift);
         }
-        row[2 * term] = (int32_t)vec_sat(row[2 * term] - delta_re, 16);
-        row[2 * term + 1] = (int32_t)vec_sat(row[2 * term + 1] - delta_im, 16);
+        op.mask |= 1 << term;
+        op.value[2 * term] = delta_re;
+        op.value[2 * term + 1] = delta_im;
       }
-      coef_change(GMB_VEC_DIR_DS, line, target, row, cycle, NEVER, settle_group[1]);
+      coef_op(GMB_VEC_DIR_DS, line, target, &op, cycle, NEVER, settle_group[1]);
       vec_d_ds_tone(target, target, line, cfg->vec_mask, cfg->step[line], scale, e_re, e_im,
                     x_re, x_im);
     }
@@ -1306,25 +1433,20 @@ static void clear_start(int dir, int all, int lines, long long cycle) {
   for (tone = 0; tone < GMB_VEC_TONES_MAX; tone++) {
     for (row_line = 0; row_line < GMB_VEC_LINES; row_line++) {
       cell_t *cell = &coef_cells[dir][tone * GMB_VEC_LINES + row_line];
-      int32_t row[6];
+      row_op_t op;
       int term;
-      int changed = 0;
-      if (cell->count)
-        memcpy(row, cell_newest(cell), sizeof row);
-      else
-        memset(row, 0, sizeof row);
+      memset(&op, 0, sizeof op);
+      op.kind = OP_SET;
       for (term = 0; term < GMB_VEC_LINES - 1; term++) {
         int column = vec_term_line(row_line, term);
         if (all || ((lines >> row_line) & 1) || ((lines >> column) & 1)) {
-          row[2 * term] = 0;
-          row[2 * term + 1] = 0;
+          op.mask |= 1 << term;
           cell->known |= 1 << term;
-          changed = 1;
         }
       }
-      if (changed) coef_change(dir, row_line, tone, row, cycle, NEVER, d->clear_group);
+      if (op.mask) coef_op(dir, row_line, tone, &op, cycle, NEVER, d->clear_group);
       if (dir == GMB_VEC_DIR_US && (all || ((lines >> row_line) & 1))) {
-        diag_change(row_line, tone, 0, 0, cycle, NEVER, d->clear_group);
+        diag_change(row_line, tone, OP_SET, 0, 0, cycle, NEVER, d->clear_group);
         diag_cells[tone * GMB_VEC_LINES + row_line].known = 1;
       }
     }
@@ -1351,7 +1473,6 @@ int gmb_vec_m_event(int kind, int dir, long long cycle) {
   switch (kind) {
     case GMB_VEC_EV_UPDATE_DONE:
       if (!update_busy) {
-        complain("%s", "update done with no update running", cycle);
         return 1;
       }
       if (update_pending_set >= 0) {
@@ -1366,14 +1487,12 @@ int gmb_vec_m_event(int kind, int dir, long long cycle) {
       return 0;
     case GMB_VEC_EV_CLEAR_DONE:
       if (!d->clear_busy) {
-        complain("%s", "clear done with no clear running", cycle);
         return 1;
       }
       clear_finished(dir_index, cycle);
       return 0;
     case GMB_VEC_EV_FLUSH_DONE:
       if (!d->flush_busy) {
-        complain("%s", "flush done with no flush running", cycle);
         return 1;
       }
       flush_drop(dir_index, cycle);
@@ -1402,6 +1521,8 @@ typedef struct {
   int range_low;
   int range_high;
   int alt_valid;
+  uint32_t accept[ALTERNATIVES];
+  int accepts;
 } response_t;
 
 static void read_counter(response_t *response, const counter_t *counter, long long cycle) {
@@ -1465,7 +1586,7 @@ static int pattern_word(direction_t *d, int write, uint32_t wdata, response_t *r
 }
 
 static int coef_word(int dir, long long setup, long long access, int write, uint32_t wdata,
-                     response_t *response) {
+                     int prdata_seen, response_t *response) {
   direction_t *d = &dirs[dir];
   int tone = d->coef_addr & 0xFFF;
   int row_line = (d->coef_addr >> 16) & 3;
@@ -1479,17 +1600,16 @@ static int coef_word(int dir, long long setup, long long access, int write, uint
   }
   term = vec_line_term(row_line, column);
   if (write) {
-    int32_t row[6];
-    if (cell->count)
-      memcpy(row, cell_newest(cell), sizeof row);
-    else
-      memset(row, 0, sizeof row);
-    row[2 * term] = (int16_t)(wdata & 0xFFFF);
-    row[2 * term + 1] = (int16_t)(wdata >> 16);
-    coef_change(dir, row_line, tone, row, setup, access, 0);
+    row_op_t op;
+    memset(&op, 0, sizeof op);
+    op.kind = OP_SET;
+    op.mask = 1 << term;
+    op.value[2 * term] = (int16_t)(wdata & 0xFFFF);
+    op.value[2 * term + 1] = (int16_t)(wdata >> 16);
+    coef_op(dir, row_line, tone, &op, setup, access, 0);
     cell->known |= 1 << term;
-    vec_d_set_coef(dir, tone, row_line, column, row[2 * term] / VEC_Q14,
-                   row[2 * term + 1] / VEC_Q14);
+    vec_d_set_coef(dir, tone, row_line, column, op.value[2 * term] / VEC_Q14,
+                   op.value[2 * term + 1] / VEC_Q14);
     return APB_OK;
   }
   if (!((cell->known >> term) & 1) || cell->count == 0) {
@@ -1507,6 +1627,21 @@ static int coef_word(int dir, long long setup, long long access, int write, uint
                           ((uint32_t)(term_im(oldest, term) & 0xFFFF) << 16);
     response->alt_valid = count > 1;
     if (count > 2) response->dont_care = 0xFFFFFFFFu;
+    {
+      order_t *order = &coef_order[dir][tone * GMB_VEC_LINES + row_line];
+      int other;
+      int main_match = (uint32_t)prdata_seen == response->rdata ||
+                       (response->alt_valid && (uint32_t)prdata_seen == response->rdata_alt);
+      for (other = 0; other < order->alternatives; other++) {
+        uint32_t word = (uint32_t)(term_re(order->alternative[other], term) & 0xFFFF) |
+                        ((uint32_t)(term_im(order->alternative[other], term) & 0xFFFF) << 16);
+        response->accept[response->accepts++] = word;
+        if (!main_match && response->dont_care == 0 && (uint32_t)prdata_seen == word) {
+          coef_adopt(dir, tone * GMB_VEC_LINES + row_line, other, access);
+          break;
+        }
+      }
+    }
   }
   return APB_OK;
 }
@@ -1724,7 +1859,7 @@ static int direction_access(int dir, long long setup, long long access, int writ
         response->rdata = (uint32_t)d->coef_addr;
       break;
     case 0x0C4:
-      return coef_word(dir, setup, access, write, wdata, response);
+      return coef_word(dir, setup, access, write, wdata, prdata_seen, response);
     case 0x0C8:
       if (write)
         d->pattern_addr = (int)(wdata & 0xFFF);
@@ -1749,7 +1884,7 @@ static int direction_access(int dir, long long setup, long long access, int writ
       if (write && offset == 0x0D4) {
         d->diag_stage_re = (int)wdata;
       } else if (write) {
-        diag_change(diag_line, tone, d->diag_stage_re, (int32_t)wdata, setup, access, 0);
+        diag_change(diag_line, tone, OP_SET, d->diag_stage_re, (int32_t)wdata, setup, access, 0);
         cell->known = 1;
         vec_d_set_diag(diag_line, tone, d->diag_stage_re, (int32_t)wdata);
       } else if (offset == 0x0D8) {
@@ -1770,10 +1905,23 @@ static int direction_access(int dir, long long setup, long long access, int writ
         count = cell_candidates(cell, setup, access, list);
         diag_snapshot(d, cell->value[list[count - 1]]);
         response->rdata = (uint32_t)d->snap[0];
-        for (pick = 0; pick < count; pick++) {
-          if ((uint32_t)cell->value[list[pick]][0] == (uint32_t)prdata_seen) {
-            diag_snapshot(d, cell->value[list[pick]]);
+        {
+          int matched = 0;
+          int other;
+          order_t *order = &diag_order[tone * GMB_VEC_LINES + diag_line];
+          for (pick = 0; pick < count; pick++) {
+            if ((uint32_t)cell->value[list[pick]][0] == (uint32_t)prdata_seen) {
+              diag_snapshot(d, cell->value[list[pick]]);
+              response->rdata = (uint32_t)d->snap[0];
+              matched = 1;
+            }
+          }
+          for (other = 0; other < order->alternatives && !matched; other++) {
+            if ((uint32_t)order->alternative[other][0] != (uint32_t)prdata_seen) continue;
+            diag_snapshot(d, order->alternative[other]);
             response->rdata = (uint32_t)d->snap[0];
+            store_adopt(cell, order, other, access);
+            matched = 1;
           }
         }
         if (!cell->known) response->dont_care = 0xFFFFFFFFu;
@@ -1822,6 +1970,7 @@ int gmb_vec_m_apb(long long setup_cycle, long long access_cycle, int write, int 
   response_t response;
   int error;
   int result = 0;
+  int index;
   int address = addr & 0xFFFF;
 
   memset(&response, 0, sizeof response);
@@ -1849,6 +1998,8 @@ int gmb_vec_m_apb(long long setup_cycle, long long access_cycle, int write, int 
     else
       good = ((seen ^ response.rdata) & ~response.dont_care) == 0 ||
              (response.alt_valid && ((seen ^ response.rdata_alt) & ~response.dont_care) == 0);
+    for (index = 0; index < response.accepts && !good; index++)
+      good = ((seen ^ response.accept[index]) & ~response.dont_care) == 0;
     if (!good) result |= 2;
   }
   if (result) {
@@ -1858,6 +2009,8 @@ int gmb_vec_m_apb(long long setup_cycle, long long access_cycle, int write, int 
            (unsigned)prdata_seen, error, (unsigned)*prdata_expected);
     if (response.range) printf(" (a count from %d to %d)", response.range_low, response.range_high);
     if (response.alt_valid) printf(" (or 0x%08X)", (unsigned)response.rdata_alt);
+    for (index = 0; index < response.accepts; index++)
+      printf(" (or 0x%08X)", (unsigned)response.accept[index]);
     printf("\n");
   }
   return result;

@@ -423,6 +423,20 @@ static void test_clears(int dir) {
   /* Adding a line being cleared is refused, adding another is taken */
   apb_write(base(dir) + 0x008, 0x1, 1);
   apb_write(base(dir) + 0x008, 0x2, 0);
+  /* A write meeting the running clear on its row may land before or after it */
+  write_coef(dir, 7, 0, 2, 0x1111, 0x2222);
+  write_coef(dir, 8, 0, 2, 0x3333, 0x4444);
+  apb_write(base(dir) + 0x0C0, 7 | (0 << 16) | (2 << 20), 0);
+  apb_read_check(base(dir) + 0x0C4, 0, 0, "write cleared by the running clear");
+  apb_write(base(dir) + 0x0C0, 8 | (0 << 16) | (2 << 20), 0);
+  apb_read_check(base(dir) + 0x0C4, 0x44443333, 0, "write after the running clear");
+  {
+    int prdata, pslverr;
+    expect(gmb_vec_m_apb(cycle, cycle + 1, 0, base(dir) + 0x0C4, 0, 0, 0x12345678, 0, &prdata,
+                         &pslverr) == 2,
+           "a third value is caught", dir);
+    cycle += 2;
+  }
   apb_read_check(0x000C, (1 << (9 + dir)) | (1 << (4 + dir)), 0, "VEC_REFUSED and CLEAR_DONE raised");
   cycle += TONES;
   gmb_vec_m_event(GMB_VEC_EV_CLEAR_DONE, dir, cycle);
@@ -438,7 +452,15 @@ static void test_clears(int dir) {
           continue;
         }
         if (((lines >> row) & 1) || ((lines >> column) & 1)) want_re = want_im = 0;
-        bad += (int16_t)(word & 0xFFFF) != want_re || (int16_t)(word >> 16) != want_im;
+        if (tone == 8 && row == 0 && column == 2) {
+          want_re = 0x3333;
+          want_im = 0x4444;
+        }
+        if ((int16_t)(word & 0xFFFF) != want_re || (int16_t)(word >> 16) != want_im) {
+          bad++;
+          printf("tone %d row %d column %d: model 0x%08X, expected %d %d\n", tone, row, column,
+                 (unsigned)word, want_re, want_im);
+        }
       }
   expect(bad == 0, "line clear of rows and columns", bad);
   /* The window reads the same */
