@@ -26,6 +26,9 @@ cases need this:
   which it can land. A tone is accepted when it matches the output computed
   with any version that can be visible while the tone is read, and the match
   then decides the SAT count and, upstream, the sync error of that tone.
+  A row whose contents the model does not know (never cleared or written
+  since power-up) is not checked, and its clamps count as possible SAT
+  events.
 * Counters, interrupt status bits and ``STATUS`` can lag their events by a few
   cycles. A read must lie between the count of events at least 64 cycles old
   and the count of all events so far.
@@ -138,12 +141,18 @@ and a test that reaches one of them should be read with it in mind.
    * - duplicate sync counts
      - a report sample is judged against the newest table entry of its count
 
-The model also orders two changes of one row in the order it learns of them,
-so it does not list the second order when an APB write and an update, or a
-clear and an update, meet on one row in a window where either could be
-accepted first. The sync error of a tone uses the newest direct-path estimate.
-Tests that overlap these operations on one row must check the row after both
-have ended, against either order.
+Changes that meet on one row are kept in every acceptance order the
+specification allows. While an update, a clear or a report sample may still be
+landing on a row, a later change of that row (an APB write, or a change of
+another group) can have been accepted ahead of it. The model applies the
+changes in the order it learns of them, and beside that row keeps up to four
+other outcomes, one for each place the later change could take among those
+still landing, never ahead of a change of its own group. A window read or an
+output tone that matches only one of them makes the model adopt it. The
+direct-path store is handled the same way, through ``DIAG_D_RE`` reads. An
+upstream update is still computed from the model's own order of the direct
+path and the sync errors use the newest estimate, so a test that lets a D
+write meet an update should read that D back before the next sync set.
 
 Double path and binder
 ~~~~~~~~~~~~~~~~~~~~~~

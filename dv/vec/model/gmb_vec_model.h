@@ -45,6 +45,9 @@ extern "C" {
  * - With SYNC_PERIOD at 0 every SYNC_COUNT commit is refused, since no phase
  *   is below the period.
  * - A report sample names the newest table entry of its count.
+ * - Changes of one row that meet keep every acceptance order as an allowed
+ *   outcome until a read or an output tells them apart. Upstream updates
+ *   are computed from the model's own order of D.
  */
 
 #define GMB_VEC_LINES 4
