@@ -21,6 +21,43 @@ Files: ``gmb_vec_matrix.sv`` (head, issue, set state, credits, output FIFO),
 multiply lane), ``gmb_vec_sync.sv`` (tracker, pattern RAM, sync table). The
 checker is ``dv/chk/gmb_vec_matrix_chk.sv``.
 
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Ports
+     - Use
+   * - head symbol
+     - ``buf_mat_sym_valid``, ``mat_buf_sym_ready``, ``buf_mat_sym``
+     - valid/ready, one descriptor per symbol
+   * - buffer reads
+     - ``mat_buf_rd_valid``, ``mat_buf_rd_tone``, ``mat_buf_rd_last``, ``buf_mat_rd_data``
+     - tone k of every line, data two cycles later
+   * - output
+     - ``m_tvalid`` ... ``m_tlast``
+     - AXI4-Stream, TID the line, TUSER the tag
+   * - coefficient rows
+     - ``mat_coef_rd_valid``, ``mat_coef_rd_row``, ``coef_mat_rd_data``
+     - row ``{k, i}``, data two cycles later
+   * - direct-path rows (US)
+     - ``mat_diag_rd_valid``, ``mat_diag_rd_row``, ``diag_mat_rd_data``
+     - row ``{k, i}``, data two cycles later
+   * - sync errors (US)
+     - ``mat_upd_err_*``, ``mat_upd_done_valid``, ``mat_upd_done``, ``upd_mat_busy``
+     - error writes, end of a sync set, update running
+   * - sync table (DS)
+     - ``upd_sync_rd_count``, ``sync_upd_entry``
+     - entry of a sync count, one cycle later
+   * - pattern
+     - ``upd_pat_rd_*``, ``pat_upd_rsp_*``, ``ctl_pat_req_*``, ``pat_ctl_rsp_*``
+     - update reads and the APB window
+   * - registers
+     - ``ctl_mat_live``, ``ctl_mat_pilot``, ``ctl_mat_sync_*``, ``mat_ctl_sync_ref``, ``mat_ctl_sat``
+     - period, pilots, reference commit and value, SAT pulses
+
 Operation
 ---------
 
