@@ -77,13 +77,13 @@ Downstream reports
 ------------------
 
 A sample enters a 64-entry queue (``gmb_fifo``). ``s_err_tready`` is the queue's
-free state, gated low in reset, so a sample offered through a reset is taken
-at the first clock edge after the release.
+free state, gated low in reset. A sample offered through a reset is taken at
+the first clock edge after the release.
 
 The queue head goes to the judge stage. In the cycle it leaves the queue its
-count drives ``upd_sync_rd_count``, so in the judge stage ``sync_upd_entry``
+count drives ``upd_sync_rd_count``, and in the judge stage ``sync_upd_entry``
 holds the table entry of that count. If the judge stage has to wait, the count
-of the waiting sample stays on the read port, so the entry is always the
+of the waiting sample stays on the read port, and the entry remains the
 sample's own. The judge takes the drop rules in the specification's order
 (age or unknown count, adapt mask, incomplete set, band) and registers one
 outcome pulse for the sample's line. A sample waits in the judge stage only
@@ -98,7 +98,7 @@ all four lines (from ``ctl_upd_ds_pilot`` and ``PILOT_LOG2``), the set's
 vectored mask, the shift ``s = SYNC_SCALE + 1 + STEP[i] - 14`` and the last
 tone of its block, ``min(k + 2^DECIM - 1, BAND_HI)``. The job queue and the
 pattern response queue are both eight deep. A response always belongs to a
-queued job, so the response queue never fills.
+queued job, which keeps the response queue from filling.
 
 Two stages then form the deltas of the three terms of row i. The gain stage
 forms g from the error and the unit point of each column j (a sign flip per
@@ -111,7 +111,7 @@ direction saturates ``sat16(P - delta)`` just as the unclamped value would.
 The request register then issues one SUB per row (i, k') for every k' from k
 to the block's last tone, with ``term_en`` set on the terms of vectored
 columns. The register loads the next sample's row in the cycle that the last
-row of the current one is taken, so back-to-back samples leave no gap.
+row of the current one is taken, and back-to-back samples leave no gap.
 
 Upstream walk
 -------------
@@ -179,15 +179,15 @@ change the coefficient, for the same reason as downstream.
 
 The direct-path port carries both the fetch READs and the ADDs, through one
 request register. READs go first when both wait. The store answers every
-request, ADDs included, so a small tag queue records for each request taken
+request, ADDs included. A small tag queue records for each request taken
 whether it was a READ, and only READ answers go to the reciprocal queue.
 
 Hazards
 -------
 
 The deltas of tone k must use R_j(k) as it stood before tone k's ADDs. The
-ADDs of a tone can only be formed after its READ answers have arrived, so its
-READs are always taken by the store first, and the store keeps the order in
+ADDs of a tone can only be formed after its READ answers have arrived. Its
+READs are therefore always taken by the store first, and the store keeps the order in
 which it takes requests on one row. Rows of different base tones never meet,
 because the rows of tone k end before the next base tone.
 
@@ -199,7 +199,7 @@ A walk reads the sync error RAM while the matrix may still write it. The
 matrix writes only the errors of a set that it did not skip, and it skips
 every set whose first member leaves while ``upd_mat_busy`` is high. A set
 that finishes complete while a walk runs would need errors that the RAM no
-longer holds, so the unit counts it as skipped (``sync_skip``) and makes no
+longer holds. The unit counts it as skipped (``sync_skip``) and makes no
 update.
 
 Latency and rate
@@ -234,9 +234,8 @@ latest path is a gain-by-reciprocal product of arithmetic stage 2.
 Downstream the unit takes one sample a cycle and issues one request a cycle.
 Upstream a tone takes the largest of its work cycles (four per adapting line
 and one per other vectored line), one direct-path request per READ and ADD,
-and one canceller request per row, so
-against a store that takes one change every four cycles the direct-path port
-sets the pace: 4 (1 + 2^DECIM) cycles per vectored line and base tone. A full
+and one canceller request per row. Against a store that takes one change
+every four cycles the direct-path port sets the pace: 4 (1 + 2^DECIM) cycles per vectored line and base tone. A full
 walk at N = 8,192, four lines and DECIM 0 then takes about 4,096 x 32 =
 131,072 cycles (0.34 ms), far less than a sync period.
 

@@ -106,8 +106,8 @@ module gmb_vec_update_ds
   );
 
   // Judge stage
-  // The table read address follows the sample held here while it waits, so
-  // the entry it is judged against is always the one of its own count.
+  // The table read address follows the sample held here while it waits. The
+  // entry it is judged against is then always the one of its own count.
   sample_t                                judge_sample_q;
   logic                                   judge_valid_q;
   logic                                   judge_advance;
@@ -226,8 +226,8 @@ module gmb_vec_update_ds
 
   assign job_push = judge_advance && judge_applied;
 
-  // The pattern reads wait in a short queue of their own, so taking a sample
-  // never waits on the pattern port's ready in the same cycle.
+  // Pattern reads wait in a queue of their own to keep the pattern port's
+  // ready out of the path to the sync table's read address.
   gmb_fifo #(
       .WIDTH(VecToneWidth),
       .DEPTH(PatternRequestDepth)
@@ -263,8 +263,8 @@ module gmb_vec_update_ds
       .fill     (job_fill)
   );
 
-  // Every pattern response belongs to a job still queued, so the response
-  // FIFO, as deep as the job FIFO, always has room.
+  // This FIFO always has room, because every pattern response belongs to a
+  // job still queued and the two FIFOs are equally deep.
   gmb_fifo #(
       .WIDTH(VecPatternWidth),
       .DEPTH(JobDepth)
@@ -393,7 +393,7 @@ module gmb_vec_update_ds
     end
   end
 
-  // A row with no vectored column changes nothing, so it takes no request.
+  // A row with no vectored column takes no request.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       delta_valid_q <= 1'b0;

@@ -161,7 +161,7 @@ module gmb_vec_update_us
   assign upd_mat_busy = walk_busy_q;
 
   // Pilot bits and last base tone, taken in the cycle after the start
-  // Errors exist only for tones below N/2, so base tones stop there.
+  // Base tones stop at N/2 - 1, because the matrix forms no error above.
   assign walk_pilot_span = (VecPilotIndexWidth + 1)'(1) << ctl_upd_us_live.pilot_log2;
   assign walk_pilot_index = walk_count_q[VecPilotIndexWidth-1:0] &
       VecPilotIndexWidth'(walk_pilot_span - 1'b1);
@@ -179,7 +179,7 @@ module gmb_vec_update_us
   end
 
   // Sync error RAM
-  // Matrix writes win the port. They come at most every other cycle, so the
+  // Matrix writes win the port. They come at most every other cycle, and the
   // fetch reads in between.
   logic                                   fetch_active_q;
   logic          [      ToneEndWidth-1:0] fetch_tone_q;
@@ -543,8 +543,8 @@ module gmb_vec_update_us
   assign work_last = work_valid_q && work_row_last &&
       ((work_left_q & ~(gmb_vec_mask_t'(1) << work_line)) == '0);
 
-  // Each tone will queue one row per vectored line in both row FIFOs, so a
-  // tone starts only when both have room for all of them.
+  // A tone starts only when both row FIFOs have room for one row per
+  // vectored line.
   assign rows_room = (cancel_reserved_q + CreditWidth'(walk_lines) <= CreditWidth'(RowDepth)) &&
       (add_reserved_q + CreditWidth'(walk_lines) <= CreditWidth'(RowDepth));
   assign work_take = stage_full_q && (!work_valid_q || work_last) && rows_room;

@@ -150,7 +150,7 @@ module gmb_vec_update_us_arith
   assign diag_re_shifted = diag_re_s2 >>> ({1'b0, dstep_s2} + 1'b1);
   assign diag_im_shifted = diag_im_s2 >>> ({1'b0, dstep_s2} + 1'b1);
 
-  // The shift is at least one place, so the top bit only repeats the sign.
+  // The shift is at least one place, and the top bit only repeats the sign.
   logic unused_diag_signs;
   assign unused_diag_signs = diag_re_shifted[RoundWidth-1] ^ diag_im_shifted[RoundWidth-1];
 
@@ -167,8 +167,8 @@ module gmb_vec_update_us_arith
   end
 
   // Stage 4: halves joined
-  // The low half's bits below the join pass straight through, so the add is
-  // only as wide as the high half.
+  // The low half's bits below the join pass straight through, and the add
+  // covers only the bits above.
   localparam int unsigned UpperWidth = ProductWidth - HalfWidth;
 
   wide_t                               v_re_s4;
