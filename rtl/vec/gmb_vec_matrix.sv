@@ -172,7 +172,7 @@ module gmb_vec_matrix
   logic                                         out_ready;
   logic                                         out_pop;
   logic                [          OutWidth-1:0] out_data;
-  logic                [$clog2(OutDepth+1)-1:0] out_fill;
+  logic                [       CreditWidth-1:0] out_fill;
 
   logic                                         table_write;
   gmb_vec_sync_entry_t                          table_entry;
