@@ -292,6 +292,9 @@ These behaviours are not fixed by the specification and are the unit's own:
 * The answer of a WRITE or ADD carries the whole row as written, R included.
 * A waiting window request holds the update unit and the clears back, so a
   window access is bounded whatever the update unit sends.
+* The priority is strict, so a clear advances only in cycles the update unit
+  leaves free. An upstream walk that keeps the update port busy delays a
+  clear until the walk ends, and the clear then finishes on its own.
 * No request is taken in the first cycle after reset, because the acceptance
   enable is a flop that is set by the first clock edge out of reset.
 * A clear with an empty mask walks every row, changes nothing and ends with
