@@ -168,7 +168,8 @@ module gmb_vec_matrix_path
         tone_im_s3[line] <= buf_mat_rd_data[line][2*PART_WIDTH-1:PART_WIDTH];
       end
       for (int unsigned term = 0; term < VecTerms; term++) begin
-        if (meta_q[VecBufferReadLatency].compute && meta_q[VecBufferReadLatency].term_en[term]) begin
+        if (meta_q[VecBufferReadLatency].compute
+            && meta_q[VecBufferReadLatency].term_en[term]) begin
           coef_re_s3[term] <= coef_mat_rd_data[term*VecTermWidth+:VecCoefWidth];
           coef_im_s3[term] <= coef_mat_rd_data[term*VecTermWidth+VecCoefWidth+:VecCoefWidth];
         end else begin
