@@ -14,6 +14,8 @@ module gmb_vec_update_chk
     input logic [     VecLineWidth-1:0] s_err_tid,
     input logic [  VecErrUserWidth-1:0] s_err_tuser,
 
+    input logic [VecSeqWidth-1:0] upd_sync_rd_count,
+
     input logic                    upd_us_pat_rd_valid,
     input logic                    us_upd_pat_rd_ready,
     input logic [VecToneWidth-1:0] upd_us_pat_rd_tone,
@@ -86,7 +88,8 @@ module gmb_vec_update_chk
         upd_ds_pat_rd_valid,
         upd_mat_busy,
         upd_ctl_busy,
-        upd_ctl_events
+        upd_ctl_events,
+        upd_sync_rd_count
       }
   ));
 
@@ -293,6 +296,7 @@ bind gmb_vec_update gmb_vec_update_chk #(
     .s_err_tdata          (s_err_tdata),
     .s_err_tid            (s_err_tid),
     .s_err_tuser          (s_err_tuser),
+    .upd_sync_rd_count    (upd_sync_rd_count),
     .upd_us_pat_rd_valid  (upd_us_pat_rd_valid),
     .us_upd_pat_rd_ready  (us_upd_pat_rd_ready),
     .upd_us_pat_rd_tone   (upd_us_pat_rd_tone),

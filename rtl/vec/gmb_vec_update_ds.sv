@@ -134,8 +134,9 @@ module gmb_vec_update_ds
   assign job_room = job_in_ready && pattern_req_ready;
   assign judge_advance = judge_valid_q && job_room;
   assign queue_pop = queue_head_valid && (!judge_valid_q || judge_advance);
+  // An empty queue reads count 0, to keep the table address known.
   assign upd_sync_rd_count = (judge_valid_q && !judge_advance) ? judge_sample_q.count :
-      queue_head.count;
+      queue_head_valid ? queue_head.count : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
