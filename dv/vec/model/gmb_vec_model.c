@@ -208,6 +208,18 @@ static int group_next = 1;
 static int settle_group[2];
 static int update_busy;
 static int update_group;
+
+/* What the running upstream update was formed from, kept until it is done so that a
+   D write meeting it can give the canceller rows of the other order */
+static struct {
+  int valid;
+  regs_t cfg;
+  int count;
+  int32_t err_re[GMB_VEC_LINES][GMB_VEC_TONES_MAX];
+  int32_t err_im[GMB_VEC_LINES][GMB_VEC_TONES_MAX];
+  int8_t x_re[GMB_VEC_LINES][GMB_VEC_TONES_MAX];
+  int8_t x_im[GMB_VEC_LINES][GMB_VEC_TONES_MAX];
+} update_context;
 static int update_pending_set;
 static int updates_done;
 static int model_checks;
@@ -548,6 +560,10 @@ static void coef_op(int dir, int row_line, int tone, row_op_t *op, long long low
                     int group) {
   int row_index = tone * GMB_VEC_LINES + row_line;
   store_op(&coef_cells[dir][row_index], &coef_order[dir][row_index], op, low, high, group);
+  if (tracing() && dir == GMB_VEC_DIR_US && op->kind == OP_SET && op->mask != 7)
+    printf("VEC TRACE @%lld: us COEF write tone %d row %d mask %d, %d landing, %d other orders\n",
+           low, tone, row_line, op->mask, coef_order[dir][row_index].count,
+           coef_order[dir][row_index].alternatives);
 }
 
 /* A seen row that matches only another order is adopted */
@@ -1247,6 +1263,65 @@ int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, cons
   return mismatches;
 }
 
+/* A D write of line column at tone meets the running update: where it landed before the
+   update reached that tone, the terms of column were formed with its reciprocal */
+static void update_meets_diag(int column, int tone, int d_re, int d_im) {
+  const regs_t *cfg = &update_context.cfg;
+  int span = 1 << cfg->decim;
+  int half = 1 << (cfg->log2n - 1);
+  int adapt = cfg->adapt_mask & cfg->vec_mask;
+  int r_re;
+  int r_im;
+  int r_exp;
+  int r_valid;
+  int term;
+  int target;
+  int row_line;
+
+  if (!update_busy || !update_context.valid) return;
+  if (tone < cfg->band_lo || tone > cfg->band_hi || tone >= half) return;
+  if ((tone - cfg->band_lo) % span != 0) return;
+  if (!((cfg->vec_mask >> column) & 1)) return;
+  r_valid = gmb_vec_recip(d_re, d_im, &r_re, &r_im, &r_exp);
+
+  for (target = tone; target < tone + span && target <= cfg->band_hi && target < GMB_VEC_TONES_MAX;
+       target++) {
+    for (row_line = 0; row_line < GMB_VEC_LINES; row_line++) {
+      int row_index = target * GMB_VEC_LINES + row_line;
+      order_t *order = &coef_order[GMB_VEC_DIR_US][row_index];
+      cell_t *cell = &coef_cells[GMB_VEC_DIR_US][row_index];
+      int position;
+      int index;
+      if (row_line == column || !((adapt >> row_line) & 1)) continue;
+      term = vec_line_term(row_line, column);
+      for (position = 0; position < order->count; position++) {
+        row_op_t changed;
+        int32_t other[6];
+        if (order->ops[position].group != update_group) continue;
+        changed = order->ops[position];
+        changed.mask &= ~(1 << term);
+        if (r_valid) {
+          int64_t e_re = update_context.err_re[row_line][tone];
+          int64_t e_im = update_context.err_im[row_line][tone];
+          int x_re = update_context.x_re[column][tone];
+          int x_im = update_context.x_im[column][tone];
+          int64_t g_re = e_re * x_re + e_im * x_im;
+          int64_t g_im = e_im * x_re - e_re * x_im;
+          int shift = r_exp - 13 + cfg->step[row_line];
+          changed.mask |= 1 << term;
+          changed.value[2 * term] = vec_round_shift(g_re * r_re - g_im * r_im, shift);
+          changed.value[2 * term + 1] = vec_round_shift(g_re * r_im + g_im * r_re, shift);
+        }
+        memcpy(other, order->base, sizeof other);
+        for (index = 0; index < order->count; index++)
+          op_apply(index == position ? &changed : &order->ops[index], other);
+        if (cell->count) order_add(order, other, cell_newest(cell));
+        break;
+      }
+    }
+  }
+}
+
 /* Upstream update of one complete sync set */
 static void us_update(set_t *set, long long cycle) {
   const regs_t *cfg = &set->cfg;
@@ -1258,6 +1333,9 @@ static void us_update(set_t *set, long long cycle) {
   int adapt = cfg->adapt_mask & vec;
 
   update_pending_set = -1;
+  update_context.valid = 1;
+  update_context.cfg = *cfg;
+  update_context.count = set->count;
   for (tone = cfg->band_lo; tone <= last; tone += span) {
     int r_re[GMB_VEC_LINES];
     int r_im[GMB_VEC_LINES];
@@ -1279,6 +1357,10 @@ static void us_update(set_t *set, long long cycle) {
       int d_im = diag->count ? cell_newest(diag)[1] : 0;
       r_valid[line] = gmb_vec_recip(d_re, d_im, &r_re[line], &r_im[line], &r_exp[line]);
       sync_point(GMB_VEC_DIR_US, line, tone, set->count, &x_re[line], &x_im[line]);
+      update_context.x_re[line][tone] = (int8_t)x_re[line];
+      update_context.x_im[line][tone] = (int8_t)x_im[line];
+      update_context.err_re[line][tone] = set->err_re[line] ? set->err_re[line][tone] : 0;
+      update_context.err_im[line][tone] = set->err_im[line] ? set->err_im[line][tone] : 0;
       e_re[line] = set->err_re[line] ? set->err_re[line][tone] : 0;
       e_im[line] = set->err_im[line] ? set->err_im[line][tone] : 0;
     }
@@ -1480,6 +1562,7 @@ int gmb_vec_m_event(int kind, int dir, long long cycle) {
         update_pending_set = -1;
       }
       update_busy = 0;
+      update_context.valid = 0;
       group_close(update_group, cycle);
       updates_done++;
       global_event(GLOBAL_SYNC_DONE, cycle);
@@ -1620,6 +1703,12 @@ static int coef_word(int dir, long long setup, long long access, int write, uint
     int list[HISTORY];
     int count = cell_candidates(cell, setup, access, list);
     const int32_t *newest = cell->value[list[count - 1]];
+    if (tracing())
+      printf("VEC TRACE @%lld: %s COEF_DATA read tone %d row %d column %d, %d versions, "
+             "%d landing, %d other orders\n",
+             access, dir ? "ds" : "us", tone, row_line, column, count,
+             coef_order[dir][tone * GMB_VEC_LINES + row_line].count,
+             coef_order[dir][tone * GMB_VEC_LINES + row_line].alternatives);
     const int32_t *oldest = cell->value[list[0]];
     response->rdata = (uint32_t)(term_re(newest, term) & 0xFFFF) |
                       ((uint32_t)(term_im(newest, term) & 0xFFFF) << 16);
@@ -1885,6 +1974,7 @@ static int direction_access(int dir, long long setup, long long access, int writ
         d->diag_stage_re = (int)wdata;
       } else if (write) {
         diag_change(diag_line, tone, OP_SET, d->diag_stage_re, (int32_t)wdata, setup, access, 0);
+        update_meets_diag(diag_line, tone, d->diag_stage_re, (int32_t)wdata);
         cell->known = 1;
         vec_d_set_diag(diag_line, tone, d->diag_stage_re, (int32_t)wdata);
       } else if (offset == 0x0D8) {

@@ -46,8 +46,11 @@ extern "C" {
  *   is below the period.
  * - A report sample names the newest table entry of its count.
  * - Changes of one row that meet keep every acceptance order as an allowed
- *   outcome until a read or an output tells them apart. Upstream updates
- *   are computed from the model's own order of D.
+ *   outcome until a read or an output tells them apart. A D write that meets
+ *   a running update also gives the canceller terms formed with its
+ *   reciprocal. Later updates and sync errors use the model's own order of
+ *   D, so a test that lets a D write meet an update must read that entry
+ *   back (DIAG_D_RE) before the next sync set.
  */
 
 #define GMB_VEC_LINES 4
