@@ -1322,6 +1322,82 @@ static void update_meets_diag(int column, int tone, int d_re, int d_im) {
   }
 }
 
+/* Canceller row change at one update tone */
+static void update_op(const regs_t *cfg, int row_line, int64_t e_re, int64_t e_im, const int *x_re,
+                      const int *x_im, const int *r_re, const int *r_im, const int *r_exp,
+                      const int *r_valid, row_op_t *op) {
+  int term;
+  memset(op, 0, sizeof *op);
+  op->kind = OP_SUB;
+  for (term = 0; term < GMB_VEC_LINES - 1; term++) {
+    int column = vec_term_line(row_line, term);
+    int64_t g_re;
+    int64_t g_im;
+    int shift;
+    if (!((cfg->vec_mask >> column) & 1) || !r_valid[column]) continue;
+    g_re = e_re * x_re[column] + e_im * x_im[column];
+    g_im = e_im * x_re[column] - e_re * x_im[column];
+    shift = r_exp[column] - 13 + cfg->step[row_line];
+    op->mask |= 1 << term;
+    op->value[2 * term] = vec_round_shift(g_re * r_re[column] - g_im * r_im[column], shift);
+    op->value[2 * term + 1] = vec_round_shift(g_re * r_im[column] + g_im * r_re[column], shift);
+  }
+}
+
+/* A D with other acceptance orders gives the row other outcomes, through the error of its
+   own line or the reciprocal of a column */
+static void update_variants(const regs_t *cfg, int row_line, int tone, int target,
+                            const int32_t *before, int64_t e_re, int64_t e_im, const int *x_re,
+                            const int *x_im, const int *r_re, const int *r_im, const int *r_exp,
+                            const int *r_valid) {
+  int row_index = target * GMB_VEC_LINES + row_line;
+  order_t *order = &coef_order[GMB_VEC_DIR_US][row_index];
+  const int32_t *after = cell_newest(&coef_cells[GMB_VEC_DIR_US][row_index]);
+  const order_t *own = &diag_order[tone * GMB_VEC_LINES + row_line];
+  const cell_t *own_cell = &diag_cells[tone * GMB_VEC_LINES + row_line];
+  row_op_t op;
+  int32_t world[6];
+  int other;
+  int column;
+
+  for (other = 0; other < own->alternatives && own_cell->count; other++) {
+    int64_t d_re = cell_newest(own_cell)[0];
+    int64_t d_im = cell_newest(own_cell)[1];
+    int64_t a_re = own->alternative[other][0];
+    int64_t a_im = own->alternative[other][1];
+    int x_own_re = x_re[row_line];
+    int x_own_im = x_im[row_line];
+    int64_t z_re = e_re + (d_re * x_own_re - d_im * x_own_im);
+    int64_t z_im = e_im + (d_re * x_own_im + d_im * x_own_re);
+    int64_t alt_re = vec_sat(z_re - (a_re * x_own_re - a_im * x_own_im), 32);
+    int64_t alt_im = vec_sat(z_im - (a_re * x_own_im + a_im * x_own_re), 32);
+    update_op(cfg, row_line, alt_re, alt_im, x_re, x_im, r_re, r_im, r_exp, r_valid, &op);
+    memcpy(world, before, sizeof world);
+    op_apply(&op, world);
+    order_add(order, world, after);
+  }
+  for (column = 0; column < GMB_VEC_LINES; column++) {
+    const order_t *source = &diag_order[tone * GMB_VEC_LINES + column];
+    if (column == row_line) continue;
+    for (other = 0; other < source->alternatives; other++) {
+      int alt_re[GMB_VEC_LINES];
+      int alt_im[GMB_VEC_LINES];
+      int alt_exp[GMB_VEC_LINES];
+      int alt_valid[GMB_VEC_LINES];
+      memcpy(alt_re, r_re, sizeof alt_re);
+      memcpy(alt_im, r_im, sizeof alt_im);
+      memcpy(alt_exp, r_exp, sizeof alt_exp);
+      memcpy(alt_valid, r_valid, sizeof alt_valid);
+      alt_valid[column] = gmb_vec_recip(source->alternative[other][0], source->alternative[other][1],
+                                        &alt_re[column], &alt_im[column], &alt_exp[column]);
+      update_op(cfg, row_line, e_re, e_im, x_re, x_im, alt_re, alt_im, alt_exp, alt_valid, &op);
+      memcpy(world, before, sizeof world);
+      op_apply(&op, world);
+      order_add(order, world, after);
+    }
+  }
+}
+
 /* Upstream update of one complete sync set */
 static void us_update(set_t *set, long long cycle) {
   const regs_t *cfg = &set->cfg;
@@ -1369,33 +1445,20 @@ static void us_update(set_t *set, long long cycle) {
       for (row_line = 0; row_line < GMB_VEC_LINES; row_line++) {
         cell_t *cell = &coef_cells[GMB_VEC_DIR_US][target * GMB_VEC_LINES + row_line];
         row_op_t op;
+        int32_t before[6];
         int64_t ei_re;
         int64_t ei_im;
-        int term;
         if (!((adapt >> row_line) & 1)) continue;
-        (void)cell;
-        memset(&op, 0, sizeof op);
-        op.kind = OP_SUB;
+        if (cell->count)
+          memcpy(before, cell_newest(cell), sizeof before);
+        else
+          memset(before, 0, sizeof before);
         ei_re = set->err_re[row_line][tone];
         ei_im = set->err_im[row_line][tone];
-        for (term = 0; term < GMB_VEC_LINES - 1; term++) {
-          int column = vec_term_line(row_line, term);
-          int64_t g_re;
-          int64_t g_im;
-          int64_t v_re;
-          int64_t v_im;
-          int shift;
-          if (!((vec >> column) & 1) || !r_valid[column]) continue;
-          g_re = ei_re * x_re[column] + ei_im * x_im[column];
-          g_im = ei_im * x_re[column] - ei_re * x_im[column];
-          v_re = g_re * r_re[column] - g_im * r_im[column];
-          v_im = g_re * r_im[column] + g_im * r_re[column];
-          shift = r_exp[column] - 13 + cfg->step[row_line];
-          op.mask |= 1 << term;
-          op.value[2 * term] = vec_round_shift(v_re, shift);
-          op.value[2 * term + 1] = vec_round_shift(v_im, shift);
-        }
+        update_op(cfg, row_line, ei_re, ei_im, x_re, x_im, r_re, r_im, r_exp, r_valid, &op);
         coef_op(GMB_VEC_DIR_US, row_line, target, &op, cycle, NEVER, update_group);
+        update_variants(cfg, row_line, tone, target, before, ei_re, ei_im, x_re, x_im, r_re, r_im,
+                        r_exp, r_valid);
       }
       for (line = 0; line < GMB_VEC_LINES; line++) {
         cell_t *diag = &diag_cells[target * GMB_VEC_LINES + line];
