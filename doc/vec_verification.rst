@@ -31,7 +31,9 @@ cases need this:
   events.
 * Counters, interrupt status bits and ``STATUS`` can lag their events by a few
   cycles. A read must lie between the count of events at least 64 cycles old
-  and the count of all events so far.
+  and the count of all events so far. Report samples wait in the report queue
+  for a time the testbench cannot see, so their counts and status bits are
+  only sure once the testbench has declared the reports settled.
 * Refusals whose cause ends at a time the model cannot see, such as a clear
   command or a ``VEC_MASK`` write while a clear may just have finished, accept
   both answers once the clear has run for 4,096 cycles, and the model adopts
@@ -200,7 +202,7 @@ Model checks
        report drop rules and the precoder update; the upstream sync errors,
        canceller and direct-path update against a direct computation;
        membership, time-out, flush and sync skip
-     - passed, 853,071 checks in 0.5 s
+     - passed, 853,089 checks in 0.5 s
    * - ``vec_zf``
      - the binder's first-order and full zero-forcing solutions and residuals
        against NumPy for two seeds and two masks, and the double path run in

@@ -91,6 +91,7 @@ typedef struct {
 typedef struct {
   int total;
   long long stamp[COUNTER_RING];
+  long long sure[COUNTER_RING];
   int ring_count;
   int ring_next;
   int maybe;
@@ -98,8 +99,10 @@ typedef struct {
 
 typedef struct {
   long long first;
+  long long first_sure;
   long long last;
   long long maybe;
+  int waiting;
 } status_bit_t;
 
 typedef struct symbol {
@@ -311,45 +314,85 @@ static void cell_settle(cell_t *cell, long long cycle) {
   cell->count -= base;
 }
 
-/* Counters with the cycles of their recent events */
-static void counter_event(counter_t *counter, long long cycle) {
+/* Counters with the cycles of their recent events. An event is possible from its stamp and
+   sure from its sure cycle, which report samples only get when the reports have settled,
+   because the report queue judges them at times the testbench cannot see. */
+static void counter_event_at(counter_t *counter, long long cycle, long long sure) {
   if (counter->total < 0xFFFF) counter->total++;
   counter->stamp[counter->ring_next] = cycle;
+  counter->sure[counter->ring_next] = sure;
   counter->ring_next = (counter->ring_next + 1) % COUNTER_RING;
   if (counter->ring_count < COUNTER_RING) counter->ring_count++;
 }
 
-static int counter_after(const counter_t *counter, long long cycle) {
-  int index;
-  int later = 0;
-  for (index = 0; index < counter->ring_count; index++)
-    if (counter->stamp[index] > cycle) later++;
-  return later;
+static void counter_event(counter_t *counter, long long cycle) {
+  counter_event_at(counter, cycle, cycle + SLACK);
 }
 
 static void counter_range(const counter_t *counter, long long cycle, int *low, int *high) {
-  *high = counter->total - counter_after(counter, cycle) + counter->maybe;
-  *low = counter->total - counter_after(counter, cycle - SLACK);
+  int index;
+  int later = 0;
+  int unsure = 0;
+  for (index = 0; index < counter->ring_count; index++) {
+    if (counter->stamp[index] > cycle) later++;
+    if (counter->sure[index] > cycle) unsure++;
+  }
+  *high = counter->total - later + counter->maybe;
+  *low = counter->total - unsure;
   if (*high > 0xFFFF) *high = 0xFFFF;
   if (*high < 0) *high = 0;
   if (*low < 0) *low = 0;
 }
 
-static void counter_clear(counter_t *counter, long long cycle) {
-  long long kept[COUNTER_RING];
-  int count = 0;
+static void counter_settle(counter_t *counter, long long cycle) {
   int index;
   for (index = 0; index < counter->ring_count; index++)
-    if (counter->stamp[index] > cycle) kept[count++] = counter->stamp[index];
+    if (counter->sure[index] == NEVER) counter->sure[index] = cycle;
+}
+
+/* An event not yet sure at the clear may still count after it */
+static void counter_clear(counter_t *counter, long long cycle) {
+  long long kept[COUNTER_RING];
+  long long kept_sure[COUNTER_RING];
+  int count = 0;
+  int unsure = 0;
+  int index;
+  for (index = 0; index < counter->ring_count; index++) {
+    if (counter->stamp[index] > cycle) {
+      kept[count] = counter->stamp[index];
+      kept_sure[count++] = counter->sure[index];
+    } else if (counter->sure[index] > cycle) {
+      unsure++;
+    }
+  }
   memset(counter, 0, sizeof *counter);
-  for (index = 0; index < count; index++) counter_event(counter, kept[index]);
+  for (index = 0; index < count; index++) counter_event_at(counter, kept[index], kept_sure[index]);
+  counter->maybe = unsure;
 }
 
 /* Interrupt status */
-static void status_event(int word, int bit, long long cycle) {
+static void status_event_at(int word, int bit, long long cycle, long long sure) {
   status_bit_t *entry = &status[word][bit];
   if (cycle < entry->first) entry->first = cycle;
+  if (sure < entry->first_sure) entry->first_sure = sure;
+  if (sure == NEVER) entry->waiting = 1;
   if (cycle > entry->last || entry->last == NEVER) entry->last = cycle;
+}
+
+static void status_event(int word, int bit, long long cycle) {
+  status_event_at(word, bit, cycle, cycle + SLACK);
+}
+
+static void status_settle(long long cycle) {
+  int word;
+  int bit;
+  for (word = 0; word < 2; word++)
+    for (bit = 0; bit < 32; bit++) {
+      status_bit_t *entry = &status[word][bit];
+      if (!entry->waiting) continue;
+      entry->waiting = 0;
+      if (cycle < entry->first_sure) entry->first_sure = cycle;
+    }
 }
 
 static void status_clear(int word, uint32_t mask, long long cycle) {
@@ -357,10 +400,20 @@ static void status_clear(int word, uint32_t mask, long long cycle) {
   for (bit = 0; bit < 32; bit++) {
     status_bit_t *entry = &status[word][bit];
     if (!((mask >> bit) & 1)) continue;
+    if (entry->waiting) {
+      /* an event still to be judged can set the bit again after the write */
+      entry->maybe = entry->first < entry->maybe ? entry->first : entry->maybe;
+      entry->first = NEVER;
+      entry->first_sure = NEVER;
+      entry->last = NEVER;
+      continue;
+    }
     if (entry->last != NEVER && entry->last >= cycle) {
       entry->first = entry->last;
+      entry->first_sure = entry->last + SLACK;
     } else {
       entry->first = NEVER;
+      entry->first_sure = NEVER;
       entry->last = NEVER;
     }
     if (entry->maybe < cycle) entry->maybe = NEVER;
@@ -383,7 +436,7 @@ static void status_range(int word, long long cycle, uint32_t *sure, uint32_t *ma
   }
   for (bit = 0; bit < 32; bit++) {
     long long first = status[word][bit].first;
-    if (first <= cycle - SLACK) *sure |= 1u << bit;
+    if (status[word][bit].first_sure <= cycle) *sure |= 1u << bit;
     if (first <= cycle || status[word][bit].maybe <= cycle) *maybe |= 1u << bit;
   }
 }
@@ -673,6 +726,8 @@ void gmb_vec_m_reset(long long cycle) {
     status[0][index].first = status[1][index].first = NEVER;
     status[0][index].last = status[1][index].last = NEVER;
     status[0][index].maybe = status[1][index].maybe = NEVER;
+    status[0][index].first_sure = status[1][index].first_sure = NEVER;
+    status[0][index].waiting = status[1][index].waiting = 0;
   }
   irq_enable[0] = irq_enable[1] = 0;
   for (index = 0; index < GROUPS; index++)
@@ -1514,11 +1569,12 @@ int gmb_vec_m_err_sample(long long cycle, int line, int tuser, int data, int las
     verdict = GMB_VEC_ERR_APPLIED;
 
   if (verdict != GMB_VEC_ERR_APPLIED) {
-    global_event(GLOBAL_DROP_AGE + verdict - 1, cycle);
-    line_event(GMB_VEC_DIR_DS, KIND_ERR_DROP, line, cycle);
+    counter_event_at(&globals[GLOBAL_DROP_AGE + verdict - 1], cycle, NEVER);
+    counter_event_at(&d->counters[KIND_ERR_DROP][line], cycle, NEVER);
+    status_event_at(1, line, cycle, NEVER);
     return verdict;
   }
-  global_event(GLOBAL_APPLIED, cycle);
+  counter_event_at(&globals[GLOBAL_APPLIED], cycle, NEVER);
 
   {
     const regs_t *cfg = &entry->cfg;
@@ -1644,6 +1700,15 @@ int gmb_vec_m_event(int kind, int dir, long long cycle) {
       flush_drop(dir_index, cycle);
       return 0;
     case GMB_VEC_EV_SETTLED:
+      if (dir_index == GMB_VEC_DIR_DS) {
+        int kind;
+        int line;
+        for (kind = GLOBAL_APPLIED; kind <= GLOBAL_DROP_BAND; kind++)
+          counter_settle(&globals[kind], cycle);
+        for (line = 0; line < GMB_VEC_LINES; line++)
+          counter_settle(&d->counters[KIND_ERR_DROP][line], cycle);
+        status_settle(cycle);
+      }
       group_close(settle_group[dir_index], cycle);
       settle_group[dir_index] = group_new();
       for (row = 0; row < VEC_ROWS; row++) cell_settle(&coef_cells[dir_index][row], cycle + 200000);
