@@ -25,6 +25,7 @@ package gmb_vec_tb_env_pkg;
     longint        tones_compared   [2];
     int            mismatches_shown;
     bit            irq_check;
+    bit            irq_hold;
     longint        irq_checked;
 
     // Set latency: the last input tone to the first tone of an output that was waiting for it
@@ -39,6 +40,7 @@ package gmb_vec_tb_env_pkg;
       expect_unchanged = 0;
       mismatches_shown = 0;
       irq_check = 1;
+      irq_hold = 0;
       irq_checked = 0;
       for (int dir = 0; dir < 2; dir++) begin
         capture[dir] = 0;
@@ -161,7 +163,7 @@ package gmb_vec_tb_env_pkg;
 
     virtual function void irq_seen(longint cycle, bit value);
       int expected;
-      if (!irq_check) return;
+      if (!irq_check || irq_hold) return;
       expected = ref_model.irq(cycle);
       irq_checked++;
       if (expected != 2 && expected != int'(value))
@@ -420,6 +422,7 @@ package gmb_vec_tb_env_pkg;
       int status;
       longint start;
       start = state.now();
+      sb.irq_hold = 1;
       do begin
         cycles(100);
         read_dir(dir, RegStatus, status);
@@ -427,11 +430,13 @@ package gmb_vec_tb_env_pkg;
       gmb_vec_log::check((status & 'hF2) == 0, $sformatf(
                          "%s clear still busy after %0d cycles", dir_name(dir), limit));
       void'(ref_model.event_seen(EventClearDone, dir, state.now()));
+      sb.irq_hold = 0;
     endtask
 
     task flush(int dir, longint limit = 200000);
       int status;
       longint start;
+      sb.irq_hold = 1;
       write_dir(dir, RegCtrl, CtrlFlush);
       start = state.now();
       do begin
@@ -441,6 +446,7 @@ package gmb_vec_tb_env_pkg;
       gmb_vec_log::check((status & 1) == 0, $sformatf(
                          "%s flush still busy after %0d cycles", dir_name(dir), limit));
       void'(ref_model.event_seen(EventFlushDone, dir, state.now()));
+      sb.irq_hold = 0;
     endtask
 
     // Direction set-up
@@ -702,6 +708,8 @@ package gmb_vec_tb_env_pkg;
       for (int addr = RegErrApplied; addr <= RegUsSyncDone; addr += 4) read(addr, value);
       read(RegIrqStatus, value);
       read(RegIrqStatus2, value);
+      read(RegIrqEnable, value);
+      read(RegIrqEnable2, value);
     endtask
 
     function void finish(string test_name);

@@ -289,6 +289,10 @@ package gmb_vec_tb_model_pkg;
       int verdict;
       verdict = gmb_vec_m_apb(setup_cycle, done_cycle, write, addr, wdata, strb, rdata, slverr,
                               expected_rdata, expected_slverr);
+      if (debug && (write || verdict != 0))
+        $display("GMB-DEBUG apb %s 0x%04x data 0x%08x cycles %0d..%0d pslverr %0b",
+                 write ? "write" : "read", addr, write ? wdata : rdata, setup_cycle, done_cycle,
+                 slverr);
       gmb_vec_log::checks++;
       if (verdict & 1)
         gmb_vec_log::error($sformatf("APB %s 0x%04x: PSLVERR %0b, model %0b", write ? "write" : "read",
