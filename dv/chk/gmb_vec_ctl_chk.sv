@@ -78,15 +78,21 @@ module gmb_vec_ctl_chk
   default disable iff (!rst_n);
 
   // Nothing completes in reset
-  // These hold in reset, so they are not disabled by it.
+  // These hold in reset, so they are not disabled by it. The first edge of
+  // the run is skipped: a synchronized reset that starts low never falls, so
+  // flops with a random start value are only reset at that edge.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+
   a_no_ready_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !pready && !pslverr && !irq);
+  assert property (disable iff (1'b0) started_q && !rst_n |-> !pready && !pslverr && !irq);
 
   a_no_request_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> window_valid == '0);
+  assert property (disable iff (1'b0) started_q && !rst_n |-> window_valid == '0);
 
   a_no_command_in_reset :
-  assert property (disable iff (1'b0) !rst_n |->
+  assert property (disable iff (1'b0) started_q && !rst_n |->
       !ctl_us_flush && !ctl_ds_flush && !ctl_us_clear_valid && !ctl_ds_clear_valid &&
       !ctl_us_sync_commit && !ctl_ds_sync_commit);
 
