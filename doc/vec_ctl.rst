@@ -277,17 +277,18 @@ delays of up to 40 cycles, and the models flag a second request in one access.
 It runs in the simulator and in Verilator, about 12,400 checks each, and
 covers:
 
-* the C header against the testbench's own map;
-* the reset value and access type of every register in the map, and the
-  configuration outputs after each write;
+* The C header against the testbench's own map. The header is also built as
+  strict ISO C (``-std=c99 -pedantic -Werror``) before the testbench links it.
+* The reset value and access type of every register in the map, and the
+  configuration outputs after each write.
 * PSLVERR on every unmapped word of the three blocks, on addresses past
-  them, on unaligned addresses and on partial strobes;
-* every range check, refused clear and refused ``VEC_MASK`` write, with the
-  ``VEC_REFUSED``, ``CLEAR_DONE`` and ``FLUSH_DONE`` bits;
-* staging and commit of the sync reference, including refused commits;
-* every counter against a count of the driven events, clears that meet an
-  event, and saturation of a line counter and of a four-per-cycle total;
-* W1C writes that meet events, and ``irq`` against random enables;
-* the three windows with random delays, and back-to-back transfers;
-* a reset in the middle of a window access, a transfer whose setup phase
+  them, on unaligned addresses and on partial strobes.
+* Every range check, refused clear and refused ``VEC_MASK`` write, with the
+  ``VEC_REFUSED``, ``CLEAR_DONE`` and ``FLUSH_DONE`` bits.
+* Staging and commit of the sync reference, including refused commits.
+* Every counter against a count of the driven events, clears that meet an
+  event, and saturation of a line counter and of a four-per-cycle total.
+* W1C writes that meet events, and ``irq`` against random enables.
+* The three windows with random delays, and back-to-back transfers.
+* A reset in the middle of a window access, a transfer whose setup phase
   falls in reset, and an access in the first cycle after reset.
