@@ -181,6 +181,9 @@ typedef struct {
   int flush_busy;
   long long flush_cmd;
   long long flush_done;
+  int arriving_valid;
+  long long arriving_first;
+  int arriving_unknown;
 
   int clear_busy;
   int clear_lines;
@@ -883,11 +886,8 @@ static void flush_drop(int dir, long long cycle) {
       queue_remove(d, symbol);
       counter_event(&d->flush_drop, cycle);
       if (symbol->member && symbol->set >= 0) {
-        set_t *set = &d->sets[symbol->set];
-        set->members[symbol->line] = NULL;
-        free(symbol->re);
-        free(symbol->im);
-        free(symbol);
+        /* The set keeps the data, because a member still being sent reads it */
+        d->sets[symbol->set].ended++;
       } else {
         free(symbol->re);
         free(symbol->im);
@@ -906,6 +906,15 @@ static void flush_drop(int dir, long long cycle) {
   d->last_closed_valid = 0;
   d->flush_busy = 0;
   d->flush_done = cycle;
+
+  /* The symbol arriving at the drop is counted now. Where no stall showed one, a symbol
+     that may still be arriving is a possible count until the next symbol ends. */
+  if (d->arriving_valid) {
+    counter_event(&d->flush_drop, cycle);
+  } else {
+    d->flush_drop.maybe++;
+    d->arriving_unknown = 1;
+  }
   status_event(1, IRQ2_FLUSH_DONE + dir, cycle);
 }
 
@@ -929,10 +938,20 @@ int gmb_vec_m_in_symbol(int dir, long long first_cycle, long long last_cycle, in
   advance(dir, last_cycle - 1);
 
   /* Flushed on arrival */
+  if (d->arriving_unknown) {
+    d->arriving_unknown = 0;
+    if (d->flush_drop.maybe > 0) d->flush_drop.maybe--;
+  }
   if (first_cycle < d->flush_done && last_cycle >= d->flush_done) {
-    counter_event(&d->flush_drop, last_cycle);
+    if (!d->arriving_valid || d->arriving_first != first_cycle)
+      counter_event(&d->flush_drop, d->flush_done);
+    d->arriving_valid = 0;
+    if (tracing())
+      printf("VEC TRACE @%lld: %s in line %d tuser 0x%X flushed\n", last_cycle, dir ? "ds" : "us",
+             line, tuser);
     return GMB_VEC_SYM_FLUSHED;
   }
+  d->arriving_valid = 0;
 
   stored = tones > GMB_VEC_TONES_MAX ? GMB_VEC_TONES_MAX : tones;
   symbol = calloc(1, sizeof *symbol);
@@ -1023,7 +1042,13 @@ int gmb_vec_m_in_stall(int dir, long long cycle, int line, int tuser, long long 
   dir &= 1;
   line &= 3;
   advance(dir, cycle);
-  if (d->flush_busy) return 0;
+  if (d->flush_busy) {
+    if (tones_taken > 0) {
+      d->arriving_valid = 1;
+      d->arriving_first = first_cycle;
+    }
+    return 0;
+  }
   head = queue_waiting(d);
   if (!head || !head->member) return 0;
   set = &d->sets[head->set];
