@@ -81,7 +81,9 @@ Events that the model cannot time itself are passed in when the testbench
 sees them: the end of an upstream update (on ``irq``, with only
 ``IRQ_STATUS2[11]`` enabled, cleared at once), the end of a clear or a flush
 (``STATUS`` read back idle), and the moment every report and APB change has
-landed (the report port idle for some thousand cycles).
+landed (the report port idle for some thousand cycles). Because the design
+raises its interrupt before we see these ends, ``irq`` is not compared while
+a test watches for the end of an update, a clear or a flush.
 
 Closed loops
 ~~~~~~~~~~~~
@@ -163,8 +165,9 @@ Symbols are 256 tones (N = 512) except where a test needs N = 8,192.
        the model in acceptance order.
    * - ``vec_err_queue``
      - Every set a sync set, one closed incomplete. A burst of reports that
-       fills the queue (``s_err_tready`` must fall), then stale, unknown,
-       not-adapting, incomplete and out-of-band samples. Every drop reason
+       fills the queue (``s_err_tready`` must fall), then, once the queue has
+       emptied, stale, unknown, not-adapting, incomplete and out-of-band
+       samples with their interrupts enabled. Every drop reason
        must count, ``ERR_APPLIED`` plus the drops must equal the samples
        taken, and the lines' ``ERR_DROP`` must add up to the drops.
    * - ``vec_flush_reset``

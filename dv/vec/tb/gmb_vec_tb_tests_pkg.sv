@@ -807,7 +807,10 @@ package gmb_vec_tb_tests_pkg;
       env.src[PortErr].gap_percent = 0;
       for (int line = 0; line < 3; line++) push_reports(line, 16, 239, 7, 1);
 
-      // Stale, unknown, not adapting, incomplete and out-of-band samples
+      // Stale, unknown, not adapting, incomplete and out-of-band samples, behind an empty queue
+      // so that the model can time their interrupts
+      env.settle(3000);
+      env.src[PortErr].gap_percent = 30;
       push_reports(0, 16, 100, 2, 4);
       push_reports(1, 16, 100, 'h1234, 4);
       push_reports(3, 16, 100, 7, 4);
