@@ -51,17 +51,17 @@ package gmb_vec_tb_agents_pkg;
   class gmb_vec_symbol;
     int              line;
     int              user;
-    longint unsigned data [$];
+    longint unsigned data        [$];
     longint          first_cycle;
     longint          last_cycle;
     longint          start_seen;
 
     function new(int line = 0, int user = 0);
-      this.line = line;
-      this.user = user;
+      this.line   = line;
+      this.user   = user;
       first_cycle = 0;
-      last_cycle = 0;
-      start_seen = 0;
+      last_cycle  = 0;
+      start_seen  = 0;
     endfunction
 
     function int tones();
@@ -118,7 +118,7 @@ package gmb_vec_tb_agents_pkg;
     endfunction
 
     function void sustained();
-      burst_max = 16;
+      burst_max   = 16;
       gap_percent = 0;
     endfunction
 
@@ -126,7 +126,7 @@ package gmb_vec_tb_agents_pkg;
       gmb_vec_beat_t beat;
       foreach (data[index]) begin
         beat.data = data[index];
-        beat.id = line;
+        beat.id   = line;
         beat.user = user;
         beat.last = index == data.size() - 1;
         beats.push_back(beat);
@@ -148,10 +148,10 @@ package gmb_vec_tb_agents_pkg;
       if (presenting || (beats.size() > 0 && port != PortErr)) begin
         keep = beats.size();
         foreach (beats[index])
-          if (beats[index].last) begin
-            keep = index + 1;
-            break;
-          end
+        if (beats[index].last) begin
+          keep = index + 1;
+          break;
+        end
       end
       while (beats.size() > keep) void'(beats.pop_back());
     endfunction
@@ -221,7 +221,7 @@ package gmb_vec_tb_agents_pkg;
           burst_left--;
           if (burst_left <= 0) begin
             burst_left = 0;
-            gap_left = rng.chance(gap_percent) ? rng.range(1, gap_max) : 0;
+            gap_left   = rng.chance(gap_percent) ? rng.range(1, gap_max) : 0;
           end
         end
       end
@@ -341,11 +341,9 @@ package gmb_vec_tb_agents_pkg;
       if (is_window(addr)) begin
         if (waits + 2 > window_cycles_worst) window_cycles_worst = waits + 2;
         if (waits > 0) gmb_vec_cover::hit("apb_window_wait");
-        gmb_vec_log::check(waits + 2 <= window_cycles_max, $sformatf(
-                           "APB window access to 0x%04x took %0d cycles from its setup phase",
-                           addr,
-                           waits + 2
-                           ));
+        gmb_vec_log::check(
+            waits + 2 <= window_cycles_max, $sformatf(
+            "APB window access to 0x%04x took %0d cycles from its setup phase", addr, waits + 2));
       end else if (started_live) begin
         gmb_vec_log::check(waits == 0, $sformatf(
                            "APB register access to 0x%04x took %0d wait cycles", addr, waits));
@@ -372,23 +370,23 @@ package gmb_vec_tb_agents_pkg;
     gmb_vec_vif_t    vif;
     gmb_vec_state    state;
     gmb_vec_observer observer;
-    gmb_vec_symbol   in_symbol  [2];
-    gmb_vec_symbol   out_symbol [2];
-    longint          in_tones   [2];
-    longint          out_tones  [2];
-    longint          out_symbols[2];
+    gmb_vec_symbol   in_symbol        [2];
+    gmb_vec_symbol   out_symbol       [2];
+    longint          in_tones         [2];
+    longint          out_tones        [2];
+    longint          out_symbols      [2];
     longint          err_samples;
     longint          err_stall_cycles;
 
     // Input stalls in progress
-    bit              in_stalled [2];
+    bit              in_stalled       [2];
 
     // Output handshake state of the previous edge
-    bit              out_waiting[2];
-    longint unsigned out_data   [2];
-    int              out_id     [2];
-    int              out_user   [2];
-    bit              out_last   [2];
+    bit              out_waiting      [2];
+    longint unsigned out_data         [2];
+    int              out_id           [2];
+    int              out_user         [2];
+    bit              out_last         [2];
 
     function new(gmb_vec_vif_t vif, gmb_vec_state state);
       this.vif = vif;
@@ -408,8 +406,8 @@ package gmb_vec_tb_agents_pkg;
 
     function void forget_partial();
       for (int dir = 0; dir < 2; dir++) begin
-        in_symbol[dir] = null;
-        out_symbol[dir] = null;
+        in_symbol[dir]   = null;
+        out_symbol[dir]  = null;
         out_waiting[dir] = 0;
       end
     endfunction
@@ -419,7 +417,8 @@ package gmb_vec_tb_agents_pkg;
       bit stalled;
       stalled = valid && !ready;
       if (stalled && !in_stalled[dir] && observer != null) begin
-        if (in_symbol[dir] == null) observer.input_stall(dir, state.now(), id, user, state.now(), 0);
+        if (in_symbol[dir] == null)
+          observer.input_stall(dir, state.now(), id, user, state.now(), 0);
         else
           observer.input_stall(dir, state.now(), in_symbol[dir].line, in_symbol[dir].user,
                                in_symbol[dir].first_cycle, in_symbol[dir].tones());
@@ -432,8 +431,8 @@ package gmb_vec_tb_agents_pkg;
         in_symbol[dir] = new(id, user);
         in_symbol[dir].first_cycle = state.now();
       end else if (in_symbol[dir].line != id || in_symbol[dir].user != user) begin
-        gmb_vec_log::error($sformatf("%s input changed TID or TUSER inside a symbol",
-                                     dir_name(dir)));
+        gmb_vec_log::error($sformatf("%s input changed TID or TUSER inside a symbol", dir_name(dir)
+                           ));
       end
       in_symbol[dir].data.push_back(data);
       in_tones[dir]++;
@@ -452,7 +451,9 @@ package gmb_vec_tb_agents_pkg;
       end else if (out_symbol[dir].line != id || out_symbol[dir].user != user) begin
         gmb_vec_log::error($sformatf(
                            "%s output changed TID or TUSER inside a symbol (%0d/0x%0x to %0d/0x%0x)",
-                           dir_name(dir),
+                           dir_name(
+                               dir
+                           ),
                            out_symbol[dir].line,
                            out_symbol[dir].user,
                            id,
@@ -475,12 +476,13 @@ package gmb_vec_tb_agents_pkg;
     function void check_hold(int dir, bit valid, bit ready, longint unsigned data, int id, int user,
                              bit last);
       if (out_waiting[dir]) begin
-        gmb_vec_log::check(valid, $sformatf("%s output dropped TVALID before TREADY",
-                                            dir_name(dir)));
+        gmb_vec_log::check(valid, $sformatf("%s output dropped TVALID before TREADY", dir_name(dir)
+                           ));
         if (valid)
-          gmb_vec_log::check(data == out_data[dir] && id == out_id[dir] &&
-                             user == out_user[dir] && last == out_last[dir], $sformatf(
-                             "%s output changed a held transfer", dir_name(dir)));
+          gmb_vec_log::check(
+              data == out_data[dir] && id == out_id[dir] &&
+                             user == out_user[dir] && last == out_last[dir],
+              $sformatf("%s output changed a held transfer", dir_name(dir)));
       end
       out_waiting[dir] = valid && !ready;
       out_data[dir] = data;
@@ -495,21 +497,21 @@ package gmb_vec_tb_agents_pkg;
       logic        pready;
       logic        apb_access;
       logic        irq;
-      logic        in_valid [3];
-      logic        in_ready [3];
-      logic [63:0] in_data  [3];
-      logic [1:0]  in_id    [3];
-      logic [27:0] in_user  [3];
-      logic        in_last  [3];
+      logic        in_valid[3];
+      logic        in_ready[3];
+      logic [63:0] in_data[3];
+      logic [1:0]  in_id[3];
+      logic [27:0] in_user[3];
+      logic        in_last[3];
       logic        out_valid[2];
       logic        out_ready[2];
-      logic [63:0] out_data [2];
-      logic [1:0]  out_id   [2];
-      logic [20:0] out_user [2];
-      logic        out_last [2];
+      logic [63:0] out_data[2];
+      logic [1:0]  out_id[2];
+      logic [20:0] out_user[2];
+      logic        out_last[2];
     } pins_t;
 
-    function pins_t sample();
+    function pins_t sample ();
       pins_t pins;
       pins.rst_n = vif.rst_n;
       pins.pready = vif.pready;
@@ -555,7 +557,7 @@ package gmb_vec_tb_agents_pkg;
       pins_t pins;
       forever begin
         @(posedge vif.clk);
-        pins = sample();
+        pins = sample ();
         #1;
         state.cycle = state.now();
 
@@ -581,14 +583,15 @@ package gmb_vec_tb_agents_pkg;
         if (!state.ports_live()) begin
           if (pins.in_ready[0] === 1'b1 || pins.in_ready[1] === 1'b1 ||
               pins.in_ready[2] === 1'b1 || pins.pready === 1'b1)
-            gmb_vec_log::error($sformatf("a port is ready in reset (edge %0d after release)",
-                                         state.edges_since_release));
+            gmb_vec_log::error(
+                $sformatf(
+                "a port is ready in reset (edge %0d after release)", state.edges_since_release));
           if (pins.out_valid[0] === 1'b1 || pins.out_valid[1] === 1'b1 || pins.irq === 1'b1)
             gmb_vec_log::error("an output is valid in reset");
           out_waiting[0] = 0;
           out_waiting[1] = 0;
-          in_stalled[0] = 0;
-          in_stalled[1] = 0;
+          in_stalled[0]  = 0;
+          in_stalled[1]  = 0;
           continue;
         end
         if (state.edges_since_release == ReleaseEdges + 1) begin
@@ -612,7 +615,7 @@ package gmb_vec_tb_agents_pkg;
         if (pins.in_valid[2] === 1'b1 && pins.in_ready[2] !== 1'b1) err_stall_cycles++;
         if (pins.in_valid[2] === 1'b1 && pins.in_ready[2] === 1'b1) begin
           beat.data = pins.in_data[2];
-          beat.id = pins.in_id[2];
+          beat.id   = pins.in_id[2];
           beat.user = pins.in_user[2];
           beat.last = pins.in_last[2];
           err_samples++;
@@ -623,8 +626,9 @@ package gmb_vec_tb_agents_pkg;
         for (int dir = 0; dir < 2; dir++) begin
           check_hold(dir, pins.out_valid[dir] === 1'b1, pins.out_ready[dir] === 1'b1,
                      pins.out_data[dir], pins.out_id[dir], pins.out_user[dir], pins.out_last[dir]);
-          if (pins.out_valid[dir] === 1'b1 &&
-              $isunknown({pins.out_data[dir], pins.out_id[dir], pins.out_user[dir], pins.out_last[dir]}))
+          if (pins.out_valid[dir] === 1'b1 && $isunknown(
+                  {pins.out_data[dir], pins.out_id[dir], pins.out_user[dir], pins.out_last[dir]}
+              ))
             gmb_vec_log::error($sformatf("%s output carries unknown bits", dir_name(dir)));
           if (pins.out_valid[dir] === 1'b1 && pins.out_ready[dir] === 1'b1)
             take_output(dir, pins.out_data[dir], pins.out_id[dir], pins.out_user[dir],

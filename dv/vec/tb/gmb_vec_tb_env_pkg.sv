@@ -65,7 +65,7 @@ package gmb_vec_tb_env_pkg;
       if (order_check) begin
         copy = new(symbol.line, symbol.user);
         for (int index = 0; index < symbol.data.size() && index < 4096; index++)
-          copy.data.push_back(symbol.data[index]);
+        copy.data.push_back(symbol.data[index]);
         order[dir].push_back(copy);
       end
     endfunction
@@ -96,28 +96,39 @@ package gmb_vec_tb_env_pkg;
       // Order, tag and size against our own record
       if (order_check) begin
         if (order[dir].size() == 0) begin
-          mismatch($sformatf("%s output symbol line %0d tag 0x%0x that no input explains",
-                             dir_name(dir), symbol.line, symbol.user));
+          mismatch($sformatf(
+                   "%s output symbol line %0d tag 0x%0x that no input explains",
+                   dir_name(
+                       dir
+                   ),
+                   symbol.line,
+                   symbol.user
+                   ));
         end else begin
           own = order[dir].pop_front();
-          gmb_vec_log::check(own.line == symbol.line && own.user == symbol.user &&
-                             own.tones() == symbol.tones(), $sformatf(
-                             "%s output order: line %0d tag 0x%0x with %0d tones, input order has line %0d tag 0x%0x with %0d tones",
-                             dir_name(dir),
-                             symbol.line,
-                             symbol.user,
-                             symbol.tones(),
-                             own.line,
-                             own.user,
-                             own.tones()
-                             ));
+          gmb_vec_log::check(
+              own.line == symbol.line && own.user == symbol.user && own.tones() == symbol.tones(),
+              $sformatf(
+              "%s output order: line %0d tag 0x%0x with %0d tones, input order has line %0d tag 0x%0x with %0d tones",
+              dir_name(
+                  dir
+              ),
+              symbol.line,
+              symbol.user,
+              symbol.tones(),
+              own.line,
+              own.user,
+              own.tones()
+              ));
           if (expect_unchanged) begin
             bad_tones = 0;
             for (int index = 0; index < symbol.tones() && index < own.tones(); index++)
-              if (symbol.data[index] != own.data[index]) bad_tones++;
+            if (symbol.data[index] != own.data[index]) bad_tones++;
             gmb_vec_log::check(bad_tones == 0, $sformatf(
                                "%s line %0d tag 0x%0x: %0d tones changed where every tone passes",
-                               dir_name(dir),
+                               dir_name(
+                                   dir
+                               ),
                                symbol.line,
                                symbol.user,
                                bad_tones
@@ -134,7 +145,9 @@ package gmb_vec_tb_env_pkg;
       if (bad_tones != 0)
         mismatch($sformatf(
                  "%s output symbol %0d line %0d tag 0x%0x: %0d tones differ, first tone %0d is 0x%016x, model 0x%016x",
-                 dir_name(dir),
+                 dir_name(
+                     dir
+                 ),
                  symbols_compared[dir],
                  symbol.line,
                  symbol.user,
@@ -185,9 +198,9 @@ package gmb_vec_tb_env_pkg;
 
     function new();
       period = 257;
-      index = 0;
-      phase = 0;
-      count = 0;
+      index  = 0;
+      phase  = 0;
+      count  = 0;
     endfunction
 
     function void commit(int index_value, int phase_value, int count_value);
@@ -227,19 +240,19 @@ package gmb_vec_tb_env_pkg;
     gmb_vec_ref          ref_model;
     gmb_vec_scoreboard   sb;
     gmb_vec_apb_master   apb;
-    gmb_vec_source       src          [3];
-    gmb_vec_ready_driver ready        [2];
+    gmb_vec_source       src           [3];
+    gmb_vec_ready_driver ready         [2];
     gmb_vec_monitor      mon;
     int                  seed;
 
     // What the testbench programmed
-    int                  log2n        [2];
-    int                  seq          [2] [4];
-    int                  set_offset   [2] [4];
-    int                  band_lo      [2];
-    int                  band_hi      [2];
-    int                  decim        [2];
-    gmb_vec_sync_mirror  sync         [2];
+    int                  log2n         [2];
+    int                  seq           [2] [4];
+    int                  set_offset    [2] [4];
+    int                  band_lo       [2];
+    int                  band_hi       [2];
+    int                  decim         [2];
+    gmb_vec_sync_mirror  sync          [2];
     bit                  watch_updates;
     longint              updates_seen;
 
@@ -528,8 +541,8 @@ package gmb_vec_tb_env_pkg;
         for (int row = 0; row < 4; row++)
           for (int column = 0; column < 4; column++)
             if (row != column)
-              write_coef(dir, tone, row, column, ((rng.range(-magnitude, magnitude) & 'hFFFF) << 16) |
-                         (rng.range(-magnitude, magnitude) & 'hFFFF));
+              write_coef(dir, tone, row, column, ((rng.range(-magnitude, magnitude
+                         ) & 'hFFFF) << 16) | (rng.range(-magnitude, magnitude) & 'hFFFF));
     endtask
 
     // Read back every term of some rows; the model judges each read
@@ -606,7 +619,7 @@ package gmb_vec_tb_env_pkg;
         else gmb_vec_ch_ds_symbol(order[position], seq_value, count, re, im);
         data.delete();
         for (int tone = 0; tone < (1 << (log2n[dir] - 1)); tone++)
-          data.push_back(join_parts(dir, re[tone], im[tone]));
+        data.push_back(join_parts(dir, re[tone], im[tone]));
         src[dir].push_symbol(order[position], seq_value, data);
       end
     endfunction
@@ -634,7 +647,7 @@ package gmb_vec_tb_env_pkg;
               im[tone] = 0;
             end
             for (int tone = 0; tone < sb.captured[DirDs][position].tones(); tone++)
-              split(DirDs, sb.captured[DirDs][position].data[tone], re[tone], im[tone]);
+            split(DirDs, sb.captured[DirDs][position].data[tone], re[tone], im[tone]);
             gmb_vec_ch_ds_output(line, seq_value, re, im);
             found++;
             break;
@@ -646,8 +659,11 @@ package gmb_vec_tb_env_pkg;
       void'(gmb_vec_ch_ds_receive(mask, set_index, count));
       for (int line = 0; line < 4; line++) begin
         if (!report_mask[line]) continue;
-        for (int tone = band_lo[DirDs]; tone <= band_hi[DirDs] && tone < tones;
-             tone += (1 << decim[DirDs])) begin
+        for (
+            int tone = band_lo[DirDs];
+            tone <= band_hi[DirDs] && tone < tones;
+            tone += (1 << decim[DirDs])
+        ) begin
           gmb_vec_ch_ds_report(line, tone, count, data, user);
           beat.data = longint'(unsigned'(data));
           beat.id = line;
@@ -667,28 +683,36 @@ package gmb_vec_tb_env_pkg;
       longint quiet;
       longint seen_us;
       longint seen_ds;
-      start = state.now();
-      quiet = 0;
+      start   = state.now();
+      quiet   = 0;
       seen_us = mon.out_tones[0];
       seen_ds = mon.out_tones[1];
       while (state.now() - start < limit) begin
         @(negedge vif.clk);
         if (mon.out_tones[0] != seen_us || mon.out_tones[1] != seen_ds) begin
-          quiet = 0;
+          quiet   = 0;
           seen_us = mon.out_tones[0];
           seen_ds = mon.out_tones[1];
         end else quiet++;
         if (src[PortUs].idle() && src[PortDs].idle() && mon.out_symbol[0] == null &&
             mon.out_symbol[1] == null && quiet > 200 &&
-            (!sb.order_check || (sb.pending(DirUs) <= 0 && sb.pending(DirDs) <= 0)))
+            (!sb.order_check || (sb.pending(
+                DirUs
+            ) <= 0 && sb.pending(
+                DirDs
+            ) <= 0)))
           break;
       end
       if (state.now() - start >= limit)
         gmb_vec_log::error($sformatf(
                            "outputs did not drain within %0d cycles (us %0d, ds %0d symbols waiting)",
                            limit,
-                           sb.pending(DirUs),
-                           sb.pending(DirDs)
+                           sb.pending(
+                               DirUs
+                           ),
+                           sb.pending(
+                               DirDs
+                           )
                            ));
     endtask
 
@@ -717,17 +741,22 @@ package gmb_vec_tb_env_pkg;
       gmb_vec_cover::report();
       ref_model.final_check();
       for (int dir = 0; dir < 2; dir++)
-        $display("GMB-TB %s: %0d symbols and %0d tones compared", dir_name(dir),
-                 sb.symbols_compared[dir], sb.tones_compared[dir]);
+      $display(
+          "GMB-TB %s: %0d symbols and %0d tones compared",
+          dir_name(
+              dir
+          ),
+          sb.symbols_compared[dir],
+          sb.tones_compared[dir]
+      );
       $display("GMB-TB irq compared in %0d cycles, worst window access %0d cycles", sb.irq_checked,
                apb.window_cycles_worst);
       if (gmb_vec_log::errors == 0 && gmb_vec_log::checks > 0) begin
         $display("GMB-RESULT PASS %s checks=%0d", test_name, gmb_vec_log::checks);
         $finish;
       end
-      reason = gmb_vec_log::errors > 0 ?
-          $sformatf("%0d errors, first: %s", gmb_vec_log::errors, gmb_vec_log::first_error) :
-          "no check ran";
+      reason = gmb_vec_log::errors > 0 ? $sformatf("%0d errors, first: %s", gmb_vec_log::errors,
+                                                   gmb_vec_log::first_error) : "no check ran";
       $display("GMB-RESULT FAIL %s %s", test_name, reason);
       $fatal(1, "test failed");
     endfunction

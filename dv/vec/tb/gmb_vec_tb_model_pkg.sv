@@ -61,8 +61,8 @@ package gmb_vec_tb_model_pkg;
     input int     line,
     input int     tuser,
     input int     tones,
-    input int     re [ModelTones],
-    input int     im [ModelTones]
+    input int     re         [ModelTones],
+    input int     im         [ModelTones]
   );
   import "DPI-C" function int gmb_vec_m_in_stall(
     input int     dir,
@@ -186,24 +186,24 @@ package gmb_vec_tb_model_pkg;
     output real im
   );
   import "DPI-C" function void gmb_vec_ch_us_symbol(
-    input  int line,
-    input  int seq,
-    input  int count,
-    output int re [ModelTones],
-    output int im [ModelTones]
+    input int line,
+    input int seq,
+    input int count,
+    output int re[ModelTones],
+    output int im[ModelTones]
   );
   import "DPI-C" function void gmb_vec_ch_ds_symbol(
-    input  int line,
-    input  int seq,
-    input  int count,
-    output int re [ModelTones],
-    output int im [ModelTones]
+    input int line,
+    input int seq,
+    input int count,
+    output int re[ModelTones],
+    output int im[ModelTones]
   );
   import "DPI-C" function void gmb_vec_ch_ds_output(
     input int line,
     input int seq,
-    input int re [ModelTones],
-    input int im [ModelTones]
+    input int re  [ModelTones],
+    input int im  [ModelTones]
   );
   import "DPI-C" function int gmb_vec_ch_ds_receive(
     input int mask,
@@ -287,19 +287,40 @@ package gmb_vec_tb_model_pkg;
       int expected_rdata;
       int expected_slverr;
       int verdict;
-      verdict = gmb_vec_m_apb(setup_cycle, done_cycle, write, addr, wdata, strb, rdata, slverr,
-                              expected_rdata, expected_slverr);
+      verdict = gmb_vec_m_apb(
+          setup_cycle,
+          done_cycle,
+          write,
+          addr,
+          wdata,
+          strb,
+          rdata,
+          slverr,
+          expected_rdata,
+          expected_slverr
+      );
       if (debug && (write || verdict != 0))
-        $display("GMB-DEBUG apb %s 0x%04x data 0x%08x cycles %0d..%0d pslverr %0b",
-                 write ? "write" : "read", addr, write ? wdata : rdata, setup_cycle, done_cycle,
-                 slverr);
+        $display(
+            "GMB-DEBUG apb %s 0x%04x data 0x%08x cycles %0d..%0d pslverr %0b",
+            write ? "write" : "read",
+            addr,
+            write ? wdata : rdata,
+            setup_cycle,
+            done_cycle,
+            slverr
+        );
       gmb_vec_log::checks++;
       if (verdict & 1)
-        gmb_vec_log::error($sformatf("APB %s 0x%04x: PSLVERR %0b, model %0b", write ? "write" : "read",
-                                     addr, slverr, expected_slverr));
+        gmb_vec_log::error($sformatf(
+                           "APB %s 0x%04x: PSLVERR %0b, model %0b",
+                           write ? "write" : "read",
+                           addr,
+                           slverr,
+                           expected_slverr
+                           ));
       if (verdict & 2)
-        gmb_vec_log::error($sformatf("APB read 0x%04x: 0x%08x, model 0x%08x", addr, rdata,
-                                     expected_rdata));
+        gmb_vec_log::error($sformatf(
+                           "APB read 0x%04x: 0x%08x, model 0x%08x", addr, rdata, expected_rdata));
     endfunction
 
     function int input_symbol(int dir, gmb_vec_symbol symbol);
@@ -311,15 +332,32 @@ package gmb_vec_tb_model_pkg;
         im[tone] = 0;
       end
       for (int tone = 0; tone < symbol.tones() && tone < ModelTones; tone++)
-        split(dir, symbol.data[tone], re[tone], im[tone]);
-      verdict = gmb_vec_m_in_symbol(dir, symbol.first_cycle, symbol.last_cycle, symbol.line,
-                                    symbol.user, symbol.tones(), re, im);
+      split(dir, symbol.data[tone], re[tone], im[tone]);
+      verdict = gmb_vec_m_in_symbol(
+          dir,
+          symbol.first_cycle,
+          symbol.last_cycle,
+          symbol.line,
+          symbol.user,
+          symbol.tones(),
+          re,
+          im
+      );
       if (verdict >= 0 && verdict < 5) verdicts[dir][verdict]++;
       if (verdict != SymFlushed) taken[dir]++;
       if (debug)
-        $display("GMB-DEBUG %s in line %0d tag 0x%0x tones %0d cycles %0d..%0d verdict %0d",
-                 dir_name(dir), symbol.line, symbol.user, symbol.tones(), symbol.first_cycle,
-                 symbol.last_cycle, verdict);
+        $display(
+            "GMB-DEBUG %s in line %0d tag 0x%0x tones %0d cycles %0d..%0d verdict %0d",
+            dir_name(
+                dir
+            ),
+            symbol.line,
+            symbol.user,
+            symbol.tones(),
+            symbol.first_cycle,
+            symbol.last_cycle,
+            verdict
+        );
       case (verdict)
         SymMember: gmb_vec_cover::hit($sformatf("%s_member", dir_name(dir)));
         SymLate: gmb_vec_cover::hit($sformatf("%s_late", dir_name(dir)));
@@ -335,8 +373,17 @@ package gmb_vec_tb_model_pkg;
       int verdict;
       verdict = gmb_vec_m_in_stall(dir, cycle, line, user, first_cycle, tones_taken);
       if (debug && (verdict != 0 || tones_taken == 0))
-        $display("GMB-DEBUG %s stall cycle %0d line %0d tag 0x%0x taken %0d verdict %0d",
-                 dir_name(dir), cycle, line, user, tones_taken, verdict);
+        $display(
+            "GMB-DEBUG %s stall cycle %0d line %0d tag 0x%0x taken %0d verdict %0d",
+            dir_name(
+                dir
+            ),
+            cycle,
+            line,
+            user,
+            tones_taken,
+            verdict
+        );
       if (verdict == 1) gmb_vec_cover::hit($sformatf("%s_stall_closure", dir_name(dir)));
     endfunction
 
@@ -351,22 +398,40 @@ package gmb_vec_tb_model_pkg;
       int result;
       result = gmb_vec_m_out_begin(dir, cycle, begun_line[dir], begun_user[dir], begun_tones[dir]);
       if (debug)
-        $display("GMB-DEBUG %s out line %0d tag 0x%0x cycle %0d result %0d", dir_name(dir), line,
-                 user, cycle, result);
+        $display(
+            "GMB-DEBUG %s out line %0d tag 0x%0x cycle %0d result %0d",
+            dir_name(
+                dir
+            ),
+            line,
+            user,
+            cycle,
+            result
+        );
       begun[dir] = result != OutNone;
       begun_count[dir]++;
       if (result == OutEarly) begin
         out_early[dir]++;
-        gmb_vec_log::error($sformatf("%s output symbol line %0d tag 0x%0x left while its set was open",
-                                     dir_name(dir), line, user));
+        gmb_vec_log::error($sformatf(
+                           "%s output symbol line %0d tag 0x%0x left while its set was open",
+                           dir_name(
+                               dir
+                           ),
+                           line,
+                           user
+                           ));
       end
       if (result == OutNone)
-        gmb_vec_log::error($sformatf("%s output symbol line %0d tag 0x%0x: the model expects none",
-                                     dir_name(dir), line, user));
+        gmb_vec_log::error(
+            $sformatf(
+            "%s output symbol line %0d tag 0x%0x: the model expects none", dir_name(dir), line, user
+            ));
       else begin
         gmb_vec_log::check(line == begun_line[dir] && user == begun_user[dir], $sformatf(
                            "%s output symbol line %0d tag 0x%0x, the model expects line %0d tag 0x%0x",
-                           dir_name(dir),
+                           dir_name(
+                               dir
+                           ),
                            line,
                            user,
                            begun_line[dir],
@@ -390,7 +455,9 @@ package gmb_vec_tb_model_pkg;
       begun[dir] = 0;
       gmb_vec_log::check(symbol.tones() == begun_tones[dir], $sformatf(
                          "%s output symbol line %0d tag 0x%0x has %0d tones, the model expects %0d",
-                         dir_name(dir),
+                         dir_name(
+                             dir
+                         ),
                          symbol.line,
                          symbol.user,
                          symbol.tones(),
@@ -401,17 +468,17 @@ package gmb_vec_tb_model_pkg;
         im_seen[tone] = 0;
       end
       for (int tone = 0; tone < symbol.tones() && tone < ModelTones; tone++)
-        split(dir, symbol.data[tone], re_seen[tone], im_seen[tone]);
+      split(dir, symbol.data[tone], re_seen[tone], im_seen[tone]);
       bad = gmb_vec_m_out_end(dir, symbol.first_cycle, symbol.last_cycle, re_seen, im_seen,
                               re_expected, im_expected);
       if (bad > 0) begin
         for (int tone = 0; tone < symbol.tones() && tone < ModelTones; tone++)
-          if (re_seen[tone] != re_expected[tone] || im_seen[tone] != im_expected[tone]) begin
-            first_bad = tone;
-            seen = symbol.data[tone];
-            expected = join_parts(dir, re_expected[tone], im_expected[tone]);
-            break;
-          end
+        if (re_seen[tone] != re_expected[tone] || im_seen[tone] != im_expected[tone]) begin
+          first_bad = tone;
+          seen = symbol.data[tone];
+          expected = join_parts(dir, re_expected[tone], im_expected[tone]);
+          break;
+        end
       end
       return bad;
     endfunction
@@ -432,12 +499,20 @@ package gmb_vec_tb_model_pkg;
     function void final_check();
       $display("GMB-TB model checks %0d, updates %0d", gmb_vec_m_checks(), gmb_vec_m_updates());
       for (int dir = 0; dir < 2; dir++)
-        $display("GMB-TB %s verdicts: pass %0d member %0d late %0d size %0d flushed %0d, early starts %0d",
-                 dir_name(dir), verdicts[dir][0], verdicts[dir][1], verdicts[dir][2],
-                 verdicts[dir][3], verdicts[dir][4], out_early[dir]);
+      $display(
+          "GMB-TB %s verdicts: pass %0d member %0d late %0d size %0d flushed %0d, early starts %0d",
+          dir_name(
+              dir
+          ),
+          verdicts[dir][0],
+          verdicts[dir][1],
+          verdicts[dir][2],
+          verdicts[dir][3],
+          verdicts[dir][4],
+          out_early[dir]
+      );
       $display("GMB-TB report samples: applied %0d age %0d adapt %0d incomplete %0d band %0d",
-               err_verdicts[0], err_verdicts[1], err_verdicts[2], err_verdicts[3],
-               err_verdicts[4]);
+               err_verdicts[0], err_verdicts[1], err_verdicts[2], err_verdicts[3], err_verdicts[4]);
     endfunction
   endclass
 

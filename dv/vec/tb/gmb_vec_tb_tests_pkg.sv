@@ -18,7 +18,7 @@ package gmb_vec_tb_tests_pkg;
     real        residual_trace[$];
 
     function new(gmb_vec_env env, string name);
-      this.env = env;
+      this.env  = env;
       this.name = name;
     endfunction
 
@@ -81,14 +81,14 @@ package gmb_vec_tb_tests_pkg;
 
     function real model_residual(int dir, int mask, int kind);
       real sum;
-      int lines;
-      sum = 0.0;
+      int  lines;
+      sum   = 0.0;
       lines = 0;
       for (int line = 0; line < 4; line++)
-        if (mask[line]) begin
-          sum += gmb_vec_ch_residual(dir, line, env.band_lo[dir], env.band_hi[dir], mask, kind);
-          lines++;
-        end
+      if (mask[line]) begin
+        sum += gmb_vec_ch_residual(dir, line, env.band_lo[dir], env.band_hi[dir], mask, kind);
+        lines++;
+      end
       return lines > 0 ? sum / lines : 0.0;
     endfunction
 
@@ -113,19 +113,20 @@ package gmb_vec_tb_tests_pkg;
         if (!mask[line]) continue;
         crosstalk = 0.0;
         direct = 0.0;
-        for (int tone = env.band_lo[dir]; tone <= env.band_hi[dir] && tone < tones(dir);
-             tone += 8) begin
+        for (
+            int tone = env.band_lo[dir]; tone <= env.band_hi[dir] && tone < tones(dir); tone += 8
+        ) begin
           for (int row = 0; row < 4; row++)
-            for (int column = 0; column < 4; column++) begin
-              gmb_vec_ch_gain(dir, tone, row, column, h_re[row][column], h_im[row][column]);
-              m_re[row][column] = row == column ? 1.0 : 0.0;
-              m_im[row][column] = 0.0;
-              if (row != column && mask[row] && mask[column]) begin
-                env.read_coef(dir, tone, row, column, value);
-                m_re[row][column] = real'(sext(value & 'hFFFF, 16)) / 16384.0;
-                m_im[row][column] = real'(sext((value >> 16) & 'hFFFF, 16)) / 16384.0;
-              end
+          for (int column = 0; column < 4; column++) begin
+            gmb_vec_ch_gain(dir, tone, row, column, h_re[row][column], h_im[row][column]);
+            m_re[row][column] = row == column ? 1.0 : 0.0;
+            m_im[row][column] = 0.0;
+            if (row != column && mask[row] && mask[column]) begin
+              env.read_coef(dir, tone, row, column, value);
+              m_re[row][column] = real'(sext(value & 'hFFFF, 16)) / 16384.0;
+              m_im[row][column] = real'(sext((value >> 16) & 'hFFFF, 16)) / 16384.0;
             end
+          end
           for (int column = 0; column < 4; column++) begin
             if (!mask[column]) continue;
             g_re = 0.0;
@@ -160,7 +161,7 @@ package gmb_vec_tb_tests_pkg;
     // Sync symbols until the residual stays below a level
     function int syncs_below(real level);
       for (int index = residual_trace.size() - 1; index >= 0; index--)
-        if (residual_trace[index] > level) return index + 2;
+      if (residual_trace[index] > level) return index + 2;
       return 1;
     endfunction
 
@@ -170,7 +171,7 @@ package gmb_vec_tb_tests_pkg;
       if (residual_trace.size() == 0) return -1;
       final_value = residual_trace[$];
       for (int index = residual_trace.size() - 1; index >= 0; index--)
-        if (residual_trace[index] > final_value + 1.0) return index + 2;
+      if (residual_trace[index] > final_value + 1.0) return index + 2;
       return 1;
     endfunction
 
@@ -256,7 +257,8 @@ package gmb_vec_tb_tests_pkg;
 
       // Ordinary, full-scale and silent symbols, with sets overlapping in arrival order
       for (int set_index = 0; set_index < 16; set_index++) begin
-        env.send_set(dir, set_index, AllLines, 256, set_index % 5 == 3 ? 1 : (set_index == 7 ? 2 : 0));
+        env.send_set(dir, set_index, AllLines, 256,
+                     set_index % 5 == 3 ? 1 : (set_index == 7 ? 2 : 0));
         if (dir == DirUs && set_index % 4 == 1)
           env.send_symbol(dir, env.rng.range(0, 3), (1 << 20) | set_index, 256);
       end
@@ -277,8 +279,8 @@ package gmb_vec_tb_tests_pkg;
     endfunction
 
     virtual task run();
-      int set_index;
-      int syncs;
+      int  set_index;
+      int  syncs;
       real design_db;
       real model_db;
       real double_db;
@@ -319,12 +321,17 @@ package gmb_vec_tb_tests_pkg;
 
       // The design must remove at least 20 dB of the raw crosstalk, and our residual of its
       // coefficients must agree with the model's figure for its own
-      gmb_vec_log::check(design_db <= raw_db - 20.0, $sformatf(
-                         "%s residual %0.1f dB against %0.1f dB raw", dir_name(dir), design_db,
-                         raw_db));
+      gmb_vec_log::check(
+          design_db <= raw_db - 20.0, $sformatf(
+          "%s residual %0.1f dB against %0.1f dB raw", dir_name(dir), design_db, raw_db));
       gmb_vec_log::check(design_db - model_db < 1.0 && model_db - design_db < 1.0, $sformatf(
                          "%s residual of the design's coefficients %0.1f dB, the model's %0.1f dB",
-                         dir_name(dir), design_db, model_db));
+                         dir_name(
+                             dir
+                         ),
+                         design_db,
+                         model_db
+                         ));
       env.read_counters();
     endtask
   endclass
@@ -336,26 +343,25 @@ package gmb_vec_tb_tests_pkg;
     endfunction
 
     virtual task run();
-      int set_index;
-      int value;
+      int  set_index;
+      int  value;
       real before_db;
       real joined_db;
       real gain_re;
       real gain_im;
       real d_ratio;
-      int d_re;
-      int d_im;
-      int r_re;
-      int r_im;
-      int r_exp;
+      int  d_re;
+      int  d_im;
+      int  r_re;
+      int  r_im;
+      int  r_exp;
       backpressure(80);
       binder_setup(DirUs, 9, 8, 247, 'h7, 'h7, 2, 2, 1, 23);
       env.watch_update_irq();
       set_index = 0;
 
       // Three lines converge, line 3 passes
-      for (int sync_number = 0; sync_number < 16; sync_number++)
-        us_sync_round(set_index, AllLines);
+      for (int sync_number = 0; sync_number < 16; sync_number++) us_sync_round(set_index, AllLines);
       before_db = model_residual(DirUs, 'h7, ResidualModel);
 
       // Join: clear line 3's row and column, a refused mask write while the clear runs
@@ -381,7 +387,8 @@ package gmb_vec_tb_tests_pkg;
       // The diagonal stays one, and D of line 3 holds the direct path at the sync scale
       for (int tone = 16; tone < 240; tone += 56) begin
         env.read_coef(DirUs, tone, 3, 3, value);
-        gmb_vec_log::check(value == 'h4000, $sformatf("diagonal at tone %0d reads 0x%08x", tone, value));
+        gmb_vec_log::check(value == 'h4000, $sformatf(
+                           "diagonal at tone %0d reads 0x%08x", tone, value));
         env.read_diag(3, tone);
         void'(gmb_vec_m_diag(3, tone, d_re, d_im, r_re, r_im, r_exp));
         gmb_vec_ch_gain(DirUs, tone, 3, 3, gain_re, gain_im);
@@ -538,8 +545,8 @@ package gmb_vec_tb_tests_pkg;
           env.report_set(sync_index, AllLines, count, AllLines);
           env.settle();
           env.sb.captured[DirDs].delete();
-          gmb_vec_cover::hit((set_index & 'hFFFF) < 'h8000 ? "sync_after_wrap" :
-                             "sync_before_wrap");
+          gmb_vec_cover::hit(
+              (set_index & 'hFFFF) < 'h8000 ? "sync_after_wrap" : "sync_before_wrap");
         end
       end
       env.drain();
@@ -548,9 +555,9 @@ package gmb_vec_tb_tests_pkg;
       // The reference against our own count, and the tables against the model
       for (int dir = 0; dir < 2; dir++) begin
         env.read_dir(dir, RegSyncCount, value);
-        gmb_vec_log::check((value & 'hFFFF) == env.sync[dir].count, $sformatf(
-                           "%s SYNC_COUNT 0x%04x, our count 0x%04x", dir_name(dir), value,
-                           env.sync[dir].count));
+        gmb_vec_log::check(
+            (value & 'hFFFF) == env.sync[dir].count, $sformatf(
+            "%s SYNC_COUNT 0x%04x, our count 0x%04x", dir_name(dir), value, env.sync[dir].count));
         env.read_rows(dir, 8, 248, 60);
       end
       for (int line = 0; line < 4; line++) env.read_diag(line, 77);
@@ -590,7 +597,8 @@ package gmb_vec_tb_tests_pkg;
         us_sync_round(set_index, AllLines);
         ds_sync_round(ds_index, AllLines, AllLines);
       end
-      for (int dir = 0; dir < 2; dir++) before_db[dir] = model_residual(dir, AllLines, ResidualModel);
+      for (int dir = 0; dir < 2; dir++)
+        before_db[dir] = model_residual(dir, AllLines, ResidualModel);
 
       // Snapshot of some rows and of the counters
       for (int dir = 0; dir < 2; dir++)
@@ -625,12 +633,14 @@ package gmb_vec_tb_tests_pkg;
       // Nothing changed, the drop counted
       env.read(RegUsSyncDone, done_after);
       env.read(RegErrDropIncomplete, incomplete_after);
-      gmb_vec_log::check(done_after == done_before, $sformatf(
-                         "US_SYNC_DONE went from %0d to %0d on an incomplete sync set",
-                         done_before, done_after));
+      gmb_vec_log::check(
+          done_after == done_before, $sformatf(
+          "US_SYNC_DONE went from %0d to %0d on an incomplete sync set", done_before, done_after));
       gmb_vec_log::check(incomplete_after - incomplete_before == samples, $sformatf(
                          "ERR_DROP_INCOMPLETE rose by %0d for %0d samples",
-                         incomplete_after - incomplete_before, samples));
+                         incomplete_after - incomplete_before,
+                         samples
+                         ));
       for (int dir = 0; dir < 2; dir++)
         for (int tone = 8; tone < 248; tone += 40)
           for (int row = 0; row < 4; row++)
@@ -638,7 +648,13 @@ package gmb_vec_tb_tests_pkg;
               env.read_coef(dir, tone, row, column, value);
               gmb_vec_log::check(value == rows_before.pop_front(), $sformatf(
                                  "%s coefficient %0d,%0d at tone %0d changed on an incomplete sync set",
-                                 dir_name(dir), row, column, tone));
+                                 dir_name(
+                                     dir
+                                 ),
+                                 row,
+                                 column,
+                                 tone
+                                 ));
             end
 
       // Convergence holds afterwards
@@ -650,10 +666,16 @@ package gmb_vec_tb_tests_pkg;
       end
       for (int dir = 0; dir < 2; dir++) begin
         after_db[dir] = model_residual(dir, AllLines, ResidualModel);
-        gmb_vec_log::figure($sformatf("residual_after_drop_%s", dir_name(dir)), after_db[dir], "dB");
+        gmb_vec_log::figure($sformatf("residual_after_drop_%s", dir_name(dir)), after_db[dir],
+                            "dB");
         gmb_vec_log::check(after_db[dir] <= before_db[dir] + 1.0, $sformatf(
-                           "%s residual %0.1f dB after the drop, %0.1f dB before", dir_name(dir),
-                           after_db[dir], before_db[dir]));
+                           "%s residual %0.1f dB after the drop, %0.1f dB before",
+                           dir_name(
+                               dir
+                           ),
+                           after_db[dir],
+                           before_db[dir]
+                           ));
       end
       env.read_counters();
     endtask
@@ -678,11 +700,17 @@ package gmb_vec_tb_tests_pkg;
       if (env.ref_model.debug)
         gmb_vec_log::note($sformatf(
                           "meeting at tone %0d row %0d column %0d: write after %0d, clear %0b after %0d",
-                          tone, line, column, delay_write, cleared, delay_clear));
+                          tone,
+                          line,
+                          column,
+                          delay_write,
+                          cleared,
+                          delay_clear
+                          ));
       for (int copy = 0; copy < 2; copy++) begin
         gmb_vec_ch_ds_report(line, tone, count, data, user);
         beat.data = longint'(unsigned'(data ^ (copy * 'h00050003)));
-        beat.id = line;
+        beat.id   = line;
         beat.user = user;
         beat.last = copy == 1;
         env.src[PortErr].push_beat(beat);
@@ -768,7 +796,7 @@ package gmb_vec_tb_tests_pkg;
       for (int tone = first_tone; tone <= last_tone; tone += step) begin
         gmb_vec_ch_ds_report(line, tone, count, data, user);
         beat.data = longint'(unsigned'(data));
-        beat.id = line;
+        beat.id   = line;
         beat.user = user;
         beat.last = tone + step > last_tone;
         env.src[PortErr].push_beat(beat);
@@ -826,20 +854,24 @@ package gmb_vec_tb_tests_pkg;
       drops = 0;
       for (int reason = 0; reason < 4; reason++) begin
         env.read(RegErrDropAge + 4 * reason, value);
-        counted[reason + 1] = value;
+        counted[reason+1] = value;
         drops += value;
         gmb_vec_log::check(value > 0, $sformatf("no sample dropped for reason %0d", reason + 1));
       end
       gmb_vec_log::check(applied + drops == env.mon.err_samples, $sformatf(
-                         "ERR_APPLIED %0d + drops %0d differ from %0d samples taken", applied,
-                         drops, env.mon.err_samples));
+                         "ERR_APPLIED %0d + drops %0d differ from %0d samples taken",
+                         applied,
+                         drops,
+                         env.mon.err_samples
+                         ));
       per_line = 0;
       for (int line = 0; line < 4; line++) begin
         env.read_dir(DirDs, RegErrDrop + 4 * line, value);
         per_line += value;
       end
       gmb_vec_log::check(per_line == drops, $sformatf(
-                         "ERR_DROP of the lines add up to %0d, the reasons to %0d", per_line, drops));
+                         "ERR_DROP of the lines add up to %0d, the reasons to %0d", per_line, drops
+                         ));
       env.read_rows(DirDs, 16, 240, 32);
       env.read_counters();
     endtask
@@ -872,7 +904,7 @@ package gmb_vec_tb_tests_pkg;
       // Flush of each direction with symbols stored and one arriving
       for (int dir = 0; dir < 2; dir++) begin
         for (int set_index = 0; set_index < 6; set_index++)
-          env.send_set(dir, 100 * dir + set_index, set_index == 2 ? 'h7 : AllLines, 256);
+        env.send_set(dir, 100 * dir + set_index, set_index == 2 ? 'h7 : AllLines, 256);
         env.cycles(env.rng.range(1500, 4000));
         env.flush(dir);
         env.read_dir(dir, RegFlushDrop, value);
@@ -919,7 +951,8 @@ package gmb_vec_tb_tests_pkg;
       env.drain();
       env.read_counters();
       gmb_vec_log::check(gmb_vec_cover::count("apb_first_cycle") + gmb_vec_cover::count(
-                         "us_transfer_first_cycle") > 0, "no access in the first cycle after reset");
+                         "us_transfer_first_cycle") > 0,
+                         "no access in the first cycle after reset");
     endtask
   endclass
 
@@ -1029,7 +1062,9 @@ package gmb_vec_tb_tests_pkg;
         gmb_vec_log::error($sformatf("register header %s cannot be read", header_path));
         return;
       end
-      while (!$feof(file)) begin
+      while (!$feof(
+          file
+      )) begin
         text = "";
         code = $fgets(text, file);
         if ($sscanf(text, "#define GMB_VEC_%s", macro) != 1) continue;
@@ -1051,11 +1086,15 @@ package gmb_vec_tb_tests_pkg;
         else continue;
         if (!expected.exists(macro)) continue;
         seen[macro] = 1;
-        gmb_vec_log::check(value == expected[macro], $sformatf(
-                           "register header: GMB_VEC_%s is 0x%0x, the map has 0x%0x", macro, value,
-                           expected[macro]));
-        if (value < 'h180 && !is_window(DirBaseUs + value) && macro != "CTRL" &&
-            !is_constant(macro))
+        gmb_vec_log::check(
+            value == expected[macro], $sformatf(
+            "register header: GMB_VEC_%s is 0x%0x, the map has 0x%0x", macro, value, expected[macro]
+            ));
+        if (value < 'h180 && !is_window(
+                DirBaseUs + value
+            ) && macro != "CTRL" && !is_constant(
+                macro
+            ))
           for (int dir = 0; dir < 2; dir++) env.apb.read(dir_base(dir) + value, data, slverr);
       end
       $fclose(file);
@@ -1116,16 +1155,24 @@ package gmb_vec_tb_tests_pkg;
                    offset != RegDiagDIm && offset != RegDiagR && offset != RegDiagRExp &&
                    offset != RegSyncIndex && offset != RegSyncPhase)
             gmb_vec_log::check(value == expected, $sformatf(
-                               "%s offset 0x%03x resets to 0x%08x, not 0x%08x", dir_name(dir),
-                               offset, value, expected));
+                               "%s offset 0x%03x resets to 0x%08x, not 0x%08x",
+                               dir_name(
+                                   dir
+                               ),
+                               offset,
+                               value,
+                               expected
+                               ));
         end
         for (int offset = 0; offset < 'h180; offset += 4) begin
           access = dir_access(offset, dir);
-          if (access == 1) env.write_expect(dir_base(dir) + offset, -1, 1, "write to a read-only register");
-          else if (access < 0) env.write_expect(dir_base(dir) + offset, 0, 1, "write to an unmapped address");
+          if (access == 1)
+            env.write_expect(dir_base(dir) + offset, -1, 1, "write to a read-only register");
+          else if (access < 0)
+            env.write_expect(dir_base(dir) + offset, 0, 1, "write to an unmapped address");
         end
         for (int offset = 'h180; offset < 'h400; offset += 4 * env.rng.range(1, 30))
-          env.write_expect(dir_base(dir) + offset, 0, 1, "unmapped direction address");
+        env.write_expect(dir_base(dir) + offset, 0, 1, "unmapped direction address");
 
         // Read/write registers with random values and reserved bits set
         env.write_expect(dir_base(dir) + RegVecMask, 'hFFFFFFF5, 0, "VEC_MASK");
@@ -1133,14 +1180,18 @@ package gmb_vec_tb_tests_pkg;
         env.write_expect(dir_base(dir) + RegSetTimeout, env.rng.word(), 0, "SET_TIMEOUT");
         env.write_expect(dir_base(dir) + RegDecim, 'hFFFFFFF3, 0, "DECIM");
         for (int line = 0; line < 4; line++) begin
-          env.write_expect(dir_base(dir) + RegSetOffset + 4 * line, env.rng.word(), 0, "SET_OFFSET");
+          env.write_expect(dir_base(dir) + RegSetOffset + 4 * line, env.rng.word(), 0,
+                           "SET_OFFSET");
           env.write_expect(dir_base(dir) + RegStep + 4 * line, env.rng.word(), 0, "STEP");
         end
-        env.write_expect(dir_base(dir) + RegPilot + 4 * env.rng.range(0, 31), env.rng.word(), 0, "PILOT");
+        env.write_expect(dir_base(dir) + RegPilot + 4 * env.rng.range(0, 31), env.rng.word(), 0,
+                         "PILOT");
         for (int offset = 0; offset < 'h180; offset += 4)
-          if (dir_access(offset, dir) == 0 && offset != RegCoefData && offset != RegPatternData &&
-              offset != RegDiagDRe && offset != RegDiagDIm)
-            env.read(dir_base(dir) + offset, value);
+        if (dir_access(
+                offset, dir
+            ) == 0 && offset != RegCoefData && offset != RegPatternData && offset != RegDiagDRe &&
+                offset != RegDiagDIm)
+          env.read(dir_base(dir) + offset, value);
 
         // Out-of-range values
         env.write_expect(dir_base(dir) + RegLog2n, 8, 1, "LOG2N 8");
@@ -1157,7 +1208,8 @@ package gmb_vec_tb_tests_pkg;
         env.write_expect(dir_base(dir) + RegSyncPhase, 4, 0, "SYNC_PHASE staged");
         env.write_expect(dir_base(dir) + RegSyncCount, 7, 0, "SYNC_COUNT commit");
         env.read(dir_base(dir) + RegSyncCount, value);
-        gmb_vec_log::check(value == 7, $sformatf("SYNC_COUNT reads 0x%08x after its commit", value));
+        gmb_vec_log::check(value == 7, $sformatf("SYNC_COUNT reads 0x%08x after its commit", value
+                           ));
 
         // Refused writes: partial strobes and unaligned addresses
         env.apb.transfer(1, dir_base(dir) + RegVecMask, 'h3, 4'b0011, rdata, slverr);
@@ -1181,10 +1233,11 @@ package gmb_vec_tb_tests_pkg;
         // Clear refused while a clear runs, VEC_MASK refused while the line's clear runs
         env.write_dir(dir, RegVecMask, 0);
         env.write_dir(dir, RegCtrl, CtrlClearAll);
-        env.write_expect(dir_base(dir) + RegCtrl, 'h4 << CtrlClearLineShift, 1, "clear while a clear runs");
+        env.write_expect(dir_base(dir) + RegCtrl, 'h4 << CtrlClearLineShift, 1,
+                         "clear while a clear runs");
         env.write_expect(dir_base(dir) + RegVecMask, 'h4, 1, "VEC_MASK during its clear");
         env.read(RegIrqStatus2, value);
-        gmb_vec_log::check(value[9 + dir], "VEC_REFUSED not raised");
+        gmb_vec_log::check(value[9+dir], "VEC_REFUSED not raised");
         env.write_expect(dir_base(dir) + RegVecMask, 'h0, 0, "VEC_MASK removing lines");
         env.wait_clear(dir);
       end
@@ -1285,11 +1338,18 @@ package gmb_vec_tb_tests_pkg;
           span += symbol.last_cycle - symbol.first_cycle + 1;
           rate += symbol.tones();
           gmb_vec_log::check(symbol.last_cycle - symbol.first_cycle <= 2 * (symbol.tones() - 1) + 2,
-                             $sformatf("%s symbol of %0d tones took %0d cycles", dir_name(dir),
-                                       symbol.tones(), symbol.last_cycle - symbol.first_cycle + 1));
+                             $sformatf(
+                             "%s symbol of %0d tones took %0d cycles",
+                             dir_name(
+                                 dir
+                             ),
+                             symbol.tones(),
+                             symbol.last_cycle - symbol.first_cycle + 1
+                             ));
         end
         gmb_vec_log::check(env.sb.captured[dir].size() == 20, $sformatf(
-                           "%s sent %0d symbols of 20", dir_name(dir), env.sb.captured[dir].size()));
+                           "%s sent %0d symbols of 20", dir_name(dir), env.sb.captured[dir].size()
+                           ));
         if (span > 0) rate = rate / span;
         gmb_vec_log::figure($sformatf("rate_%s", dir_name(dir)), rate, "tones/cycle");
         gmb_vec_log::figure($sformatf("rate_worst_symbol_%s", dir_name(dir)), worst_rate,
@@ -1298,9 +1358,11 @@ package gmb_vec_tb_tests_pkg;
         latency_count = 0;
         for (int index = 0; index < env.sb.latency[dir].size(); index++) begin
           latency_count++;
-          if (env.sb.latency[dir][index] > latency_worst) latency_worst = env.sb.latency[dir][index];
+          if (env.sb.latency[dir][index] > latency_worst)
+            latency_worst = env.sb.latency[dir][index];
         end
-        gmb_vec_log::check(latency_count > 0, $sformatf("%s: no set latency measured", dir_name(dir)));
+        gmb_vec_log::check(latency_count > 0, $sformatf("%s: no set latency measured", dir_name(dir)
+                           ));
         gmb_vec_log::check(latency_worst <= 64, $sformatf(
                            "%s set latency %0d cycles", dir_name(dir), latency_worst));
         gmb_vec_log::figure($sformatf("set_latency_%s", dir_name(dir)), latency_worst, "cycles");
@@ -1333,13 +1395,13 @@ package gmb_vec_tb_tests_pkg;
       for (int phase = 0; phase < 6; phase++) begin
         backpressure(env.rng.range(30, 100));
         for (int port = 0; port < 3; port++) begin
-          env.src[port].burst_max = env.rng.range(1, 16);
+          env.src[port].burst_max   = env.rng.range(1, 16);
           env.src[port].gap_percent = env.rng.range(0, 80);
         end
         for (int dir = 0; dir < 2; dir++) begin
           mask = env.rng.range(0, 15);
-          lo = env.rng.range(0, 200);
-          hi = env.rng.range(lo, 300);
+          lo   = env.rng.range(0, 200);
+          hi   = env.rng.range(lo, 300);
           env.drain();
           env.write_dir(dir, RegVecMask, 0);
           if (phase == 0 || env.rng.chance(30)) env.clear_all(dir);
@@ -1368,10 +1430,11 @@ package gmb_vec_tb_tests_pkg;
             env.send_set(dir, set_index[dir], mask, tones(dir), env.rng.chance(10) ? 1 : 0);
             set_index[dir] += env.rng.chance(90) ? 1 : env.rng.range(2, 4);
           end
-          for (int sample = 0; sample < env.rng.range(0, 40); sample++) begin
+          for (int sample = 0; sample < env.rng.range(0, 40); sample ++) begin
             beat.data = longint'(unsigned'(env.rng.word() & 'h0FFF0FFF));
             beat.id = env.rng.range(0, 3);
-            beat.user = env.rng.range(0, 300) | (((env.sync[DirDs].count - env.rng.range(0, 3)) & 'hFFFF) << 12);
+            beat.user = env.rng.range(0, 300) |
+                (((env.sync[DirDs].count - env.rng.range(0, 3)) & 'hFFFF) << 12);
             beat.last = env.rng.chance(20);
             env.src[PortErr].push_beat(beat);
           end
