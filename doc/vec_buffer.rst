@@ -141,10 +141,19 @@ An open set closes in the cycle where one of these holds:
   ago (the time-out uses the register's current value);
 * the input stalls for storage (see `Input`_) and the head of the arrival
   order is a candidate that is still arriving, or a member, of this set;
+* the first tone of a symbol that would open a set stalls on a full set
+  table, no set holds the head, and this is the oldest open set and it has no
+  member;
 * a newer set closes in the same cycle.
 
-The last rule is our addition. When a set closes, every open set with an
-older index closes with it, as incomplete where it lacks members. Every open
+The last two rules are our additions. Without the first of them, four sets
+opened by symbols of the wrong size would hold the table for good while
+``SET_TIMEOUT`` is 0, because a set without a member never holds the head.
+An open set that has a member always has that member waiting in the arrival
+order, so it reaches the head and closes by the stall rule.
+
+By the last rule, when a set closes, every open set with an older index closes
+with it, as incomplete where it lacks members. Every open
 set is therefore newer than the last closed index, and a symbol that the
 half-range compare calls late never finds an open set. In practice this only
 matters when a line drops a symbol, because a newer set can only be complete
@@ -173,9 +182,15 @@ The head is the oldest slot in the arrival order. It is offered on
 * its last tone has arrived and is in its bank;
 * it is not a member, or its set has closed and every member of the set is in
   its bank;
-* no symbol is being read by the matrix, and no flush is busy.
+* no flush is busy.
 
-The offered symbol is registered and holds until ``mat_buf_sym_ready``.
+The offered symbol is registered and holds until ``mat_buf_sym_ready``. The
+next head is offered while the matrix still reads the current symbol, so the
+matrix can work out its sync state ahead. The matrix must take it in the
+cycle of its last read request of the current symbol or later, never before,
+because the buffer keeps the read context of one symbol only. The free of the
+current symbol works from copies taken at its last read, so a hand-off in
+that very cycle is safe.
 
 .. list-table::
    :header-rows: 1
@@ -272,8 +287,8 @@ All figures are in cycles of ``clk`` and hold when the matrix is ready.
      - 2
    * - each tone ahead in the write queue
      - adds 1 while the matrix is idle, at most 2 while it reads
-   * - last read request of a symbol to the next head offered
-     - 3
+   * - last read request of a symbol to the next hand-off
+     - 0 when the next head is already offered
    * - last read request to the storage given back (oldest of its line)
      - 3
    * - last read request to the drop of a waiting flush
@@ -338,7 +353,10 @@ release timing given in `Timing`_, so it predicts stall closures exactly.
        open
    * - flush
      - four flushes in mid-traffic, each with a second command during it
+   * - rate
+     - four lines at N = 8,192, one tone every two cycles in, one read every
+       two cycles
+   * - stale sets
+     - wrong-size symbols open every set entry with the time-out off
    * - reset
      - reset in mid-traffic, then traffic from the first cycle after it
-
-Results are in the Verification section of the Gambrel-VX design.

@@ -131,8 +131,10 @@ module gmb_vec_buffer_chk
   a_handoff_member :
   assert property (handoff |-> buf_mat_sym.in_set == slot_member_q[sym_slot_q]);
 
+  // The matrix takes the next symbol at the last read of the current one at
+  // the earliest
   a_one_symbol_at_a_time :
-  assert property (handoff |-> !sending_q && !free_q);
+  assert property (handoff |-> !sending_q || (mat_buf_rd_valid && mat_buf_rd_last));
 
   // Arrival copy: line, TUSER and tone count of every symbol, in order
   logic [VecLineWidth-1:0] copy_line_q [Slots];
@@ -197,8 +199,8 @@ module gmb_vec_buffer_chk
 
   // Progress: a head that may leave is offered within the bound
   a_head_progress :
-  assert property (head_may_leave && !sending_q && !flush_busy_q |-> ##[0:HeadBound]
-                   (buf_mat_sym_valid || sending_q || flush_busy_q || !order_valid));
+  assert property (head_may_leave && !flush_busy_q |-> ##[0:HeadBound]
+                   (buf_mat_sym_valid || flush_busy_q || !order_valid));
 
   // Flush
   a_flush_busy_until_drop :

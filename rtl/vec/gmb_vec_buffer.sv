@@ -103,6 +103,7 @@ module gmb_vec_buffer
   logic in_late_event;
   logic in_size_event;
   logic in_stall_close;
+  logic in_stale_close;
   gmb_vec_mask_t late_event_q;
   gmb_vec_mask_t size_event_q;
 
@@ -176,6 +177,10 @@ module gmb_vec_buffer
   logic handoff;
   logic sending_q;
   logic free_q;
+  logic free_member_q;
+  logic free_last_q;
+  logic [SlotWidth-1:0] free_slot_q;
+  logic [SetWidth-1:0] free_set_q;
   logic cur_member_q;
   logic cur_last_q;
   logic [SlotWidth-1:0] cur_slot_q;
@@ -230,6 +235,13 @@ module gmb_vec_buffer
       && (!slot_decided_q[order_head] || slot_member_q[order_head]);
   assign in_stall_close = s_tvalid && !flush_busy_q && !in_discard_q && in_stall
       && head_holds_set && set_open[slot_set_q[order_head]];
+
+  // A full set table with no set at the head closes the oldest open set when
+  // it has no member, because sets opened by symbols of the wrong size would
+  // otherwise hold the table for good with the time-out off.
+  assign in_stale_close = s_tvalid && !flush_busy_q && !in_discard_q && in_first
+      && in_class == CLASS_OPEN && set_full
+      && !(head_holds_set && set_open[slot_set_q[order_head]]);
 
   // Last tone decision
   assign in_tones = in_count + 1'b1;
@@ -331,10 +343,10 @@ module gmb_vec_buffer
           slot_stored_q[slot] <= 1'b1;
         end
         if (free_q && slot_valid_q[slot]) begin
-          if (!cur_member_q && cur_slot_q == SlotWidth'(slot)) begin
+          if (!free_member_q && free_slot_q == SlotWidth'(slot)) begin
             slot_freed_q[slot] <= 1'b1;
           end
-          if (cur_member_q && cur_last_q && slot_member_q[slot] && slot_set_q[slot] == cur_set_q)
+          if (free_member_q && free_last_q && slot_member_q[slot] && slot_set_q[slot] == free_set_q)
           begin
             slot_freed_q[slot] <= 1'b1;
           end
@@ -467,10 +479,11 @@ module gmb_vec_buffer
       .in_set_hold_id     (in_set_q),
       .in_set_stall_close (in_stall_close),
       .in_set_stall_id    (slot_set_q[order_head]),
+      .in_set_stale_close (in_stale_close),
       .out_set_handoff    (handoff && sym_q.in_set),
       .out_set_handoff_id (slot_set_q[sym_slot_q]),
-      .out_set_release    (free_q && cur_member_q && cur_last_q),
-      .out_set_release_id (cur_set_q),
+      .out_set_release    (free_q && free_member_q && free_last_q),
+      .out_set_release_id (free_set_q),
       .set_valid          (set_valid),
       .set_open           (set_open),
       .set_index          (set_index),
@@ -498,7 +511,7 @@ module gmb_vec_buffer
   // Head symbol
   assign head_member = slot_member_q[order_head];
   assign head_set = slot_set_q[order_head];
-  assign head_ready = order_valid && !flush_busy_q && !sym_valid_q && !sending_q && !free_q
+  assign head_ready = order_valid && !flush_busy_q && !sym_valid_q
       && slot_decided_q[order_head] && slot_stored_q[order_head]
       && (!head_member || (!set_open[head_set] && set_stored[head_set]));
 
@@ -541,7 +554,25 @@ module gmb_vec_buffer
   assign buf_mat_sym = sym_q;
 
   // Current symbol of the matrix reads
+  // The next head is offered while the current one is still read, so the
+  // matrix can prepare it. The matrix takes it at its last read request at
+  // the earliest, and the free of the current symbol works from copies taken
+  // at that request.
   assign read_end = sending_q && mat_buf_rd_valid && mat_buf_rd_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_member_q <= 1'b0;
+      free_last_q <= 1'b0;
+      free_slot_q <= '0;
+      free_set_q <= '0;
+    end else if (read_end) begin
+      free_member_q <= cur_member_q;
+      free_last_q <= cur_last_q;
+      free_slot_q <= cur_slot_q;
+      free_set_q <= cur_set_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

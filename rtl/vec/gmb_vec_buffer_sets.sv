@@ -44,9 +44,11 @@ module gmb_vec_buffer_sets
     input logic                in_set_hold,
     input logic [SetWidth-1:0] in_set_hold_id,
 
-    // Stall while the set holds the head
+    // Stall while the set holds the head, or for a full table while no set
+    // holds it
     input logic                in_set_stall_close,
     input logic [SetWidth-1:0] in_set_stall_id,
+    input logic                in_set_stale_close,
 
     // A member handed to the matrix, and the set's storage freed
     input logic                out_set_handoff,
@@ -100,6 +102,7 @@ module gmb_vec_buffer_sets
   logic          [       SETS-1:0]                                            closing;
   logic          [       SETS-1:0][           SETS-1:0]                       newer_than;
   logic          [       SETS-1:0]                                            newest_closer;
+  logic          [       SETS-1:0]                                            oldest_open;
   logic          [       SETS-1:0]                                            releasing;
   logic          [VecSeqWidth-1:0]                                            closed_index;
   logic                                                                       any_closing;
@@ -149,7 +152,8 @@ module gmb_vec_buffer_sets
         && (age_q[entry] >= ctl_buf_timeout);
     assign close_direct[entry] = set_open[entry] && (timed_out[entry]
         || (present_next[entry] == set_cfg[entry].vec_mask)
-        || (in_set_stall_close && in_set_stall_id == SetWidth'(entry)));
+        || (in_set_stall_close && in_set_stall_id == SetWidth'(entry))
+        || (in_set_stale_close && oldest_open[entry] && present_q[entry] == '0));
   end
 
   // Closure spreads to every older open set
@@ -157,6 +161,14 @@ module gmb_vec_buffer_sets
     for (int unsigned entry = 0; entry < SETS; entry++) begin
       for (int unsigned other = 0; other < SETS; other++) begin
         newer_than[entry][other] = (entry != other) && is_newer(set_index[entry], set_index[other]);
+      end
+    end
+    for (int unsigned entry = 0; entry < SETS; entry++) begin
+      oldest_open[entry] = open_q[entry];
+      for (int unsigned other = 0; other < SETS; other++) begin
+        if (open_q[other] && newer_than[entry][other]) begin
+          oldest_open[entry] = 1'b0;
+        end
       end
     end
     for (int unsigned entry = 0; entry < SETS; entry++) begin

@@ -135,6 +135,8 @@ module tb_vec_buffer_harness
   int unsigned                   seen_size      [VecLines];
   int unsigned                   seen_flush;
   int unsigned                   head_wait;
+  int unsigned                   head_wait_max;
+  int unsigned                   stale_closures;
   int unsigned                   storage_stalls;
   int unsigned                   stall_closures;
   int unsigned                   handoffs;
@@ -154,6 +156,8 @@ module tb_vec_buffer_harness
   job_rec                        driving;
   int unsigned                   drive_tone;
   int unsigned                   valid_percent;
+  int unsigned                   valid_every;
+  int unsigned                   queue_refusals;
 
   function automatic void fail(input string message);
     error_count++;
@@ -276,6 +280,8 @@ module tb_vec_buffer_harness
         check(!s_tready, "a tone was taken during a flush");
       end else if (stall) begin
         check(!s_tready, "a tone was taken that has no storage");
+      end else if (!s_tready) begin
+        queue_refusals++;
       end
     end
 
@@ -287,6 +293,19 @@ module tb_vec_buffer_harness
           && head.set.open) begin
         closers.push_back(head.set);
         stall_closures++;
+      end else if (first && opens && live_sets() >= SetEntries) begin
+        set_rec oldest;
+        oldest = null;
+        foreach (sets[i]) begin
+          if (!sets[i].released && sets[i].open && (oldest == null || is_newer(
+                  oldest.index, sets[i].index
+              )))
+            oldest = sets[i];
+        end
+        if (oldest != null && oldest.present == 0) begin
+          closers.push_back(oldest);
+          stale_closures++;
+        end
       end
     end
 
@@ -366,7 +385,38 @@ module tb_vec_buffer_harness
       last_closed = newest.index;
     end
 
-    // Hand-off to the matrix
+    // Storage freed at the last read, given back one symbol per line and cycle
+    for (int unsigned l = 0; l < VecLines; l++) released_line[l] = 1'b0;
+    foreach (symbols[i]) begin
+      sym_rec entry = symbols[i];
+      if (!entry.released && !released_line[entry.line]) begin
+        released_line[entry.line] = 1'b1;
+        if (entry.freed && entry.freed_step < step) entry.released = 1'b1;
+      end
+    end
+
+    // Set entries given back, unless the symbol arriving since an earlier
+    // cycle still names them
+    foreach (sets[i]) begin
+      set_rec entry = sets[i];
+      if (!entry.released && !entry.open && entry.closed < step
+          && !(start_arriving != null && start_arriving.set == entry)
+          && (entry.present == 0 || (entry.gone && entry.gone_step < step))) begin
+        entry.released = 1'b1;
+      end
+    end
+  endtask
+
+  // Clean the reference lists of what is gone for good
+  function automatic void prune();
+    while (symbols.size() != 0 && symbols[0].released) void'(symbols.pop_front());
+    while (sets.size() != 0 && sets[0].released) void'(sets.pop_front());
+  endfunction
+
+  // Hand-off to the matrix, after this cycle's reads
+  task automatic handoff_step();
+    sym_rec head;
+    head = head_symbol();
     if (sym_valid && sym_ready) begin
       handoffs++;
       check(!reading, "hand-off while the matrix still reads");
@@ -403,33 +453,7 @@ module tb_vec_buffer_harness
       end
     end
 
-    // Storage freed at the last read, given back one symbol per line and cycle
-    for (int unsigned l = 0; l < VecLines; l++) released_line[l] = 1'b0;
-    foreach (symbols[i]) begin
-      sym_rec entry = symbols[i];
-      if (!entry.released && !released_line[entry.line]) begin
-        released_line[entry.line] = 1'b1;
-        if (entry.freed && entry.freed_step < step) entry.released = 1'b1;
-      end
-    end
-
-    // Set entries given back, unless the symbol arriving since an earlier
-    // cycle still names them
-    foreach (sets[i]) begin
-      set_rec entry = sets[i];
-      if (!entry.released && !entry.open && entry.closed < step
-          && !(start_arriving != null && start_arriving.set == entry)
-          && (entry.present == 0 || (entry.gone && entry.gone_step < step))) begin
-        entry.released = 1'b1;
-      end
-    end
   endtask
-
-  // Clean the reference lists of what is gone for good
-  function automatic void prune();
-    while (symbols.size() != 0 && symbols[0].released) void'(symbols.pop_front());
-    while (sets.size() != 0 && sets[0].released) void'(sets.pop_front());
-  endfunction
 
   // Matrix reads as sampled, and the frees that their last read starts
   task automatic matrix_step();
@@ -521,6 +545,7 @@ module tb_vec_buffer_harness
         && !reading && !flush_busy_ref && current == null;
     if (may_leave && !sym_valid) begin
       head_wait++;
+      if (head_wait > head_wait_max) head_wait_max = head_wait;
       check(head_wait <= HeadLatencyMax, "head symbol not offered in time");
     end else begin
       head_wait = 0;
@@ -533,8 +558,11 @@ module tb_vec_buffer_harness
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      check(!s_tready, "s_tready high in reset");
-      check(!sym_valid, "symbol offered in reset");
+      // The first edge is the one that resets the flops
+      if (step != 0) begin
+        check(!s_tready, "s_tready high in reset");
+        check(!sym_valid, "symbol offered in reset");
+      end
       clear_reference();
       discarding = 1'b0;
       flush_busy_ref = 1'b0;
@@ -564,6 +592,7 @@ module tb_vec_buffer_harness
       latency_step();
       reference_step();
       matrix_step();
+      handoff_step();
       flush_step();
       for (int unsigned l = 0; l < VecLines; l++) begin
         seen_missing[l] += events.missing[l];
@@ -576,13 +605,14 @@ module tb_vec_buffer_harness
       sym_last = sym;
     end
     sym_ready_last = sym_ready;
+    drive_step();
     step++;
   end
 
   logic sym_ready_last;
 
-  // Stimulus and matrix drivers
-  always @(posedge clk) begin
+  // Stimulus and matrix drivers, after the reference has judged this cycle
+  task automatic drive_step();
     if (s_tvalid && s_tready) begin
       drive_tone++;
       if (drive_tone == driving.tones) driving = null;
@@ -592,7 +622,9 @@ module tb_vec_buffer_harness
         driving = jobs.pop_front();
         drive_tone = 0;
       end
-      if (driving != null && $urandom_range(99) < valid_percent) begin
+      if (driving != null && ((valid_every != 0) ? (step % valid_every == 0) : ($urandom_range(
+              99
+          ) < valid_percent))) begin
         s_tvalid <= 1'b1;
         s_tdata <= WordWidth'({$urandom, $urandom, $urandom});
         s_tid <= VecLineWidth'(driving.line);
@@ -610,7 +642,8 @@ module tb_vec_buffer_harness
       rd_last   <= 1'b0;
       sym_ready <= 1'b0;
     end else begin
-      sym_ready <= ($urandom_range(99) < ready_percent);
+      // Like the matrix, take the next symbol at the last read at the earliest
+      sym_ready <= !reading && ($urandom_range(99) < ready_percent);
       rd_valid  <= 1'b0;
       rd_last   <= 1'b0;
       if (reading && current != null && read_next < current.tones) begin
@@ -618,6 +651,7 @@ module tb_vec_buffer_harness
           rd_valid <= 1'b1;
           rd_tone  <= VecToneWidth'(read_next);
           rd_last  <= (read_next + 1 == current.tones);
+          if (read_next + 1 == current.tones) sym_ready <= ($urandom_range(99) < ready_percent);
           read_next++;
           read_wait = 1 + $urandom_range(read_gap_max);
         end else begin
@@ -625,7 +659,7 @@ module tb_vec_buffer_harness
         end
       end
     end
-  end
+  endtask
 
   // Test phases
   logic [VecSeqWidth-1:0] offsets[VecLines];
@@ -792,6 +826,10 @@ module tb_vec_buffer_harness
     rd_tone = '0;
     rd_last = 1'b0;
     valid_percent = 80;
+    valid_every = 0;
+    queue_refusals = 0;
+    head_wait_max = 0;
+    stale_closures = 0;
     ready_percent = 80;
     read_gap_max = 1;
     live = gmb_vec_live_t'({$urandom, $urandom, $urandom, $urandom});
@@ -818,6 +856,10 @@ module tb_vec_buffer_harness
     random_sets(30, 16, 4'b1011, 9, 2, 25);
     wait_idle("mixed");
     compare_events("mixed");
+    $display("tb_vec_buffer[%0d] mixed: MISSING %p, LATE %p, SIZE %p", PART_WIDTH, expect_missing,
+             expect_late, expect_size);
+    check(expect_missing.sum() != 0 && expect_late.sum() != 0,
+          "mixed traffic raised no MISSING or LATE");
 
     // Queue full while the head's set waits
     cfg = random_cfg(4'b0011, 9);
@@ -854,6 +896,7 @@ module tb_vec_buffer_harness
     push_job(0, 91, 4096, 1'b0);
     wait_idle("cut");
     compare_events("cut");
+    check(expect_size[0] != 0 && expect_size[2] != 0, "no SIZE for the cut symbols");
 
     // Configuration written while sets are open
     cfg = random_cfg(4'hF, 9);
@@ -886,8 +929,44 @@ module tb_vec_buffer_harness
       wait_idle("flush");
     end
     compare_events("flush");
+    check(expect_flush != 0, "no symbol dropped by the flushes");
+
+    // Sustained rate at N = 8,192: one tone every two cycles in, one read
+    // every two cycles, and no refusal other than for area
+    begin
+      longint      rate_start;
+      int unsigned refusals_before;
+      cfg = random_cfg(4'hF, 13);
+      live.set_timeout = 0;
+      ready_percent = 100;
+      read_gap_max = 0;
+      valid_every = 2;
+      refusals_before = queue_refusals;
+      rate_start = step;
+      random_sets(400, 3, 4'hF, 13, 0, 0);
+      wait_jobs();
+      $display("tb_vec_buffer[%0d] rate: %0d tones in %0d cycles", PART_WIDTH, 3 * 4 * 4096,
+               step - rate_start);
+      check(queue_refusals == refusals_before, "input refused at one tone every two cycles");
+      wait_idle("rate");
+      compare_events("rate");
+      valid_every   = 0;
+      read_gap_max  = 1;
+      ready_percent = 80;
+    end
+
+    // Sets opened by symbols of the wrong size fill the table with the
+    // time-out off
+    cfg = random_cfg(4'b0011, 9);
+    for (int unsigned i = 0; i < 6; i++) push_job(0, 500 + i, 200, 1'b0);
+    random_sets(510, 2, 4'b0011, 9, 0, 0);
+    wait_idle("stale sets");
+    compare_events("stale sets");
+    check(stale_closures >= 2, "no set closed for a full table");
 
     // Reset in mid-traffic, then traffic from the first cycle
+    cfg = random_cfg(4'b0111, 9);
+    live.set_timeout = 3000;
     random_sets(300, 6, 4'b0111, 9, 1, 20);
     repeat (2000 + $urandom_range(2000)) edge_after();
     rst_n = 1'b0;
@@ -900,8 +979,10 @@ module tb_vec_buffer_harness
 
     check(handoffs > 100, "too few symbols handed");
     check(stall_closures >= 3, "too few stall closures");
-    $display("tb_vec_buffer[%0d]: %0d symbols, %0d stall cycles, %0d stall closures, %0d checks",
-             PART_WIDTH, handoffs, storage_stalls, stall_closures, check_count);
+    $display(
+        "tb_vec_buffer[%0d]: %0d symbols, %0d stall cycles, %0d stall closures, %0d for a full table, %0d checks",
+        PART_WIDTH, handoffs, storage_stalls, stall_closures, stale_closures, check_count);
+    $display("tb_vec_buffer[%0d]: %0d refusals for a full write queue", PART_WIDTH, queue_refusals);
     done = 1'b1;
   end
 
