@@ -214,6 +214,7 @@ static int group_next = 1;
 static int settle_group[2];
 static int update_busy;
 static int update_group;
+static long long update_formed;
 
 /* What the running upstream update was formed from, kept until it is done so that a
    D write meeting it can give the canceller rows of the other order */
@@ -1331,8 +1332,10 @@ int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, cons
     set->ended++;
     if (set->ended >= members_of(set) && set->state != SET_OPEN) {
       if (dir == GMB_VEC_DIR_US && set->sync && !set->skipped && set->state == SET_COMPLETE &&
-          !set->forgotten && update_pending_set == set_slot(d, set))
+          !set->forgotten && update_pending_set == set_slot(d, set)) {
+        update_formed = last_cycle;
         us_update(set, symbol->out_first);
+      }
       set_free(set);
     }
   } else {
@@ -1691,6 +1694,15 @@ static int clear_certainly_busy(int dir, long long cycle) {
   return dirs[dir].clear_busy && cycle < dirs[dir].clear_cmd + CLEAR_CYCLES_MIN;
 }
 
+static void update_finished(long long cycle) {
+  update_busy = 0;
+  update_context.valid = 0;
+  group_close(update_group, cycle);
+  updates_done++;
+  global_event(GLOBAL_SYNC_DONE, cycle);
+  status_event(1, IRQ2_SYNC_DONE, cycle);
+}
+
 int gmb_vec_m_event(int kind, int dir, long long cycle) {
   direction_t *d = &dirs[dir & 1];
   int dir_index = dir & 1;
@@ -1705,12 +1717,7 @@ int gmb_vec_m_event(int kind, int dir, long long cycle) {
         complain("%s", "update done before its sync set had left", cycle);
         update_pending_set = -1;
       }
-      update_busy = 0;
-      update_context.valid = 0;
-      group_close(update_group, cycle);
-      updates_done++;
-      global_event(GLOBAL_SYNC_DONE, cycle);
-      status_event(1, IRQ2_SYNC_DONE, cycle);
+      update_finished(cycle);
       return 0;
     case GMB_VEC_EV_CLEAR_DONE:
       if (!d->clear_busy) {
@@ -1745,6 +1752,13 @@ int gmb_vec_m_event(int kind, int dir, long long cycle) {
 
 /* APB */
 #define APB_OK 0
+
+/* An update the testbench did not report ends where a read shows it has */
+static void update_seen_done(long long cycle) {
+  if (update_busy && update_pending_set < 0 && cycle > update_formed + SLACK)
+    update_finished(cycle);
+}
+
 #define APB_ERROR 1
 
 typedef struct {
@@ -1768,8 +1782,12 @@ static void read_counter(response_t *response, const counter_t *counter, long lo
 }
 
 static int global_access(long long setup, long long access, int write, int offset, uint32_t wdata,
-                         response_t *response) {
+                         int prdata_seen, response_t *response) {
   (void)setup;
+  if (!write && ((offset == 0x0C && ((prdata_seen >> IRQ2_SYNC_DONE) & 1) &&
+                  status[1][IRQ2_SYNC_DONE].first > access) ||
+                 (offset == 0x2C && prdata_seen > globals[GLOBAL_SYNC_DONE].total)))
+    update_seen_done(access - 1);
   if (offset == 0x00) {
     if (write) return APB_ERROR;
     response->rdata = 0x47565831u;
@@ -1933,6 +1951,7 @@ static int direction_access(int dir, long long setup, long long access, int writ
       uint32_t value = 0;
       uint32_t unsure = 0;
       if (write) return APB_ERROR;
+      if (us && !((prdata_seen >> 8) & 1)) update_seen_done(access - 1);
       if (d->flush_busy) {
         value |= 1;
         unsure |= 1;
@@ -2223,7 +2242,8 @@ int gmb_vec_m_apb(long long setup_cycle, long long access_cycle, int write, int 
   if ((address & 3) || (write && (strb & 0xF) != 0xF))
     error = APB_ERROR;
   else if (address < 0x400)
-    error = global_access(setup_cycle, access_cycle, write, address, (uint32_t)wdata, &response);
+    error = global_access(setup_cycle, access_cycle, write, address, (uint32_t)wdata, prdata_seen,
+                          &response);
   else if (address < 0xC00)
     error = direction_access(address >= 0x800, setup_cycle, access_cycle, write, address & 0x3FF,
                              (uint32_t)wdata, prdata_seen, pslverr_seen, &response);
