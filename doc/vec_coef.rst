@@ -266,8 +266,10 @@ answer:
 
 With the matrix reading every other cycle and the update port always valid,
 both stores take 500 changes in 2,000 cycles, one every four cycles, which is
-all that two RAM accesses a change allow. With the matrix idle a change takes
-two cycles.
+all that two RAM accesses a change allow. With the matrix idle the
+coefficient store takes one change every two cycles (1,000 in 2,000 cycles)
+and the direct-path store 693, where its nine slots and the reciprocal's
+latency set the pace.
 
 Synthesis of the upstream instance alone at the slow corner meets the
 2,573 ps clock with 42 ps to spare by the layout estimate, with about 21,700

@@ -863,6 +863,21 @@ module tb_vec_coef_store
     mat_every_other = 1'b0;
     wait_quiet();
 
+    // Rate with the matrix idle, for the unit document
+    mat_off   = 1'b1;
+    stream_on = 1'b1;
+    wait_cycles(200);
+    coef_before = upd_coef_taken;
+    diag_before = upd_diag_taken;
+    wait_cycles(RateWindow);
+    $display(
+        "%s coef store: %0d coefficient and %0d direct-path changes in %0d cycles, matrix idle",
+        UPSTREAM ? "upstream" : "downstream", upd_coef_taken - coef_before,
+        upd_diag_taken - diag_before, RateWindow);
+    stream_on = 1'b0;
+    mat_off   = 1'b0;
+    wait_quiet();
+
     // Window requests against a saturating update stream
     mat_every_other = 1'b1;
     stream_on = 1'b1;
