@@ -84,7 +84,11 @@ sample is judged after the table entry of a leaving sync set is written.
 
 The model cannot see when the upstream update, a clear or a flush ends, so
 the testbench passes the cycle in which it observes each of them (an interrupt
-status bit, a counter or ``STATUS``). Downstream report samples land in the
+status bit, a counter or ``STATUS``). Where the testbench passes no update
+end, a read of ``STATUS``, ``US_SYNC_DONE`` or ``IRQ_STATUS2`` that shows it
+is taken as the end. A sync set that leaves before the model knows the end is
+judged as skipped, so a test whose sync sets come close together must watch
+the update's interrupt. Downstream report samples land in the
 store at times the specification does not bound, so a sample's changes stay
 pending until the testbench declares them settled, for example after
 ``s_err`` has been idle for a while. Until then the outputs that read a
