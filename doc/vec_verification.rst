@@ -94,6 +94,10 @@ pending until the testbench declares them settled, for example after
 ``s_err`` has been idle for a while. Until then the outputs that read a
 pending row accept either version.
 
+With ``GMB_VEC_MODEL_TRACE`` set in the environment, the model prints every
+symbol verdict, stall decision and output start with the number of open sets,
+which is usually the quickest way to see where the design and the model part.
+
 Arrays are fixed-size ``int`` arrays of 4,096 entries (``input int re[4096]``),
 which both simulators pass as plain C pointers, as in the equalizer's model.
 Cycles are ``longint``.
