@@ -587,7 +587,12 @@ package gmb_vec_tb_agents_pkg;
                 $sformatf(
                 "a port is ready in reset (edge %0d after release)", state.edges_since_release));
           if (pins.out_valid[0] === 1'b1 || pins.out_valid[1] === 1'b1 || pins.irq === 1'b1)
-            gmb_vec_log::error("an output is valid in reset");
+            gmb_vec_log::error($sformatf(
+                               "an output is valid in reset (m_us_tvalid %b, m_ds_tvalid %b, irq %b)",
+                               pins.out_valid[0],
+                               pins.out_valid[1],
+                               pins.irq
+                               ));
           out_waiting[0] = 0;
           out_waiting[1] = 0;
           in_stalled[0]  = 0;
