@@ -181,6 +181,7 @@ typedef struct {
   int flush_busy;
   long long flush_cmd;
   long long flush_done;
+  int flush_sending;
   int arriving_valid;
   long long arriving_first;
   int arriving_unknown;
@@ -1149,6 +1150,14 @@ int gmb_vec_m_out_begin(int dir, long long cycle, int *line, int *tuser, int *to
   *tuser = 0;
   *tones = 0;
   if (!head) return GMB_VEC_OUT_NONE;
+
+  /* Once a flush is commanded, only the symbol then being sent may go on. A symbol
+     that had not begun may still start if the output was idle, because its first tone
+     can have been offered before the command. */
+  if (d->flush_busy && d->flush_sending && !(d->head && d->head->begun)) {
+    complain("%s", "a symbol started after FLUSH while another was being sent", cycle);
+    return GMB_VEC_OUT_NONE;
+  }
   if (head->member) {
     set_t *set = &d->sets[head->set];
     if (set->state == SET_OPEN) {
@@ -1944,6 +1953,7 @@ static int direction_access(int dir, long long setup, long long access, int writ
       if ((wdata & 1) && !d->flush_busy) {
         d->flush_busy = 1;
         d->flush_cmd = access;
+        d->flush_sending = d->head && d->head->begun;
       }
       if (wdata & 0xF2) clear_start(dir, (wdata >> 1) & 1, (wdata >> 4) & 0xF, access);
       return APB_OK;

@@ -16,6 +16,7 @@ typedef __int128 wide_t;
 
 static int failures;
 static int checks;
+static int complaints_expected;
 static long long cycle = 100;
 static uint64_t random_state = 0x1234567u;
 
@@ -954,6 +955,33 @@ static void test_flush(void) {
   expect(receive_symbol(US, 1, 20, tones, 0x3, 0, 255, &clamps) == 0, "output after flush", 1);
   cycle += 200;
   apb_read_check(0x000C, (1 << 4) | (1 << 6), 0, "FLUSH_DONE raised");
+
+  /* The symbol being sent finishes and no other may start before the drop */
+  expect(send_symbol(US, 0, 21, tones) == GMB_VEC_SYM_MEMBER, "member", 0);
+  expect(send_symbol(US, 1, 21, tones) == GMB_VEC_SYM_MEMBER, "member", 1);
+  {
+    long long first = cycle;
+    int tone;
+    expect(gmb_vec_m_out_begin(US, cycle, &out_line, &out_tuser, &out_tones) == GMB_VEC_OUT_OK,
+           "first member leaves", 0);
+    apb_write(0x0400, 1, 0);
+    for (tone = 0; tone < tones; tone++) {
+      int clamped;
+      reference_tone(US, 0, tone, 0x3, 0, 255, &seen_re[tone], &seen_im[tone], &clamped);
+    }
+    cycle += 2 * tones;
+    expect(gmb_vec_m_out_end(US, first, cycle, seen_re, seen_im, expected_re, expected_im) == 0,
+           "member being sent finishes", 0);
+    expect(gmb_vec_m_out_begin(US, cycle + 1, &out_line, &out_tuser, &out_tones) ==
+               GMB_VEC_OUT_NONE,
+           "no symbol starts after FLUSH", 1);
+    complaints_expected++;
+    expect(gmb_vec_m_checks() == complaints_expected, "the model reports the early start", 1);
+    cycle += 10;
+    expect(gmb_vec_m_event(GMB_VEC_EV_FLUSH_DONE, US, cycle) == 0, "second flush done", 0);
+    expect(gmb_vec_m_counter(0x04B0) == 3, "FLUSH_DROP after the second flush",
+           gmb_vec_m_counter(0x04B0));
+  }
   printf("flush: stored symbols dropped and counted, sets forgotten\n");
 }
 
@@ -1003,8 +1031,9 @@ int main(int argc, char **argv) {
   test_membership();
   test_flush();
   test_skip();
-  printf("%d checks, %d failed, %d model complaints\n", checks, failures, gmb_vec_m_checks());
-  if (failures == 0 && gmb_vec_m_checks() == 0) {
+  printf("%d checks, %d failed, %d model complaints (%d provoked)\n", checks, failures,
+         gmb_vec_m_checks(), complaints_expected);
+  if (failures == 0 && gmb_vec_m_checks() == complaints_expected) {
     printf("VEC SELFTEST PASSED\n");
     return 0;
   }
