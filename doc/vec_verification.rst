@@ -210,7 +210,7 @@ Model checks
        report drop rules and the precoder update; the upstream sync errors,
        canceller and direct-path update against a direct computation;
        membership, time-out, flush and sync skip
-     - passed, 853,089 checks in 0.5 s
+     - passed, 853,098 checks in 0.5 s
    * - ``vec_zf``
      - the binder's first-order and full zero-forcing solutions and residuals
        against NumPy for two seeds and two masks, and the double path run in
