@@ -1553,12 +1553,10 @@ static void us_update(set_t *set, long long cycle) {
                         r_exp, r_valid);
       }
       for (line = 0; line < GMB_VEC_LINES; line++) {
-        cell_t *diag = &diag_cells[target * GMB_VEC_LINES + line];
         int64_t g_re;
         int64_t g_im;
         int shift;
         if (!((vec >> line) & 1)) continue;
-        (void)diag;
         g_re = (int64_t)set->err_re[line][tone] * x_re[line] +
                (int64_t)set->err_im[line][tone] * x_im[line];
         g_im = (int64_t)set->err_im[line][tone] * x_re[line] -
