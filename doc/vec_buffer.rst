@@ -19,7 +19,7 @@ The buffer is three modules:
      - input classification, slots, arrival order, line areas, hand-off,
        flush and events
    * - ``gmb_vec_buffer_sets``
-     - the table of four sets, closure and MISSING
+     - the set table, closure and MISSING
    * - ``gmb_vec_buffer_banks``
      - the write queue, the four line banks and the matrix read path
 
@@ -57,7 +57,8 @@ Input
 
 A tone cannot be stored when its line's area holds 8,192 tones, when it is the
 first tone of a symbol and all 16 slots are taken, or when it is the first
-tone of a symbol that would open a set and all four set entries are taken.
+tone of a symbol that would open a set while the set table is full (see
+`Sets`_).
 Tones past the 4,096th of a symbol are not stored and never stall for room.
 Only these three reasons count as a stall for the closure of the head's set,
 never a full write queue or a flush.
@@ -70,30 +71,30 @@ Classification at the first tone
 --------------------------------
 
 The set index is ``s_tuser[15:0] - SET_OFFSET[s_tid]`` (mod 2^16), with the
-offset as it stands in that cycle. The first tone puts the symbol in one of
-four classes:
+offset as it stands in that cycle. A symbol is vectored when its line is in
+the captured mask of the open set with its index, or, when no open set has the
+index, in ``VEC_MASK``. The first tone puts the symbol in one of four classes:
 
 .. list-table::
    :header-rows: 1
 
    * - Case, first match wins
      - Class
-   * - upstream reference bit set
+   * - upstream reference bit set, or not vectored
      - plain
-   * - an open set has the index, its captured mask has the line, and it has a
-       member of the line
+   * - the index is not newer than the last closed index
      - late
-   * - an open set has the index and its captured mask has the line
+   * - an open set has the index and a member of the line
+     - late
+   * - an open set has the index
      - candidate of that set
-   * - an open set has the index and its captured mask lacks the line
-     - plain
-   * - no open set has the index and the line is not in ``VEC_MASK``
-     - plain
-   * - no open set has the index and the index is not newer than the last
-       closed index
-     - late
    * - otherwise
      - candidate of a new set, which opens in this cycle
+
+The compare with the last closed index comes before the lookup. A set that is
+still open but older than a set that closed (it waits for a line that dropped
+its symbol) therefore takes no further member, and it leaves at its time-out
+or on a stall.
 
 A new set captures ``ctl_buf_cfg`` as it stands in the cycle of that first
 tone. The configuration seen by the buffer in a cycle is the one before any
@@ -128,10 +129,14 @@ cut counts SIZE once. The set of a candidate with the wrong count stays open.
 Sets
 ----
 
-The set table has four entries. An entry holds the index, the captured
-configuration, the open flag, the mask of lines with a member, each member's
-area base, the count of members not yet handed to the matrix, a flag for the
-first member handed, and the age of the set in cycles.
+The set table has eight entries, and at most four of them are open sets. An
+entry holds the index, the captured configuration, the open flag, the mask of
+lines with a member, each member's area base, the count of members not yet
+handed to the matrix, a flag for the first member handed, and the age of the
+set in cycles. A closed set keeps its entry until its members have been read,
+so the four extra entries let four open sets coexist with closed sets that
+are still being sent. A symbol that would open a set stalls when four sets are
+open or all eight entries are taken.
 
 An open set closes in the cycle where one of these holds:
 
@@ -143,22 +148,18 @@ An open set closes in the cycle where one of these holds:
   order is a candidate that is still arriving, or a member, of this set;
 * the first tone of a symbol that would open a set stalls on a full set
   table, no set holds the head, and this is the oldest open set and it has no
-  member;
-* a newer set closes in the same cycle.
+  member.
 
-The last two rules are our additions. Without the first of them, four sets
-opened by symbols of the wrong size would hold the table for good while
-``SET_TIMEOUT`` is 0, because a set without a member never holds the head.
-An open set that has a member always has that member waiting in the arrival
-order, so it reaches the head and closes by the stall rule.
+The last rule is our addition. Without it, four sets opened by symbols of the
+wrong size would hold the table for good while ``SET_TIMEOUT`` is 0, because
+a set without a member never holds the head. An open set that has a member
+always has that member waiting in the arrival order, so it reaches the head
+and closes by the stall rule.
 
-By the last rule, when a set closes, every open set with an older index closes
-with it, as incomplete where it lacks members. Every open
-set is therefore newer than the last closed index, and a symbol that the
-half-range compare calls late never finds an open set. In practice this only
-matters when a line drops a symbol, because a newer set can only be complete
-once every line has sent its older symbols. The last closed index is the
-newest index among the sets that close, and a flush or a reset forgets it, so
+A complete set counts as closed for the late compare. The last closed index
+is the newest index among the sets that close in a cycle, and it only moves
+forward, so a set that times out after a newer one completed does not make
+the indexes in between look new again. A flush or a reset forgets it, and
 nothing is late until the next closure.
 
 A member decided in the cycle of a time-out still joins, so a set whose last
@@ -184,7 +185,8 @@ The head is the oldest slot in the arrival order. It is offered on
   its bank;
 * no flush is busy.
 
-The offered symbol is registered and holds until ``mat_buf_sym_ready``. The
+The offered symbol is registered and holds until ``mat_buf_sym_ready``, except
+at a flush (see `Flush`_). The
 next head is offered while the matrix still reads the current symbol, so the
 matrix can work out its sync state ahead. The matrix must take it in the
 cycle of its last read request of the current symbol or later, never before,
@@ -248,8 +250,10 @@ Flush
 -----
 
 ``ctl_buf_flush`` sets ``buf_ctl_flush_busy`` from the next cycle, and the
-input stalls. A symbol already offered is still handed over, and the symbol
-being read finishes. In the first cycle after that, with no symbol offered,
+input stalls. A symbol that the matrix takes in the cycle of the command is
+sent. A symbol offered but not taken is withdrawn (``buf_mat_sym_valid``
+falls in the next cycle), because it is still stored and is dropped with the
+rest. The symbol being read finishes. In the first cycle after that, with no symbol offered,
 none read and no free pending, the drop happens: every slot, area, set, queue
 and the last closed index are cleared, and ``buf_ctl_flush_done`` pulses.
 Every symbol that had not been handed to the matrix counts one ``flush_drop``
@@ -343,7 +347,9 @@ release timing given in `Timing`_, so it predicts stall closures exactly.
    * - queue full
      - a member waits while short plain symbols fill the slots
    * - set table full
-     - one line runs five sets ahead of the other
+     - one line runs five sets ahead of the other, so four sets are open
+   * - one line
+     - only one of four vectored lines sends, twelve sets
    * - area full
      - one line sends three symbols at N = 8,192 before the other starts
    * - cut

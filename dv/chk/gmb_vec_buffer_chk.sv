@@ -58,8 +58,8 @@ module gmb_vec_buffer_chk
     input logic                                        cur_member_q,
     input logic                                        flush_busy_q,
     input logic                                        drop,
-    input logic [          3:0]                        set_open,
-    input logic [          1:0]                        head_set
+    input logic [          7:0]                        set_open,
+    input logic [          2:0]                        head_set
 );
 
   localparam int unsigned HeadBound = 40;
@@ -92,9 +92,10 @@ module gmb_vec_buffer_chk
       {s_tdata, s_tid, s_tuser, s_tlast}
   ));
 
+  // A flush command withdraws a symbol that was not taken
   a_symbol_held :
-  assert property (rst_n && buf_mat_sym_valid && !mat_buf_sym_ready |=> buf_mat_sym_valid
-                   && $stable(
+  assert property (rst_n && buf_mat_sym_valid && !mat_buf_sym_ready && !ctl_buf_flush |=>
+                   buf_mat_sym_valid && $stable(
       buf_mat_sym
   ));
 

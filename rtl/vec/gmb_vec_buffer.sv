@@ -49,7 +49,7 @@ module gmb_vec_buffer
 
   localparam int unsigned Slots = 16;
   localparam int unsigned SlotWidth = $clog2(Slots);
-  localparam int unsigned Sets = 4;
+  localparam int unsigned Sets = 8;
   localparam int unsigned SetWidth = $clog2(Sets);
   localparam int unsigned CountWidth = VecToneCountWidth + 1;
   localparam int unsigned UsedWidth = VecAreaAddrWidth + 1;
@@ -199,16 +199,18 @@ module gmb_vec_buffer
     assign in_reference = 1'b0;
   end
 
+  // The half-range compare with the last closed index comes first, so a
+  // symbol of a set that is still open but older than a closed one is late.
   always_comb begin
     in_class = CLASS_PLAIN;
-    if (in_reference) begin
-      in_class = CLASS_PLAIN;
-    end else if (set_hit) begin
-      if (set_hit_vectored) begin
+    if (!in_reference && (set_hit ? set_hit_vectored : ctl_buf_cfg.vec_mask[s_tid])) begin
+      if (!set_newer) begin
+        in_class = CLASS_LATE;
+      end else if (set_hit) begin
         in_class = set_hit_taken ? CLASS_LATE : CLASS_MEMBER;
+      end else begin
+        in_class = CLASS_OPEN;
       end
-    end else if (ctl_buf_cfg.vec_mask[s_tid]) begin
-      in_class = set_newer ? CLASS_OPEN : CLASS_LATE;
     end
   end
 
@@ -533,10 +535,12 @@ module gmb_vec_buffer
 
   assign handoff = sym_valid_q && mat_buf_sym_ready;
 
+  // A flush command withdraws a head that the matrix has not taken, because
+  // only the symbol already taken is sent.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_valid_q <= 1'b0;
-    end else if (handoff) begin
+    end else if (handoff || ctl_buf_flush) begin
       sym_valid_q <= 1'b0;
     end else if (head_ready) begin
       sym_valid_q <= 1'b1;

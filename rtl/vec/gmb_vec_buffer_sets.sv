@@ -1,16 +1,16 @@
 // Vectoring buffer set table
 //
-// Four entries, each an open or closed set with the configuration it captured,
-// its members' lines and area bases, and the members still waiting for the
-// matrix. A set closes when it is complete, when it times out, on a stall
-// while it holds the head, or when a newer set closes, which keeps every open
-// set newer than the last closed index. An entry is given back once its
-// members' storage is freed, or at its closure when it never got a member.
+// Eight entries, each an open or closed set with the configuration it
+// captured, its members' lines and area bases, and the members still waiting
+// for the matrix. At most four sets are open. A set closes when it is
+// complete, when it times out, or on a stall while it holds the head. Closed
+// sets keep their entry until their members' storage is freed, or until the
+// cycle after their closure when they never got a member.
 
 module gmb_vec_buffer_sets
   import gmb_vec_pkg::*;
 #(
-    parameter  int unsigned SETS    = 4,
+    parameter  int unsigned SETS    = 8,
     localparam int unsigned SetWidth = $clog2(SETS)
 ) (
     input logic clk,
@@ -71,6 +71,7 @@ module gmb_vec_buffer_sets
 
   localparam int unsigned PendingWidth = $clog2(VecLines + 1);
   localparam int unsigned MissingWidth = 4;
+  localparam int unsigned OpenMax = 4;
   localparam logic [VecSeqWidth-1:0] HalfRange = VecSeqWidth'(1 << (VecSeqWidth - 1));
 
   function automatic logic is_newer(input logic [VecSeqWidth-1:0] index,
@@ -130,7 +131,7 @@ module gmb_vec_buffer_sets
     end
   end
 
-  assign set_in_full  = &valid_q;
+  assign set_in_full  = (&valid_q) || ($countones(open_q) >= OpenMax);
   assign set_in_newer = !last_closed_valid_q || is_newer(in_set_index, last_closed_q);
 
   // Entries as seen this cycle, a new set included
@@ -156,7 +157,7 @@ module gmb_vec_buffer_sets
         || (in_set_stale_close && oldest_open[entry] && present_q[entry] == '0));
   end
 
-  // Closure spreads to every older open set
+  // Closures and the newest closed index
   always_comb begin
     for (int unsigned entry = 0; entry < SETS; entry++) begin
       for (int unsigned other = 0; other < SETS; other++) begin
@@ -176,7 +177,6 @@ module gmb_vec_buffer_sets
       newest_closer[entry] = close_direct[entry];
       for (int unsigned other = 0; other < SETS; other++) begin
         if (close_direct[other] && newer_than[other][entry]) begin
-          closing[entry] = set_open[entry];
           newest_closer[entry] = 1'b0;
         end
       end
@@ -273,7 +273,8 @@ module gmb_vec_buffer_sets
     end
   end
 
-  // Last closed index
+  // Last closed index, which never moves back, so a set closed late by its
+  // time-out cannot reopen the indexes after it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_closed_valid_q <= 1'b0;
@@ -281,7 +282,9 @@ module gmb_vec_buffer_sets
     end else if (drop) begin
       last_closed_valid_q <= 1'b0;
       last_closed_q <= '0;
-    end else if (any_closing) begin
+    end else if (any_closing && (!last_closed_valid_q || is_newer(
+            closed_index, last_closed_q
+        ))) begin
       last_closed_valid_q <= 1'b1;
       last_closed_q <= closed_index;
     end

@@ -16,7 +16,8 @@ module tb_vec_buffer_harness
 
   localparam int unsigned WordWidth = 2 * PART_WIDTH;
   localparam int unsigned QueueSlots = 16;
-  localparam int unsigned SetEntries = 4;
+  localparam int unsigned SetEntries = 8;
+  localparam int unsigned OpenMax = 4;
   localparam int unsigned HeadLatencyMax = 40;
   localparam int unsigned FlushDropMax = 4;
 
@@ -182,6 +183,12 @@ module tb_vec_buffer_harness
     return count;
   endfunction
 
+  function automatic bit table_full();
+    int unsigned open_count = 0;
+    foreach (sets[i]) if (!sets[i].released && sets[i].open) open_count++;
+    return live_sets() >= SetEntries || open_count >= OpenMax;
+  endfunction
+
   function automatic int unsigned live_symbols();
     int unsigned count = 0;
     foreach (symbols[i]) if (!symbols[i].released) count++;
@@ -256,21 +263,20 @@ module tb_vec_buffer_harness
     kind = CLASS_PLAIN;
     opens = 1'b0;
     hit = open_set(index);
-    if (first && !is_reference(s_tuser)) begin
-      if (hit != null) begin
-        if (hit.cfg.vec_mask[line]) kind = hit.present[line] ? CLASS_LATE : CLASS_CAND;
-      end else if (cfg.vec_mask[line]) begin
-        if (last_valid && !is_newer(index, last_closed)) kind = CLASS_LATE;
-        else begin
-          kind  = CLASS_CAND;
-          opens = 1'b1;
-        end
+    if (first && !is_reference(
+            s_tuser
+        ) && ((hit != null) ? hit.cfg.vec_mask[line] : cfg.vec_mask[line])) begin
+      if (last_valid && !is_newer(index, last_closed)) kind = CLASS_LATE;
+      else if (hit != null) kind = hit.present[line] ? CLASS_LATE : CLASS_CAND;
+      else begin
+        kind  = CLASS_CAND;
+        opens = 1'b1;
       end
     end
 
     // Storage stall
     stall = (store && area_used(line) >= VecAreaTones) ||
-        (first && (live_symbols() >= QueueSlots || (opens && live_sets() >= SetEntries)));
+        (first && (live_symbols() >= QueueSlots || (opens && table_full())));
 
     check(flush_busy == flush_busy_ref, "flush busy differs from the reference");
     if (s_tvalid) begin
@@ -293,7 +299,7 @@ module tb_vec_buffer_harness
           && head.set.open) begin
         closers.push_back(head.set);
         stall_closures++;
-      end else if (first && opens && live_sets() >= SetEntries) begin
+      end else if (first && opens && table_full()) begin
         set_rec oldest;
         oldest = null;
         foreach (sets[i]) begin
@@ -368,21 +374,21 @@ module tb_vec_buffer_harness
       end
     end
 
-    // Closure spreads to older open sets
+    // Closures, and the last closed index, which never moves back
     if (closers.size() != 0) begin
       newest = closers[0];
       foreach (closers[i]) if (is_newer(closers[i].index, newest.index)) newest = closers[i];
-      foreach (sets[i]) begin
-        if (!sets[i].released && sets[i].open && !is_newer(sets[i].index, newest.index)) begin
-          sets[i].open   = 1'b0;
-          sets[i].closed = step;
+      foreach (closers[i]) begin
+        if (closers[i].open) begin
+          closers[i].open   = 1'b0;
+          closers[i].closed = step;
           for (int unsigned l = 0; l < VecLines; l++) begin
-            if (sets[i].cfg.vec_mask[l] && !sets[i].present[l]) expect_missing[l]++;
+            if (closers[i].cfg.vec_mask[l] && !closers[i].present[l]) expect_missing[l]++;
           end
         end
       end
-      last_valid  = 1'b1;
-      last_closed = newest.index;
+      if (!last_valid || is_newer(newest.index, last_closed)) last_closed = newest.index;
+      last_valid = 1'b1;
     end
 
     // Storage freed at the last read, given back one symbol per line and cycle
@@ -582,7 +588,7 @@ module tb_vec_buffer_harness
       sym_valid_last = 1'b0;
     end else begin
       if (sym_valid_last && !$isunknown(sym_valid)) begin
-        if (!sym_ready_last) begin
+        if (!sym_ready_last && !flush_last) begin
           check(sym_valid && sym == sym_last, "offered symbol changed before it was taken");
         end
       end
@@ -605,11 +611,13 @@ module tb_vec_buffer_harness
       sym_last = sym;
     end
     sym_ready_last = sym_ready;
+    flush_last = flush;
     drive_step();
     step++;
   end
 
   logic sym_ready_last;
+  logic flush_last;
 
   // Stimulus and matrix drivers, after the reference has judged this cycle
   task automatic drive_step();
@@ -877,6 +885,14 @@ module tb_vec_buffer_harness
     for (int unsigned i = 0; i < 6; i++) push_job(1, 70 + i, 256, 1'b0);
     wait_idle("set table full");
     compare_events("set table full");
+
+    // Only one line of four sends, so each set leaves when a later first
+    // tone finds four sets open
+    cfg = random_cfg(4'hF, 9);
+    for (int unsigned i = 0; i < 12; i++) push_job(0, 600 + i, 256, 1'b0);
+    wait_idle("one line");
+    compare_events("one line");
+    cfg = random_cfg(4'b0011, 9);
 
     // Area full at the largest N
     cfg = random_cfg(4'b0011, 13);
