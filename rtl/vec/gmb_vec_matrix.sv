@@ -97,86 +97,73 @@ module gmb_vec_matrix
     logic                   skipped;
   } set_slot_t;
 
-  logic                                         run_q;
-  logic                                         head_first;
-  logic                                         head_take;
-  logic                                         sync_ready;
-  logic                                         sync_is_sync;
-  logic                [       VecSeqWidth-1:0] sync_count;
+  logic                                        run_q;
+  logic                                        head_first;
+  logic                                        head_take;
+  logic                                        sync_ready;
+  logic                                        sync_is_sync;
+  logic                [      VecSeqWidth-1:0] sync_count;
 
-  // Sets in flight
-  set_slot_t                                    slot_q           [SetSlots];
-  logic                [         SlotWidth-1:0] slot_alloc_q;
-  logic                [          SetSlots-1:0] slot_hit;
-  set_slot_t                                    slot_found;
-  logic                                         set_is_sync;
-  logic                [       VecSeqWidth-1:0] set_count;
-  logic                                         set_skipped;
-  logic                                         update_busy;
-
-  // Held upstream sync set, whose errors the update unit has not taken yet
-  logic                                         hold_q;
-  logic                                         hold_open_q;
-  logic                [         SlotWidth-1:0] hold_slot_q;
-  logic                [        GuardWidth-1:0] guard_q;
+  // Sync state of the head's set
+  logic                                        set_is_sync;
+  logic                [      VecSeqWidth-1:0] set_count;
+  logic                                        set_skipped;
 
   // Symbol being issued
-  logic                                         sym_active_q;
-  logic                [      VecLineWidth-1:0] sym_line_q;
-  logic                [        USER_WIDTH-1:0] sym_user_q;
-  logic                [ VecToneCountWidth-1:0] sym_left_q;
-  logic                [      VecToneWidth-1:0] sym_tone_q;
-  logic                                         sym_compute_q;
-  logic                [          VecTerms-1:0] sym_term_en_q;
-  logic                                         sym_error_q;
-  logic                                         sym_done_q;
-  logic                                         sym_skipped_q;
-  logic                                         sym_complete_q;
-  logic                [       VecSeqWidth-1:0] sym_count_q;
-  gmb_vec_cfg_t                                 sym_cfg_q;
-  logic                                         sym_pilot;
-  logic                [VecPilotIndexWidth-1:0] pilot_index;
-  logic                [VecPilotIndexWidth-1:0] pilot_mask;
-  logic                                         sym_in_band;
-  logic                                         sym_last_tone;
+  logic                                        sym_active_q;
+  logic                [     VecLineWidth-1:0] sym_line_q;
+  logic                [       USER_WIDTH-1:0] sym_user_q;
+  logic                [VecToneCountWidth-1:0] sym_left_q;
+  logic                [     VecToneWidth-1:0] sym_tone_q;
+  logic                                        sym_compute_q;
+  logic                [         VecTerms-1:0] sym_term_en_q;
+  logic                                        sym_error_q;
+  logic                                        sym_done_q;
+  logic                                        sym_skipped_q;
+  logic                                        sym_complete_q;
+  logic                [      VecSeqWidth-1:0] sym_count_q;
+  gmb_vec_cfg_t                                sym_cfg_q;
+  logic                                        sym_pilot;
+  logic                                        sym_in_band;
+  logic                                        sym_last_tone;
 
   // Issue
-  logic                                         issue;
-  logic                                         rd_valid_q;
-  logic                [      VecToneWidth-1:0] rd_tone_q;
-  logic                                         rd_last_q;
-  logic                                         coef_rd_valid_q;
-  logic                [   VecRowAddrWidth-1:0] coef_rd_row_q;
-  logic                [      VecLineWidth-1:0] issue_line_q;
-  logic                [        USER_WIDTH-1:0] issue_user_q;
-  logic                                         issue_compute_q;
-  logic                [          VecTerms-1:0] issue_term_en_q;
-  logic                                         issue_error_q;
-  logic                                         issue_done_q;
-  logic                                         issue_pilot_q;
-  logic                [       CreditWidth-1:0] credit_q;
-  gmb_vec_sync_done_t                           done_q;
+  logic                                        issue;
+  logic                                        rd_valid_q;
+  logic                [     VecToneWidth-1:0] rd_tone_q;
+  logic                                        rd_last_q;
+  logic                                        coef_rd_valid_q;
+  logic                [  VecRowAddrWidth-1:0] coef_rd_row_q;
+  logic                [     VecLineWidth-1:0] issue_line_q;
+  logic                [       USER_WIDTH-1:0] issue_user_q;
+  logic                                        issue_compute_q;
+  logic                [         VecTerms-1:0] issue_term_en_q;
+  logic                                        issue_error_q;
+  logic                                        issue_done_q;
+  logic                                        issue_pilot_q;
+  logic                [      CreditWidth-1:0] credit_q;
+  gmb_vec_sync_done_t                          done_q;
 
   // Pattern reads of the datapath
-  logic                                         mat_pat_rd_valid;
-  logic                [      VecToneWidth-1:0] mat_pat_rd_tone;
-  logic                [   VecPatternWidth-1:0] pat_mat_rd_data;
+  logic                                        mat_pat_rd_valid;
+  logic                [     VecToneWidth-1:0] mat_pat_rd_tone;
+  logic                [  VecPatternWidth-1:0] pat_mat_rd_data;
 
   // Results
-  logic                                         path_out_valid;
-  logic                [      2*PART_WIDTH-1:0] path_out_data;
-  logic                [      VecLineWidth-1:0] path_out_line;
-  logic                [        USER_WIDTH-1:0] path_out_user;
-  logic                                         path_out_last;
-  logic                                         path_done;
-  logic                                         out_ready;
-  logic                                         out_pop;
-  logic                [          OutWidth-1:0] out_data;
-  logic                [       CreditWidth-1:0] out_fill;
+  logic                                        path_out_valid;
+  logic                [     2*PART_WIDTH-1:0] path_out_data;
+  logic                [     VecLineWidth-1:0] path_out_line;
+  logic                [       USER_WIDTH-1:0] path_out_user;
+  logic                                        path_out_last;
+  logic                                        path_done;
+  logic                                        out_ready;
+  logic                                        out_pop;
+  logic                [         OutWidth-1:0] out_data;
+  logic                [      CreditWidth-1:0] out_fill;
 
-  logic                                         table_write;
-  gmb_vec_sync_entry_t                          table_entry;
-  logic                                         unused_inputs;
+  logic                                        table_write;
+  gmb_vec_sync_entry_t                         table_entry;
+  logic                                        unused_inputs;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,92 +215,117 @@ module gmb_vec_matrix
       .pat_ctl_rsp_data   (pat_ctl_rsp_data)
   );
 
-  // Sync state of the head's set
-  always_comb begin
-    slot_found = '0;
-    for (int unsigned slot = 0; slot < SetSlots; slot++) begin
-      slot_hit[slot] = slot_q[slot].valid && (slot_q[slot].index == buf_mat_sym.set_index);
-      if (slot_hit[slot]) begin
-        slot_found = slot_q[slot];
+  // Sets in flight and the held sync set, upstream only
+  // Downstream the sync state matters only for the table entry, which the
+  // first member writes, so no set state is kept there.
+  if (UPSTREAM) begin : g_sets
+    set_slot_t                  slot_q       [SetSlots];
+    logic      [ SlotWidth-1:0] slot_alloc_q;
+    logic      [  SetSlots-1:0] slot_hit;
+    set_slot_t                  slot_found;
+    logic                       update_busy;
+    logic                       hold_q;
+    logic                       hold_open_q;
+    logic      [ SlotWidth-1:0] hold_slot_q;
+    logic      [GuardWidth-1:0] guard_q;
+    logic                       unused_slot;
+
+    // Sync state of the head's set
+    always_comb begin
+      slot_found = '0;
+      for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+        slot_hit[slot] = slot_q[slot].valid && (slot_q[slot].index == buf_mat_sym.set_index);
+        if (slot_hit[slot]) begin
+          slot_found = slot_q[slot];
+        end
       end
     end
-  end
 
-  assign update_busy = upd_mat_busy || hold_q || (guard_q != '0);
+    assign update_busy = upd_mat_busy || hold_q || (guard_q != '0);
 
-  always_comb begin
-    if (buf_mat_sym.set_first) begin
-      set_is_sync = sync_is_sync;
-      set_count   = sync_count;
-      set_skipped = UPSTREAM && sync_is_sync && update_busy;
-    end else begin
-      set_is_sync = slot_found.is_sync;
-      set_count   = slot_found.count;
-      set_skipped = slot_found.skipped;
-    end
-  end
-
-  // Slots are taken in turn. A set whose later members were flushed never
-  // frees its slot, and the turn comes back to it long after.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned slot = 0; slot < SetSlots; slot++) begin
-        slot_q[slot].valid <= 1'b0;
+    always_comb begin
+      if (buf_mat_sym.set_first) begin
+        set_is_sync = sync_is_sync;
+        set_count   = sync_count;
+        set_skipped = sync_is_sync && update_busy;
+      end else begin
+        set_is_sync = slot_found.is_sync;
+        set_count   = slot_found.count;
+        set_skipped = slot_found.skipped;
       end
-      slot_alloc_q <= '0;
-    end else if (head_take && buf_mat_sym.in_set) begin
-      // The last member frees the slot, and a first member drops a stale one
-      for (int unsigned slot = 0; slot < SetSlots; slot++) begin
-        if (slot_hit[slot] && (buf_mat_sym.set_first || buf_mat_sym.set_last)) begin
+    end
+
+    // Slots are taken in turn. A set whose later members were flushed never
+    // frees its slot, and the turn comes back to it long after.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int unsigned slot = 0; slot < SetSlots; slot++) begin
           slot_q[slot].valid <= 1'b0;
         end
-      end
-      if (buf_mat_sym.set_first && !buf_mat_sym.set_last) begin
-        slot_q[slot_alloc_q] <= '{
-            valid: 1'b1,
-            index: buf_mat_sym.set_index,
-            is_sync: set_is_sync,
-            count: set_count,
-            skipped: set_skipped
-        };
-        slot_alloc_q <= slot_alloc_q + 1'b1;
-      end
-    end
-  end
-
-  // Upstream sync set held from its first member to its update's start
-  // Only a complete set is held, because only it makes an update. An
-  // incomplete set cannot spoil a later set's errors, since every line sends
-  // its member of the earlier set first.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_q      <= 1'b0;
-      hold_open_q <= 1'b0;
-      hold_slot_q <= '0;
-      guard_q     <= '0;
-    end else begin
-      if (guard_q != '0) begin
-        guard_q <= guard_q - 1'b1;
-      end
-      if (path_done && !done_q.skipped && done_q.complete) begin
-        hold_q  <= 1'b0;
-        guard_q <= GuardWidth'(GuardCycles);
-      end
-      if (UPSTREAM && head_take && buf_mat_sym.in_set) begin
-        if (buf_mat_sym.set_first && buf_mat_sym.complete && set_is_sync && !set_skipped) begin
-          hold_q      <= 1'b1;
-          hold_open_q <= !buf_mat_sym.set_last;
-          hold_slot_q <= slot_alloc_q;
-        end else if (buf_mat_sym.set_last && buf_mat_sym.complete && set_is_sync && !set_skipped)
-            begin
-          hold_open_q <= 1'b0;
-        end else if (hold_open_q && buf_mat_sym.set_first && !buf_mat_sym.set_last
-                     && (slot_alloc_q == hold_slot_q)) begin
-          hold_q      <= 1'b0;
-          hold_open_q <= 1'b0;
+        slot_alloc_q <= '0;
+      end else if (head_take && buf_mat_sym.in_set) begin
+        // The last member frees the slot, and a first member drops a stale one
+        for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+          if (slot_hit[slot] && (buf_mat_sym.set_first || buf_mat_sym.set_last)) begin
+            slot_q[slot].valid <= 1'b0;
+          end
+        end
+        if (buf_mat_sym.set_first && !buf_mat_sym.set_last) begin
+          slot_q[slot_alloc_q] <= '{
+              valid: 1'b1,
+              index: buf_mat_sym.set_index,
+              is_sync: set_is_sync,
+              count: set_count,
+              skipped: set_skipped
+          };
+          slot_alloc_q <= slot_alloc_q + 1'b1;
         end
       end
     end
+
+    // Upstream sync set held from its first member to its update's start
+    // Only a complete set is held, because only it makes an update. An
+    // incomplete set cannot spoil a later set's errors, since every line sends
+    // its member of the earlier set first.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q      <= 1'b0;
+        hold_open_q <= 1'b0;
+        hold_slot_q <= '0;
+        guard_q     <= '0;
+      end else begin
+        if (guard_q != '0) begin
+          guard_q <= guard_q - 1'b1;
+        end
+        if (path_done && !done_q.skipped && done_q.complete) begin
+          hold_q  <= 1'b0;
+          guard_q <= GuardWidth'(GuardCycles);
+        end
+        if (head_take && buf_mat_sym.in_set) begin
+          if (buf_mat_sym.set_first && buf_mat_sym.complete && set_is_sync && !set_skipped) begin
+            hold_q      <= 1'b1;
+            hold_open_q <= !buf_mat_sym.set_last;
+            hold_slot_q <= slot_alloc_q;
+          end else if (buf_mat_sym.set_last && buf_mat_sym.complete && set_is_sync && !set_skipped)
+              begin
+            hold_open_q <= 1'b0;
+          end else if (hold_open_q && buf_mat_sym.set_first && !buf_mat_sym.set_last
+                       && (slot_alloc_q == hold_slot_q)) begin
+            hold_q      <= 1'b0;
+            hold_open_q <= 1'b0;
+          end
+        end
+      end
+    end
+
+    assign unused_slot = ^{slot_found.valid, slot_found.index};
+  end else begin : g_no_sets
+    logic unused_busy;
+
+    assign set_is_sync = buf_mat_sym.set_first && sync_is_sync;
+    assign set_count   = sync_count;
+    assign set_skipped = 1'b0;
+    assign unused_busy = upd_mat_busy;
   end
 
   // Downstream sync table entry of a set leaving
@@ -361,11 +373,6 @@ module gmb_vec_matrix
     end
   end
 
-  // Pilot entry of the line at the set's sync count
-  assign pilot_mask = VecPilotIndexWidth'((1 << ctl_mat_live.pilot_log2) - 1);
-  assign pilot_index = sym_count_q[VecPilotIndexWidth-1:0] & pilot_mask;
-  assign sym_pilot = ctl_mat_pilot[sym_line_q][pilot_index];
-
   // Issue, one tone every two cycles while every result has room
   assign sym_in_band = (sym_tone_q >= sym_cfg_q.band_lo) && (sym_tone_q <= sym_cfg_q.band_hi);
   assign sym_last_tone = (sym_left_q <= VecToneCountWidth'(1));
@@ -402,18 +409,34 @@ module gmb_vec_matrix
   assign mat_coef_rd_valid = coef_rd_valid_q;
   assign mat_coef_rd_row   = coef_rd_row_q;
 
-  // Payload of a finished upstream sync set, loaded at its last tone
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_q <= '0;
-    end else if (issue && sym_last_tone && sym_done_q) begin
-      done_q <= '{
-          skipped: sym_skipped_q,
-          complete: sym_complete_q,
-          count: sym_count_q,
-          cfg: sym_cfg_q
-      };
+  // Pilot entry of the line at the set's sync count, and the payload of a
+  // finished sync set, loaded at its last tone, upstream only
+  if (UPSTREAM) begin : g_pilot
+    logic [VecPilotIndexWidth-1:0] pilot_index;
+    logic [VecPilotIndexWidth-1:0] pilot_mask;
+
+    assign pilot_mask  = VecPilotIndexWidth'((1 << ctl_mat_live.pilot_log2) - 1);
+    assign pilot_index = sym_count_q[VecPilotIndexWidth-1:0] & pilot_mask;
+    assign sym_pilot   = ctl_mat_pilot[sym_line_q][pilot_index];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        done_q <= '0;
+      end else if (issue && sym_last_tone && sym_done_q) begin
+        done_q <= '{
+            skipped: sym_skipped_q,
+            complete: sym_complete_q,
+            count: sym_count_q,
+            cfg: sym_cfg_q
+        };
+      end
     end
+  end else begin : g_no_pilot
+    logic unused_pilot;
+
+    assign sym_pilot    = 1'b0;
+    assign done_q       = '0;
+    assign unused_pilot = ^{ctl_mat_pilot, sym_skipped_q, sym_complete_q, sym_count_q, sym_cfg_q};
   end
 
   assign mat_upd_done_valid = path_done;
@@ -494,8 +517,6 @@ module gmb_vec_matrix
           buf_mat_sym.present,
           buf_mat_sym.user,
           ctl_mat_live,
-          slot_found.valid,
-          slot_found.index,
           out_ready,
           out_fill
       };
