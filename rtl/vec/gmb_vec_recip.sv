@@ -36,7 +36,8 @@ module gmb_vec_recip
   localparam int unsigned DivStages = QuotientBits / 2;
   localparam int unsigned NumWidth = NormBits + VecRecipFracBase + 2;
   localparam int unsigned DivisorWidth = SquareWidth + 1;
-  localparam int unsigned RemWidth = DivisorWidth + 1;
+  // The remainder stays below the divisor, which is at most 2^32
+  localparam int unsigned RemWidth = DivisorWidth - 1;
   localparam int unsigned TrialWidth = RemWidth + 2;
   localparam int unsigned Stages = 5 + DivStages + 1;
   localparam int unsigned ExpOffset = VecRecipFracBase - NormBits;

@@ -87,7 +87,7 @@ module tb_vec_coef_recip
   endfunction
 
   function automatic logic signed [31:0] edge_value(input int unsigned pick);
-    case (pick % 12)
+    case (pick % 13)
       0: return '0;
       1: return 32'sd1;
       2: return -32'sd1;
@@ -99,6 +99,7 @@ module tb_vec_coef_recip
       8: return 32'($signed($urandom_range(0, 65535)) - 32768);
       9: return 32'sd16384;
       10: return -32'sd16384;
+      11: return -((32'sd1 <<< $urandom_range(1, 31)) - 1);
       default: return $urandom();
     endcase
   endfunction
@@ -146,6 +147,11 @@ module tb_vec_coef_recip
         2: begin
           operand.re = '0;
           operand.im = edge_value($urandom());
+        end
+        3: begin
+          // Equal parts reach the largest q, 2^31 at -65,535
+          operand.re = edge_value($urandom());
+          operand.im = operand.re;
         end
         default: begin
           operand.re = $urandom();
