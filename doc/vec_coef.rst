@@ -190,7 +190,7 @@ The quotient ``floor((2|u| + q) / 2q)`` is at most 2^14, so 16 quotient bits
 are enough and the dividend without its low 16 bits is already below the
 divisor. Each division stage compares the shifted remainder with the divisor,
 twice the divisor and three times the divisor in parallel and keeps the
-largest that fits. That is one 36-bit subtraction and a four-way select a
+largest that fits. That is one 35-bit subtraction and a four-way select a
 stage. For example D = (1, 0) gives n = 1, s = -14, an = 16,384, q = 2^28,
 R_re = 16,384 and R_exp = 14, which is exactly 1. With D = 0 the row holds R
 invalid with every field zero.
@@ -272,7 +272,7 @@ and the direct-path store 693, where its nine slots and the reciprocal's
 latency set the pace.
 
 Synthesis of the upstream instance alone at the slow corner meets the
-2,573 ps clock with 42 ps to spare by the layout estimate, with about 21,700
+2,573 ps clock with 111 ps to spare by the layout estimate, with about 21,600
 cells, 4,600 of them flops, beside the two RAMs. The latest path is a stage
 of the reciprocal's divider.
 
