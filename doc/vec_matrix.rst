@@ -278,6 +278,27 @@ Ports and timing
    * - output FIFO depth
      - 12 tones
 
+Synthesis of each instance alone, at the slow corner with the block's
+constraints, gave these figures. Both meet the 2,573 ps clock, and the
+critical path is a lane's complex sum (upstream) or a lane multiply
+(downstream).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Flops
+   * - upstream (32-bit parts)
+     - 20,628
+     - 4,633
+   * - downstream (16-bit parts)
+     - 14,126
+     - 3,817
+
+Downstream keeps no set state, because only the first member of a sync set
+needs its sync state there, for the table entry.
+
 What the matrix adds to the specification
 -----------------------------------------
 
