@@ -754,6 +754,7 @@ package gmb_vec_tb_env_pkg;
       if (gmb_vec_log::errors == 0 && gmb_vec_log::checks > 0) begin
         $display("GMB-RESULT PASS %s checks=%0d", test_name, gmb_vec_log::checks);
         $finish;
+        return;
       end
       reason = gmb_vec_log::errors > 0 ? $sformatf("%0d errors, first: %s", gmb_vec_log::errors,
                                                    gmb_vec_log::first_error) : "no check ran";
