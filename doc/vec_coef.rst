@@ -243,19 +243,22 @@ Latency and rate
 ----------------
 
 Measured in the unit testbench, from the cycle a request is taken to its
-answer:
+answer. With the matrix reading, the figure depends on where its reads fall,
+because each one delays the next read or write of the change by a cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Cycles
-   * - coefficient READ or WRITE, idle store or matrix reading every other cycle
+   * - coefficient READ or WRITE, idle store
      - 4
+   * - coefficient READ or WRITE, matrix reading
+     - 4 to 6
    * - direct-path READ or WRITE, idle store
      - 18
-   * - direct-path READ or WRITE, matrix reading every other cycle
-     - 19
+   * - direct-path READ or WRITE, matrix reading
+     - 18 to 20
    * - longest window access, from valid to answer, coefficient store
      - 22
    * - longest window access, from valid to answer, direct-path store, with
