@@ -58,13 +58,12 @@ Input
 A tone cannot be stored when its line's area holds 8,192 tones, when it is the
 first tone of a symbol and all 16 slots are taken, or when it is the first
 tone of a symbol that would open a set while the set table is full (see
-`Sets`_).
-Tones past the 4,096th of a symbol are not stored and never stall for room.
+`Sets`_). Tones past the 4,096th of a symbol are not stored and never stall for room.
 Only these three reasons count as a stall for the closure of the head's set,
 never a full write queue or a flush.
 
 ``s_tready`` depends on ``s_tid`` and ``s_tuser`` of the first tone, through
-the set lookup. The path is a 16-bit subtraction of ``SET_OFFSET``, four
+the set lookup. The path is a 16-bit subtraction of ``SET_OFFSET``, eight
 16-bit compares and the stall terms.
 
 Classification at the first tone
@@ -186,9 +185,8 @@ The head is the oldest slot in the arrival order. It is offered on
 * no flush is busy.
 
 The offered symbol is registered and holds until ``mat_buf_sym_ready``, except
-at a flush (see `Flush`_). The
-next head is offered while the matrix still reads the current symbol, so the
-matrix can work out its sync state ahead. The matrix must take it in the
+at a flush (see `Flush`_). The next head is offered while the matrix still
+reads the current symbol, so the matrix can work out its sync state ahead. The matrix must take it in the
 cycle of its last read request of the current symbol or later, never before,
 because the buffer keeps the read context of one symbol only. The free of the
 current symbol works from copies taken at its last read, so a hand-off in
@@ -237,8 +235,8 @@ After the hand-off the matrix sends exactly ``tones`` reads, the last with
 every bank of the read, ahead of any write, and in cycle t + 2
 ``buf_mat_rd_data`` carries the bank outputs. A member's read returns tone k of
 every present member and zero for the other lines. A non-member's read returns
-its own tone at its line and zero elsewhere. Outside the cycle after a read
-every lane reads zero.
+its own tone at its line and zero elsewhere. In every other cycle all lanes
+read zero.
 
 At the last read the storage is freed. A non-member frees its own slot. A
 member frees nothing unless it is the set's last member, which frees every
@@ -253,9 +251,10 @@ Flush
 input stalls. A symbol that the matrix takes in the cycle of the command is
 sent. A symbol offered but not taken is withdrawn (``buf_mat_sym_valid``
 falls in the next cycle), because it is still stored and is dropped with the
-rest. The symbol being read finishes. In the first cycle after that, with no symbol offered,
-none read and no free pending, the drop happens: every slot, area, set, queue
-and the last closed index are cleared, and ``buf_ctl_flush_done`` pulses.
+rest. The symbol being read finishes. In the first cycle after that, with no
+symbol offered, none read and no free pending, the drop happens. Every slot,
+area, set, queue and the last closed index are cleared, and
+``buf_ctl_flush_done`` pulses.
 Every symbol that had not been handed to the matrix counts one ``flush_drop``
 pulse, including a symbol that was arriving. The pulses leave one per cycle
 from the cycle after the drop. If a symbol was arriving, the input then takes
@@ -315,11 +314,13 @@ Checker
 ``dv/chk/gmb_vec_buffer_chk.sv`` is bound to every instance. It checks that no
 transfer is taken in reset, that the input and the offered symbol hold while
 stalled, that slots and areas never pass their bounds and no tone is stored
-without room, that symbols leave from the head of the arrival order, decided,
-stored and with their slot's tone count, that reads come only while a symbol
-is handed and never touch a freed slot, that a head that may leave is offered
-within 40 cycles, and that a flush drops only when nothing is being sent and
-within 2 cycles of that. The write queue and the slot FIFOs carry the FIFO
+without room, and that symbols leave once each, in arrival order, decided and
+stored, with the TID, TUSER and tone count (cut to 4,096) that they came in
+with. It also checks that reads come only while a symbol is handed and never
+touch a freed slot, that the matrix takes a symbol no earlier than the last
+read of the previous one, that a head that may leave is offered within 40
+cycles, and that a flush drops only when nothing is being sent and within 2
+cycles of that. The write queue and the slot FIFOs carry the FIFO
 checker.
 
 Unit testbench

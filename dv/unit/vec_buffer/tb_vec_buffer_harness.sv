@@ -138,6 +138,8 @@ module tb_vec_buffer_harness
   int unsigned                   head_wait;
   int unsigned                   head_wait_max;
   int unsigned                   stale_closures;
+  int unsigned                   withdrawals;
+  int unsigned                   seed_offset;
   int unsigned                   storage_stalls;
   int unsigned                   stall_closures;
   int unsigned                   handoffs;
@@ -588,6 +590,7 @@ module tb_vec_buffer_harness
       sym_valid_last = 1'b0;
     end else begin
       if (sym_valid_last && !$isunknown(sym_valid)) begin
+        if (!sym_ready_last && flush_last && !sym_valid) withdrawals++;
         if (!sym_ready_last && !flush_last) begin
           check(sym_valid && sym == sym_last, "offered symbol changed before it was taken");
         end
@@ -821,7 +824,9 @@ module tb_vec_buffer_harness
     check_count = 0;
     step = 0;
     set_serial = 0;
-    void'($urandom(SEED));
+    // +SEED=n moves both harnesses to other random streams
+    if (!$value$plusargs("SEED=%d", seed_offset)) seed_offset = 0;
+    void'($urandom(SEED + 1000 * seed_offset));
     rst_n = 1'b0;
     s_tvalid = 1'b0;
     s_tdata = '0;
@@ -838,6 +843,7 @@ module tb_vec_buffer_harness
     queue_refusals = 0;
     head_wait_max = 0;
     stale_closures = 0;
+    withdrawals = 0;
     ready_percent = 80;
     read_gap_max = 1;
     live = gmb_vec_live_t'({$urandom, $urandom, $urandom, $urandom});
@@ -998,7 +1004,10 @@ module tb_vec_buffer_harness
     $display(
         "tb_vec_buffer[%0d]: %0d symbols, %0d stall cycles, %0d stall closures, %0d for a full table, %0d checks",
         PART_WIDTH, handoffs, storage_stalls, stall_closures, stale_closures, check_count);
+    $display("tb_vec_buffer[%0d]: %0d heads withdrawn by a flush", PART_WIDTH, withdrawals);
     $display("tb_vec_buffer[%0d]: %0d refusals for a full write queue", PART_WIDTH, queue_refusals);
+    $display("tb_vec_buffer[%0d]: head offered at most %0d cycles after it may leave", PART_WIDTH,
+             head_wait_max + 1);
     done = 1'b1;
   end
 
