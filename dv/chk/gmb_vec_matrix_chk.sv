@@ -78,9 +78,11 @@ module gmb_vec_matrix_chk
   default disable iff (!rst_n);
 
   // Nothing taken in reset
+  // Judged from the second edge of a reset, because from a random start the
+  // reset may already be low at time 0 and then acts only at the first edge.
   a_no_take_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !mat_buf_sym_ready && !pat_ctl_req_ready
-                   && !pat_upd_rd_ready && !m_tvalid);
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !mat_buf_sym_ready
+                   && !pat_ctl_req_ready && !pat_upd_rd_ready && !m_tvalid);
 
   // Output held while stalled
   a_output_held :
