@@ -69,11 +69,12 @@ module gmb_vec_update_chk
 
   // Reset
   // These run without the disable, because they judge the cycles in reset.
+  // A reset that is still unknown, before the first one, is not judged.
   a_reset_refuses_reports :
-  assert property (disable iff (1'b0) !rst_n |-> !s_err_tready);
+  assert property (disable iff (1'b0) rst_n === 1'b0 |-> !s_err_tready);
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |->
+  assert property (disable iff (1'b0) rst_n === 1'b0 |->
       !upd_us_coef_req_valid && !upd_ds_coef_req_valid && !upd_diag_req_valid &&
       !upd_us_pat_rd_valid && !upd_ds_pat_rd_valid && !upd_mat_busy && upd_ctl_events == '0);
 
