@@ -1390,8 +1390,9 @@ package gmb_vec_tb_tests_pkg;
       gmb_vec_beat_t beat;
       set_index[0] = 0;
       set_index[1] = 0;
-      env.write(RegIrqEnable, env.rng.word());
-      env.write(RegIrqEnable2, env.rng.word() & 'h6FF);
+
+      // Upstream updates run whenever a sync set completes, and the model needs their ends
+      env.watch_update_irq();
       for (int phase = 0; phase < 6; phase++) begin
         backpressure(env.rng.range(30, 100));
         for (int port = 0; port < 3; port++) begin
@@ -1407,7 +1408,8 @@ package gmb_vec_tb_tests_pkg;
           if (phase == 0 || env.rng.chance(30)) env.clear_all(dir);
           env.configure(dir, 0, env.rng.range(0, 15), env.rng.range(9, 10), lo, hi);
           env.sync_period(dir, env.rng.chance(30) ? 0 : env.rng.range(1, 5));
-          env.write_dir(dir, RegSetTimeout, env.rng.chance(50) ? 0 : env.rng.range(2000, 9000));
+          // Sets may miss members and nothing follows the last ones, so the time-out stays on
+          env.write_dir(dir, RegSetTimeout, env.rng.range(2000, 9000));
           env.steps(dir, env.rng.range(1, 8), env.rng.range(0, 4));
           env.set_decim(dir, env.rng.range(0, 3));
           env.write_dir(dir, RegPilotLog2, env.rng.range(0, 8));
