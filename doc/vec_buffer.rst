@@ -161,6 +161,11 @@ forward, so a set that times out after a newer one completed does not make
 the indexes in between look new again. A flush or a reset forgets it, and
 nothing is late until the next closure.
 
+Because ``LOG2N`` is 9 to 13, a member has at least 256 tones and never ends
+at its first tone. A set therefore never closes in the cycle it opens, and the
+closure logic works from the registered entries. Only the stall terms reach
+it from the input port.
+
 A member decided in the cycle of a time-out still joins, so a set whose last
 member arrives in that cycle is complete. At each closure every line of the
 captured mask without a member raises MISSING. This includes a set that never
@@ -307,6 +312,12 @@ every 5.5 cycles on average and the matrix reads one every 2, so the write
 queue stays nearly empty. A set takes 4 x 4,096 tones and 32,768 read cycles,
 well within the 90,112 cycles of a symbol period, and each line needs at most
 two symbols of area, the one being read and the next.
+
+The upstream instance alone was synthesized at the slow corner with the
+project's constraints (a quarter of the period on every port). It has 22,699
+cells, 4,796 of them flops, besides the 32 bank macros, and meets the
+2,573 ps period by an estimated 53 ps. The latest path runs from ``s_tid``
+through the set lookup and the stall closure to the last closed index.
 
 Checker
 -------

@@ -162,6 +162,8 @@ module gmb_vec_buffer
   logic [Sets-1:0][VecLines-1:0][VecAreaAddrWidth-1:0] set_base;
   logic [Sets-1:0][PendingWidth-1:0] set_pending;
   logic [Sets-1:0] set_first_done;
+  logic [Sets-1:0] set_open_q;
+  gmb_vec_cfg_t [Sets-1:0] set_cfg_q;
   logic [Sets-1:0] set_stored;
   gmb_vec_mask_t set_missing;
 
@@ -250,7 +252,9 @@ module gmb_vec_buffer
   assign in_size = CountWidth'(1) << (set_cfg[in_set].log2n - 1'b1);
   assign in_set_is_open = set_open[in_set];
   assign in_cut = (in_tones > StoredMax);
-  assign in_member = in_last && in_cand && in_set_is_open && (in_tones == in_size);
+  // Members never end at their first tone, so the join works from flops
+  assign in_member = in_last && !in_first && in_cand_q && set_open_q[in_set_q]
+      && (in_count_q + 1'b1 == CountWidth'(1) << (set_cfg_q[in_set_q].log2n - 1'b1));
   assign in_late_event = in_last && (in_late || (in_cand && !in_set_is_open));
   assign in_size_event = in_last && (in_cut || (in_cand && in_set_is_open && (in_tones != in_size)));
 
@@ -474,9 +478,9 @@ module gmb_vec_buffer
       .set_in_free_id     (set_free_id),
       .in_set_open        (in_take && in_first && in_class == CLASS_OPEN),
       .in_set_join        (in_member),
-      .in_set_join_id     (in_set),
-      .in_set_join_line   (s_tid),
-      .in_set_join_base   (in_first ? area_wptr_q[s_tid] : slot_base_q[in_slot]),
+      .in_set_join_id     (in_set_q),
+      .in_set_join_line   (slot_line_q[in_slot_q]),
+      .in_set_join_base   (slot_base_q[in_slot_q]),
       .in_set_hold        (in_symbol_q && in_cand_q),
       .in_set_hold_id     (in_set_q),
       .in_set_stall_close (in_stall_close),
@@ -494,6 +498,8 @@ module gmb_vec_buffer
       .set_base           (set_base),
       .set_pending        (set_pending),
       .set_first_done     (set_first_done),
+      .set_open_q         (set_open_q),
+      .set_cfg_q          (set_cfg_q),
       .set_ctl_missing    (set_missing)
   );
 

@@ -65,6 +65,8 @@ module gmb_vec_buffer_sets
     output logic          [SETS-1:0][          VecLines-1:0][VecAreaAddrWidth-1:0] set_base,
     output logic          [SETS-1:0][$clog2(VecLines+1)-1:0]                       set_pending,
     output logic          [SETS-1:0]                                               set_first_done,
+    output logic          [SETS-1:0]                                               set_open_q,
+    output gmb_vec_cfg_t  [SETS-1:0]                                               set_cfg_q,
 
     output gmb_vec_mask_t set_ctl_missing
 );
@@ -131,8 +133,14 @@ module gmb_vec_buffer_sets
     end
   end
 
-  assign set_in_full  = (&valid_q) || ($countones(open_q) >= OpenMax);
+  assign set_in_full = (&valid_q) || ($countones(open_q) >= OpenMax);
   assign set_in_newer = !last_closed_valid_q || is_newer(in_set_index, last_closed_q);
+
+  // LOG2N is 9 to 13, so a member has at least 256 tones and never ends at
+  // its first tone. A set therefore never closes in the cycle it opens, and
+  // closures work from the registered entries alone, away from the input.
+  assign set_open_q = open_q;
+  assign set_cfg_q = cfg_q;
 
   // Entries as seen this cycle, a new set included
   for (genvar entry = 0; entry < SETS; entry++) begin : g_view
@@ -151,8 +159,8 @@ module gmb_vec_buffer_sets
         | (joining[entry] ? gmb_vec_mask_t'(1 << in_set_join_line) : '0);
     assign timed_out[entry] = open_q[entry] && (ctl_buf_timeout != '0)
         && (age_q[entry] >= ctl_buf_timeout);
-    assign close_direct[entry] = set_open[entry] && (timed_out[entry]
-        || (present_next[entry] == set_cfg[entry].vec_mask)
+    assign close_direct[entry] = open_q[entry] && (timed_out[entry]
+        || (present_next[entry] == cfg_q[entry].vec_mask)
         || (in_set_stall_close && in_set_stall_id == SetWidth'(entry))
         || (in_set_stale_close && oldest_open[entry] && present_q[entry] == '0));
   end
@@ -161,7 +169,7 @@ module gmb_vec_buffer_sets
   always_comb begin
     for (int unsigned entry = 0; entry < SETS; entry++) begin
       for (int unsigned other = 0; other < SETS; other++) begin
-        newer_than[entry][other] = (entry != other) && is_newer(set_index[entry], set_index[other]);
+        newer_than[entry][other] = (entry != other) && is_newer(index_q[entry], index_q[other]);
       end
     end
     for (int unsigned entry = 0; entry < SETS; entry++) begin
@@ -185,7 +193,7 @@ module gmb_vec_buffer_sets
     closed_index = '0;
     for (int unsigned entry = 0; entry < SETS; entry++) begin
       if (newest_closer[entry]) begin
-        closed_index = set_index[entry];
+        closed_index = index_q[entry];
       end
     end
   end
@@ -195,7 +203,7 @@ module gmb_vec_buffer_sets
     for (int unsigned line = 0; line < VecLines; line++) begin
       missing_add[line] = '0;
       for (int unsigned entry = 0; entry < SETS; entry++) begin
-        if (closing[entry] && set_cfg[entry].vec_mask[line] && !present_next[entry][line]) begin
+        if (closing[entry] && cfg_q[entry].vec_mask[line] && !present_next[entry][line]) begin
           missing_add[line] = missing_add[line] + 1'b1;
         end
       end
