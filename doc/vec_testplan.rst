@@ -162,7 +162,10 @@ Symbols are 256 tones (N = 512) except where a test needs N = 8,192.
      - Downstream, two reports of one row, an APB write to it and a clear of
        its line at random offsets. Upstream, APB coefficient and D writes and
        a clear while the update walks the band. The rows read back must match
-       the model in acceptance order.
+       the model in acceptance order. Without a clear, we also form the
+       three values that the written term can end with (the write followed
+       by no sample, the second or both) from our own delta of each sample,
+       and the term must read as one of them.
    * - ``vec_err_queue``
      - Every set a sync set, one closed incomplete. A burst of reports that
        fills the queue (``s_err_tready`` must fall), then, once the queue has
@@ -173,8 +176,10 @@ Symbols are 256 tones (N = 512) except where a test needs N = 8,192.
    * - ``vec_flush_reset``
      - ``FLUSH`` in each direction with symbols stored and one arriving, a
        second ``FLUSH`` while one runs, then reset in mid-traffic with the
-       sources still presenting and an APB read whose setup phase falls in
-       reset. Pass-through after reset, then vectoring again.
+       sources still presenting. A stream transfer must happen in the first
+       cycle the ports are live, and an APB read set up in that cycle must
+       complete in its first access cycle. Pass-through after reset, then
+       vectoring again.
    * - ``vec_regs``
      - Reset values, read/write registers, reserved bits, read-only and
        unmapped addresses, registers of the other direction, partial strobes,
@@ -271,7 +276,7 @@ Every test prints its cover points as ``GMB-COVER name count``.
      - ``vec_err_queue``
    * - ``apb_window_wait``, ``apb_during_us_update``
      - ``vec_row_meet``, ``vec_rate``
-   * - ``apb_started_in_reset``, ``apb_first_cycle``,
+   * - ``apb_started_in_reset``, ``apb_setup_first_cycle``,
        ``us_transfer_first_cycle``, ``ds_transfer_first_cycle``,
        ``reset_in_traffic``
      - ``vec_flush_reset``

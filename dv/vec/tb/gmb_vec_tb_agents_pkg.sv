@@ -283,6 +283,8 @@ package gmb_vec_tb_agents_pkg;
     int              window_cycles_max;
     int              window_cycles_worst;
     bit              no_gaps;
+    longint          last_setup_cycle;
+    longint          last_done_cycle;
 
     function new(gmb_vec_vif_t vif, gmb_vec_rng rng, gmb_vec_state state);
       this.vif = vif;
@@ -348,6 +350,8 @@ package gmb_vec_tb_agents_pkg;
         gmb_vec_log::check(waits == 0, $sformatf(
                            "APB register access to 0x%04x took %0d wait cycles", addr, waits));
       end
+      last_setup_cycle = setup_cycle;
+      last_done_cycle  = state.now();
       if (observer != null)
         observer.apb_done(write, addr, wdata, strb, rdata, slverr, setup_cycle, state.now());
       @(negedge vif.clk);
@@ -496,6 +500,7 @@ package gmb_vec_tb_agents_pkg;
       logic        rst_n;
       logic        pready;
       logic        apb_access;
+      logic        apb_setup;
       logic        irq;
       logic        in_valid[3];
       logic        in_ready[3];
@@ -516,6 +521,7 @@ package gmb_vec_tb_agents_pkg;
       pins.rst_n = vif.rst_n;
       pins.pready = vif.pready;
       pins.apb_access = vif.psel && vif.penable;
+      pins.apb_setup = vif.psel && !vif.penable;
       pins.irq = vif.irq;
       pins.in_valid[0] = vif.s_us_tvalid;
       pins.in_ready[0] = vif.s_us_tready;
@@ -605,8 +611,7 @@ package gmb_vec_tb_agents_pkg;
             gmb_vec_cover::hit("us_transfer_first_cycle");
           if (pins.in_valid[1] === 1'b1 && pins.in_ready[1] === 1'b1)
             gmb_vec_cover::hit("ds_transfer_first_cycle");
-          if (pins.apb_access === 1'b1 && pins.pready === 1'b1)
-            gmb_vec_cover::hit("apb_first_cycle");
+          if (pins.apb_setup === 1'b1) gmb_vec_cover::hit("apb_setup_first_cycle");
         end
 
         // Inputs

@@ -10,6 +10,10 @@ package gmb_vec_tb_tests_pkg;
 
   localparam int AllLines = 'hF;
 
+  // Sync scale and step of the downstream row meetings
+  localparam int MeetSyncScale = 11;
+  localparam int MeetStep = 3;
+
   class gmb_vec_test;
     gmb_vec_env env;
     string      name;
@@ -687,16 +691,59 @@ package gmb_vec_tb_tests_pkg;
       super.new(env, "vec_row_meet");
     endfunction
 
+    // Our own delta of one downstream report sample on term column of row line
+    function automatic void report_delta(int line, int column, int tone, int count, int data,
+                                         output int delta_re, output int delta_im);
+      int e_re;
+      int e_im;
+      int x_re;
+      int x_im;
+      int pattern;
+      int pilot;
+      int shift;
+      longint g_re;
+      longint g_im;
+      e_re = sext(data & 'hFFFF, 16);
+      e_im = sext((data >> 16) & 'hFFFF, 16);
+      pattern = gmb_vec_ch_pattern(DirDs, tone);
+      pilot = (gmb_vec_ch_pilot_word(DirDs, column, (count % 4) / 32) >> (count % 4)) & 1;
+      x_re = pattern[2*column] ? -1 : 1;
+      x_im = pattern[2*column+1] ? -1 : 1;
+      if (pilot) begin
+        x_re = -x_re;
+        x_im = -x_im;
+      end
+      g_re = longint'(e_re) * x_re + longint'(e_im) * x_im;
+      g_im = longint'(e_im) * x_re - longint'(e_re) * x_im;
+      shift = MeetSyncScale + 1 + MeetStep - 14;
+      delta_re = int'((g_re + (longint'(1) << (shift - 1))) >>> shift);
+      delta_im = int'((g_im + (longint'(1) << (shift - 1))) >>> shift);
+    endfunction
+
+    function automatic int sat16(int value);
+      return value > 32767 ? 32767 : (value < -32768 ? -32768 : value);
+    endfunction
+
+    function automatic int pack_term(int re, int im);
+      return ((im & 'hFFFF) << 16) | (re & 'hFFFF);
+    endfunction
+
     task ds_meeting(int tone, int line, int column, int count);
       gmb_vec_beat_t beat;
-      int data;
+      int data[2];
       int user;
       int delay_write;
       int delay_clear;
+      int written;
+      int value;
+      int delta_re[2];
+      int delta_im[2];
+      int candidates[$];
       bit cleared;
       delay_write = env.rng.range(0, 40);
       delay_clear = env.rng.range(0, 80);
       cleared = env.rng.chance(40);
+      written = env.rng.word();
       if (env.ref_model.debug)
         gmb_vec_log::note($sformatf(
                           "meeting at tone %0d row %0d column %0d: write after %0d, clear %0b after %0d",
@@ -708,9 +755,10 @@ package gmb_vec_tb_tests_pkg;
                           delay_clear
                           ));
       for (int copy = 0; copy < 2; copy++) begin
-        gmb_vec_ch_ds_report(line, tone, count, data, user);
-        beat.data = longint'(unsigned'(data ^ (copy * 'h00050003)));
-        beat.id   = line;
+        gmb_vec_ch_ds_report(line, tone, count, data[copy], user);
+        data[copy] = data[copy] ^ (copy * 'h00050003);
+        beat.data = longint'(unsigned'(data[copy]));
+        beat.id = line;
         beat.user = user;
         beat.last = copy == 1;
         env.src[PortErr].push_beat(beat);
@@ -718,7 +766,7 @@ package gmb_vec_tb_tests_pkg;
       fork
         begin
           env.cycles(delay_write);
-          env.write_coef(DirDs, tone, line, column, env.rng.word());
+          env.write_coef(DirDs, tone, line, column, written);
         end
         begin
           if (cleared) begin
@@ -729,6 +777,42 @@ package gmb_vec_tb_tests_pkg;
       join
       if (cleared) env.wait_clear(DirDs);
       env.settle(500);
+
+      // Without a clear, the written term ends as the write followed by none, the second or both
+      // samples, whichever order the store accepted
+      if (!cleared && column != line) begin
+        for (int copy = 0; copy < 2; copy++)
+        report_delta(line, column, tone, count, data[copy], delta_re[copy], delta_im[copy]);
+        candidates.push_back(written);
+        candidates.push_back(pack_term(
+                             sat16(
+                                 sext(written & 'hFFFF, 16) - delta_re[1]
+                             ),
+                             sat16(
+                                 sext((written >> 16) & 'hFFFF, 16) - delta_im[1])
+                             ));
+        candidates.push_back(pack_term(
+                             sat16(
+                                 sat16(sext(written & 'hFFFF, 16) - delta_re[0]) - delta_re[1]
+                             ),
+                             sat16(
+                                 sat16(
+                                     sext(
+                                         (written >> 16) & 'hFFFF, 16) - delta_im[0]) - delta_im[1])
+                             ));
+        env.read_coef(DirDs, tone, line, column, value);
+        gmb_vec_log::check(value inside {candidates}, $sformatf(
+                           "tone %0d term %0d,%0d reads 0x%08x, no acceptance order gives it (0x%08x, 0x%08x, 0x%08x)",
+                           tone,
+                           line,
+                           column,
+                           value,
+                           candidates[0],
+                           candidates[1],
+                           candidates[2]
+                           ));
+        if (value == candidates[1]) gmb_vec_cover::hit("ds_report_around_write");
+      end
       env.read_rows(DirDs, tone, tone + (1 << env.decim[DirDs]), 1);
     endtask
 
@@ -921,20 +1005,23 @@ package gmb_vec_tb_tests_pkg;
       env.flush(DirUs);
       env.drain();
 
-      // Reset in mid-traffic; the sources keep presenting and an access waits for the release
+      // Reset in mid-traffic. The sources keep presenting, and a read has its setup phase in
+      // the first cycle the ports are live.
       send_sets(DirUs, 30, 4, AllLines);
       send_sets(DirDs, 30, 4, AllLines);
       env.cycles(env.rng.range(2000, 5000));
-      fork
-        env.reset_dut(3, 0);
-        begin
-          env.cycles(1);
-          env.apb.no_gaps = 1;
-          env.apb.read(RegId, value, slverr);
-          env.apb.no_gaps = 0;
-          gmb_vec_log::check(value == 'h47565831 && !slverr, "first access after reset");
-        end
-      join
+      env.reset_dut(3, 0);
+      env.cycles(1);
+      env.apb.no_gaps = 1;
+      env.apb.read(RegId, value, slverr);
+      env.apb.no_gaps = 0;
+      gmb_vec_log::check(value == 'h47565831 && !slverr, "first access after reset");
+      gmb_vec_log::check(gmb_vec_cover::count("apb_setup_first_cycle") > 0,
+                         "no APB setup phase in the first cycle after reset");
+      gmb_vec_log::check(env.apb.last_done_cycle - env.apb.last_setup_cycle == 1, $sformatf(
+                         "the first access after reset took %0d cycles from its setup phase",
+                         env.apb.last_done_cycle - env.apb.last_setup_cycle + 1
+                         ));
       env.src[PortUs].clear();
       env.src[PortDs].clear();
       env.wait_live();
@@ -950,9 +1037,9 @@ package gmb_vec_tb_tests_pkg;
       send_sets(DirDs, 50, 3, AllLines);
       env.drain();
       env.read_counters();
-      gmb_vec_log::check(gmb_vec_cover::count("apb_first_cycle") + gmb_vec_cover::count(
-                         "us_transfer_first_cycle") > 0,
-                         "no access in the first cycle after reset");
+      gmb_vec_log::check(gmb_vec_cover::count("us_transfer_first_cycle") + gmb_vec_cover::count(
+                         "ds_transfer_first_cycle") > 0,
+                         "no stream transfer in the first cycle after reset");
     endtask
   endclass
 
