@@ -44,6 +44,8 @@ module tb_vec_buffer;
   initial begin
     int unsigned errors;
     int unsigned checks;
+    // The harnesses clear their done flags at time 0, whatever the start state
+    @(posedge clk);
     wait (&harness_done);
     errors = 0;
     checks = 0;
