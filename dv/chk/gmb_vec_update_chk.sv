@@ -73,8 +73,19 @@ module gmb_vec_update_chk
   a_reset_refuses_reports :
   assert property (disable iff (1'b0) rst_n === 1'b0 |-> !s_err_tready);
 
+  // Flops that start in a random state leave reset only at the first clock
+  // edge when the reset has no falling edge, so quiet outputs are asked for
+  // from the second edge of a reset on.
+  logic reset_held_q;
+
+  initial reset_held_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_held_q <= (rst_n === 1'b0);
+  end
+
   a_reset_quiet :
-  assert property (disable iff (1'b0) rst_n === 1'b0 |->
+  assert property (disable iff (1'b0) rst_n === 1'b0 && reset_held_q |->
       !upd_us_coef_req_valid && !upd_ds_coef_req_valid && !upd_diag_req_valid &&
       !upd_us_pat_rd_valid && !upd_ds_pat_rd_valid && !upd_mat_busy && upd_ctl_events == '0);
 
