@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Draw one-line RTL faults for a unit and append them to the mutant table
 # Usage: draw.sh [--class control|data] UNIT COUNT SEED
+# UNIT is a folder of rtl/, or FOLDER/NAME for the files rtl/FOLDER/gmb_FOLDER_NAME*.sv
+# of a block whose units share one folder (vec/buffer).
 # MUTANT_ROOT and MUTANT_TABLE point the script at another tree or table.
 set -euo pipefail
 
@@ -25,9 +27,14 @@ root=${MUTANT_ROOT:-$(cd "$(dirname "$0")/../.." && pwd)}
 table=${MUTANT_TABLE:-$root/dv/mutants/table.tsv}
 
 shopt -s nullglob
-sources=("$root/rtl/$unit"/*.sv)
+if [[ $unit == */* ]]; then
+  folder=${unit%%/*}
+  sources=("$root/rtl/$folder/gmb_${folder}_${unit#*/}"*.sv)
+else
+  sources=("$root/rtl/$unit"/*.sv)
+fi
 if [[ ${#sources[@]} -eq 0 ]]; then
-  echo "draw.sh: no RTL files in rtl/$unit" >&2
+  echo "draw.sh: no RTL files for $unit" >&2
   exit 1
 fi
 
