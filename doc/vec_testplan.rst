@@ -283,6 +283,78 @@ Every test prints its cover points as ``GMB-COVER name count``.
    * - ``irq_high``
      - ``vec_members``, ``vec_regs``, ``vec_random``
 
+Results
+-------
+
+The last runs were made on the RTL of the branch as it stood at this commit,
+in the simulator from a random two-state start with the bound checkers, as
+``make test`` runs it, and in Verilator from random initial values. The
+simulator fails every test at the first clock edge, because ``m_us_tvalid``,
+``m_ds_tvalid`` and ``irq`` are high there although reset has been asserted
+for 1,186 ps. The table gives what each test shows beyond that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Verilator
+     - Beyond the first edge
+   * - ``vec_smoke``, ``vec_steady_us``, ``vec_steady_ds``, ``vec_regs``,
+       ``vec_converge_us``, ``vec_converge_ds``, ``vec_mixed_n``,
+       ``vec_seq_wrap``, ``vec_sync_drop``, ``vec_err_queue``, ``vec_rate``
+     - pass
+     - no other error
+   * - ``vec_join_leave``
+     - pass
+     - after ``VEC_MASK`` drops line 1 in the simulator run, the design takes
+       line 1's symbols as members of the sets that were already open, as the
+       membership rule asks (the set's vectored mask), and the model does not
+   * - ``vec_members``
+     - fail
+     - a stalled input closes one set more than the four-set limit needs, and
+       the downstream output then stops
+   * - ``vec_flush_reset``
+     - fail
+     - a symbol stored at the ``FLUSH`` command still leaves, and
+       ``FLUSH_DROP`` exceeds the model's count by one
+   * - ``vec_row_meet``
+     - fail
+     - the design's outcomes of reports, writes and clears meeting one row
+       fall outside the orders the model allows, although our own check of
+       the written term finds them in an allowed order
+   * - ``vec_random``
+     - fail
+     - isolated tones (1 to 7 in a symbol) differ from the model after
+       coefficient changes in flight; not yet traced
+
+With seed 2, Verilator stops at the first edge on the update unit's checker
+(``a_reset_quiet``), for the same reason as the simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Upstream
+     - Downstream
+   * - sustained rate (tones per cycle)
+     - 0.500
+     - 0.500
+   * - set latency (cycles)
+     - 24
+     - 18
+   * - residual crosstalk after 40 sync sets (dB)
+     - -81.3
+     - -78.1
+   * - raw crosstalk, first-order solution (dB)
+     - -49.5, -98.0
+     - -51.4, -99.6
+   * - sync sets to 20 dB below raw, to within 1 dB of the end
+     - 28, 39
+     - 7, 10
+   * - worst APB window access during ``vec_rate`` (cycles)
+     - 13 to 15
+     -
+
 Decisions
 ---------
 
