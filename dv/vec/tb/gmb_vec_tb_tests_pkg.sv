@@ -1536,6 +1536,14 @@ package gmb_vec_tb_tests_pkg;
         end
         env.drain();
         env.settle(2000);
+        env.wait_update_idle();
+
+        // Rows at both edges of each band, where decimated updates stop
+        for (int dir = 0; dir < 2; dir++) begin
+          env.read_rows(dir, env.band_lo[dir] > 2 ? env.band_lo[dir] - 2 : 0, env.band_lo[dir] + 3,
+                        1);
+          env.read_rows(dir, env.band_hi[dir] - 2, env.band_hi[dir] + 9, 1);
+        end
         env.read_counters();
       end
     endtask
