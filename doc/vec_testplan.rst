@@ -324,8 +324,10 @@ for 1,186 ps. The table gives what each test shows beyond that.
        the written term finds them in an allowed order
    * - ``vec_random``
      - fail
-     - isolated tones (1 to 7 in a symbol) differ from the model after
-       coefficient changes in flight; not yet traced
+     - with random tones the upstream deltas grow very large, and the
+       design's coefficients then saturate to the opposite rail of the
+       model's (seed 2); with seed 1 a few tones differ after coefficient
+       changes in flight, not yet traced
 
 With seed 2, Verilator stops at the first edge on the update unit's checker
 (``a_reset_quiet``), for the same reason as the simulator.
