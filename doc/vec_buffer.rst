@@ -143,11 +143,20 @@ An open set closes in the cycle where one of these holds:
   a member decided in this cycle;
 * ``SET_TIMEOUT`` is not 0 and the set opened at least ``SET_TIMEOUT`` cycles
   ago (the time-out uses the register's current value);
-* the input stalls for storage (see `Input`_) and the head of the arrival
-  order is a candidate that is still arriving, or a member, of this set;
+* the input stalls for storage (see `Input`_), the matrix is reading no
+  symbol, and the head (the oldest symbol not handed to the matrix) is a
+  member of this set;
 * the first tone of a symbol that would open a set stalls on a full set
-  table, no set holds the head, and this is the oldest open set and it has no
-  member.
+  table, the matrix is reading no symbol, no set holds the head, and this is
+  the oldest open set and it has no member.
+
+The stall rule waits for the matrix to finish its reads because the
+specification's head is the next symbol to begin at the output. A symbol that
+the matrix has taken may not have begun yet, and it stays that head until it
+has. Once its reads are done it has begun, so from then on the oldest symbol
+not handed is the head on both counts. A stall that lasts through the reads
+closes the same set, only later. A candidate that is still arriving does not
+hold the head, because it is not yet a member.
 
 The last rule is our addition. Without it, four sets opened by symbols of the
 wrong size would hold the table for good while ``SET_TIMEOUT`` is 0, because

@@ -109,7 +109,6 @@ module gmb_vec_buffer
 
   // Slots
   logic [Slots-1:0] slot_valid_q;
-  logic [Slots-1:0] slot_cand_q;
   logic [Slots-1:0] slot_decided_q;
   logic [Slots-1:0] slot_member_q;
   logic [Slots-1:0] slot_stored_q;
@@ -235,17 +234,20 @@ module gmb_vec_buffer
   assign in_last = in_take && s_tlast;
 
   // Stall closure of the head's set
-  assign head_holds_set = order_valid && slot_cand_q[order_head]
-      && (!slot_decided_q[order_head] || slot_member_q[order_head]);
+  // The head is the oldest member not handed to the matrix, and it counts only
+  // while the matrix reads nothing. A symbol handed or still being read may
+  // not have begun at the output yet, and until it has, it stays the head
+  // that the output sees.
+  assign head_holds_set = order_valid && slot_member_q[order_head] && !sending_q;
   assign in_stall_close = s_tvalid && !flush_busy_q && !in_discard_q && in_stall
-      && head_holds_set && set_open[slot_set_q[order_head]];
+      && head_holds_set && set_open_q[slot_set_q[order_head]];
 
   // A full set table with no set at the head closes the oldest open set when
   // it has no member, because sets opened by symbols of the wrong size would
   // otherwise hold the table for good with the time-out off.
   assign in_stale_close = s_tvalid && !flush_busy_q && !in_discard_q && in_first
-      && in_class == CLASS_OPEN && set_full
-      && !(head_holds_set && set_open[slot_set_q[order_head]]);
+      && in_class == CLASS_OPEN && set_full && !sending_q
+      && !(head_holds_set && set_open_q[slot_set_q[order_head]]);
 
   // Last tone decision
   assign in_tones = in_count + 1'b1;
@@ -317,12 +319,11 @@ module gmb_vec_buffer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q <= '0;
-      slot_cand_q <= '0;
+      slot_valid_q   <= '0;
       slot_decided_q <= '0;
-      slot_member_q <= '0;
-      slot_stored_q <= '0;
-      slot_freed_q <= '0;
+      slot_member_q  <= '0;
+      slot_stored_q  <= '0;
+      slot_freed_q   <= '0;
     end else if (drop) begin
       slot_valid_q   <= '0;
       slot_decided_q <= '0;
@@ -332,12 +333,11 @@ module gmb_vec_buffer
     end else begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         if (in_take && in_first && in_slot == SlotWidth'(slot)) begin
-          slot_valid_q[slot] <= 1'b1;
-          slot_cand_q[slot] <= in_cand;
+          slot_valid_q[slot]   <= 1'b1;
           slot_decided_q[slot] <= 1'b0;
-          slot_member_q[slot] <= 1'b0;
-          slot_stored_q[slot] <= 1'b0;
-          slot_freed_q[slot] <= 1'b0;
+          slot_member_q[slot]  <= 1'b0;
+          slot_stored_q[slot]  <= 1'b0;
+          slot_freed_q[slot]   <= 1'b0;
         end else if (slot_releasing[slot]) begin
           slot_valid_q[slot] <= 1'b0;
         end

@@ -297,11 +297,10 @@ module tb_vec_buffer_harness
     head = head_symbol();
     if (s_tvalid && !discarding && !flush_busy_ref && stall) begin
       storage_stalls++;
-      if (head != null && head.kind == CLASS_CAND && (!head.decided || head.member)
-          && head.set.open) begin
+      if (head != null && head.member && head.set.open && !reading) begin
         closers.push_back(head.set);
         stall_closures++;
-      end else if (first && opens && table_full()) begin
+      end else if (first && opens && table_full() && !reading) begin
         set_rec oldest;
         oldest = null;
         foreach (sets[i]) begin
