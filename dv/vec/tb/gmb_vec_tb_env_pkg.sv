@@ -678,7 +678,7 @@ package gmb_vec_tb_env_pkg;
     // Wait until the sources are empty, every symbol taken has left and the outputs have been
     // quiet for a while. Symbols dropped by a flush stay in the count, so a test that flushes
     // turns the order check off and waits for quiet outputs alone.
-    task drain(longint limit = 600000);
+    task drain(longint limit = 300000);
       longint start;
       longint quiet;
       longint seen_us;

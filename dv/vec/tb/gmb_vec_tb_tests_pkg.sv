@@ -487,9 +487,13 @@ package gmb_vec_tb_tests_pkg;
 
       // Closure by a stalled input: line 0 alone, more sets than the buffer holds
       env.write_dir(dir, RegSetTimeout, 0);
+      // Complete sets behind them are not open, so nothing stalls for the last incomplete sets,
+      // which leave once the time-out is turned back on
       for (set_index = 10; set_index < 30; set_index++) env.send_set(dir, set_index, 'h1, 256);
-      env.drain();
       for (set_index = 30; set_index < 33; set_index++) env.send_set(dir, set_index, AllLines, 256);
+      while (!env.src[dir].idle()) env.cycles(100);
+      env.cycles(2000);
+      env.write_dir(dir, RegSetTimeout, 3000);
       env.drain();
       env.read_counters();
     endtask
