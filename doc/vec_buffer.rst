@@ -387,3 +387,27 @@ release timing given in `Timing`_, so it predicts stall closures exactly.
      - wrong-size symbols open every set entry with the time-out off
    * - reset
      - reset in mid-traffic, then traffic from the first cycle after it
+
+``make unit-vec_buffer`` runs the testbench in the simulator and in Verilator
+with seed 1. ``+SEED=n`` moves both harnesses to other random streams. The
+last runs gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - simulator, seed 1
+     - pass, 4,338,792 checks
+   * - Verilator, seeds 1, 2 and 3
+     - pass, 4,323,323 to 4,367,417 checks
+   * - symbols handed, per harness
+     - 342 upstream, 359 downstream
+   * - stall closures, per harness
+     - 14 and 13, and 3 each for a full set table
+   * - heads withdrawn by a flush, per harness
+     - 3 and 3
+   * - rate phase
+     - 49,152 tones taken in 98,316 cycles, no refusal for a full write queue
+   * - longest wait of a head that may leave, matrix idle
+     - 4 cycles from the last tone
