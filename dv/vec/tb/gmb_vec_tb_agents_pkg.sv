@@ -561,6 +561,7 @@ package gmb_vec_tb_agents_pkg;
     task automatic run();
       gmb_vec_beat_t beat;
       pins_t pins;
+      int unsigned reset_edges = 0;
       forever begin
         @(posedge vif.clk);
         pins = sample ();
@@ -576,6 +577,7 @@ package gmb_vec_tb_agents_pkg;
           end
           state.in_reset = 1;
           state.edges_since_release = 0;
+          reset_edges++;
         end else if (state.in_reset) begin
           state.in_reset = 0;
           state.edges_since_release = 1;
@@ -586,7 +588,12 @@ package gmb_vec_tb_agents_pkg;
           if (state.edges_since_release == ReleaseEdges && observer != null)
             observer.reset_done(state.now() + 1);
         end
-        if (!state.ports_live()) begin
+        if (pins.rst_n === 1'b1) reset_edges = 0;
+
+        // From a random start the synchronized reset can be low from time 0, so
+        // it never falls and the flops' asynchronous reset first acts at the
+        // first edge. The outputs are judged from the second edge of a reset.
+        if (!state.ports_live() && !(pins.rst_n !== 1'b1 && reset_edges < 2)) begin
           if (pins.in_ready[0] === 1'b1 || pins.in_ready[1] === 1'b1 ||
               pins.in_ready[2] === 1'b1 || pins.pready === 1'b1)
             gmb_vec_log::error(
