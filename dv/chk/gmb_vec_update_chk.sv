@@ -80,7 +80,7 @@ module gmb_vec_update_chk
 
   initial reset_held_q = 1'b0;
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     reset_held_q <= (rst_n === 1'b0);
   end
 
