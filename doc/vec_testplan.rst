@@ -311,8 +311,9 @@ for 1,186 ps. The table gives what each test shows beyond that.
        membership rule asks (the set's vectored mask), and the model does not
    * - ``vec_members``
      - fail
-     - a stalled input closes one set more than the four-set limit needs, and
-       the downstream output then stops
+     - the design counts ``SIZE`` for a symbol that is both late and cut at
+       4,096 tones, as the cut rule asks, where the model counts only
+       ``LATE``
    * - ``vec_flush_reset``
      - fail
      - a symbol stored at the ``FLUSH`` command still leaves, and
@@ -320,8 +321,11 @@ for 1,186 ps. The table gives what each test shows beyond that.
    * - ``vec_row_meet``
      - fail
      - the design's outcomes of reports, writes and clears meeting one row
-       fall outside the orders the model allows, although our own check of
-       the written term finds them in an allowed order
+       fall outside the orders the model allows. Our own check of the written
+       term finds the report-and-write outcomes in an allowed order, and a
+       row zeroed by a clear whose walk reached it after the write is also
+       allowed, since a clear's change of a row is accepted when its walk
+       gets there
    * - ``vec_random``
      - fail
      - with random tones the upstream deltas grow very large, and the
@@ -329,8 +333,8 @@ for 1,186 ps. The table gives what each test shows beyond that.
        model's (seed 2); with seed 1 a few tones differ after coefficient
        changes in flight, not yet traced
 
-With seed 2, Verilator stops at the first edge on the update unit's checker
-(``a_reset_quiet``), for the same reason as the simulator.
+With seed 2, Verilator also sees ``m_us_tvalid`` and ``irq`` high at the
+first edge of reset.
 
 .. list-table::
    :header-rows: 1
