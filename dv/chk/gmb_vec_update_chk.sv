@@ -171,14 +171,18 @@ module gmb_vec_update_chk
   a_busy_same :
   assert property (upd_ctl_busy == upd_mat_busy);
 
-  a_busy_starts_on_done :
-  assert property (rst_n && !upd_mat_busy ##1 upd_mat_busy |-> $past(mat_upd_done_valid));
+  a_busy_starts_on_errors_or_done :
+  assert property (rst_n && !upd_mat_busy ##1 upd_mat_busy |-> $past(
+      mat_upd_done_valid || mat_upd_err_valid
+  ));
 
   a_done_ends_busy :
   assert property (upd_ctl_events.sync_done |-> !upd_mat_busy && $past(upd_mat_busy));
 
   a_busy_ends_with_done :
-  assert property (rst_n && upd_mat_busy ##1 !upd_mat_busy |-> upd_ctl_events.sync_done);
+  assert property (rst_n && upd_mat_busy ##1 !upd_mat_busy |-> upd_ctl_events.sync_done || $past(
+      mat_upd_done_valid
+  ));
 
   // Matrix writes come at most every other cycle
   a_err_write_spacing :

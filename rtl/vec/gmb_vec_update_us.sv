@@ -158,7 +158,24 @@ module gmb_vec_update_us
     end
   end
 
-  assign upd_mat_busy = walk_busy_q;
+  // Busy also covers a sync set from its first error write to its end. The
+  // members of two sets can leave interleaved, and a later sync set whose
+  // first member left in that window would otherwise write its errors over
+  // the ones that the walk has still to read. Its own done, or the done of an
+  // incomplete set, ends the window, and a skipped set's done does not.
+  logic errors_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      errors_pending_q <= 1'b0;
+    end else if (mat_upd_done_valid && !mat_upd_done.skipped) begin
+      errors_pending_q <= 1'b0;
+    end else if (mat_upd_err_valid && !walk_busy_q) begin
+      errors_pending_q <= 1'b1;
+    end
+  end
+
+  assign upd_mat_busy = walk_busy_q || errors_pending_q;
 
   // Pilot bits and last base tone, taken in the cycle after the start
   // Base tones stop at N/2 - 1, because the matrix forms no error above.

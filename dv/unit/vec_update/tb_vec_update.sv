@@ -985,6 +985,39 @@ module tb_vec_update;
     if (sync_skips != skips + 1) fail("skipped set not counted once");
     compare_stores("sets without a walk");
 
+    // Busy from a set's first error write: a skipped set finishing in between
+    // keeps it, an incomplete set's done ends it, a complete one walks.
+    cfg = random_cfg(4'd9);
+    cfg.vec_mask = 4'hf;
+    cfg.band_lo = 12'd0;
+    cfg.band_hi = 12'd20;
+    cfg.decim = 3'd0;
+    write_errors(cfg, 1);
+    @(posedge clk);
+    if (upd_mat_busy !== 1'b1) fail("busy not raised by error writes");
+    skips = sync_skips;
+    pulse_done(1'b1, 1'b1, 16'd40, cfg);
+    repeat (3) @(posedge clk);
+    if (upd_mat_busy !== 1'b1) fail("a skipped set ended the error window");
+    if (sync_skips != skips + 1) fail("skipped set in the error window not counted");
+    pulse_done(1'b0, 1'b0, 16'd41, cfg);
+    repeat (3) @(posedge clk);
+    if (upd_mat_busy !== 1'b0) fail("an incomplete set left busy high");
+    compare_stores("incomplete set after error writes");
+    begin
+      logic [VecSeqWidth-1:0] count;
+      int unsigned dones;
+      count = 16'($urandom());
+      write_errors(cfg, 0);
+      walk_reference(count, cfg);
+      pulse_done(1'b1, 1'b1, 16'd42, cfg);
+      dones = sync_dones;
+      pulse_done(1'b0, 1'b1, count, cfg);
+      wait_walk_done();
+      if (sync_dones != dones + 1) fail("no walk after a skipped set in the error window");
+    end
+    compare_stores("walk after a skipped set in the error window");
+
     // A complete set while a walk runs is skipped
     cfg = random_cfg(4'd9);
     cfg.vec_mask = 4'hf;
