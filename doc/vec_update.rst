@@ -121,10 +121,17 @@ the row ``{tone, line}``. The matrix writes it at most every other cycle, and a
 write always wins the port. The walk reads in the other cycles.
 
 ``mat_upd_done_valid`` starts a walk when the set is complete, was not skipped
-and no walk runs. ``upd_mat_busy`` rises in the next cycle and stays high
-until every request of the walk has been taken by its store, when
-``sync_done`` pulses for one cycle and busy falls. A skipped set pulses
-``sync_skip``. An incomplete set does nothing.
+and no walk runs. The walk keeps ``upd_mat_busy`` high until every request of
+the walk has been taken by its store, when ``sync_done`` pulses for one cycle
+and busy falls. A skipped set pulses ``sync_skip``. An incomplete set makes no
+walk.
+
+Busy also rises with the first error write of a sync set and stays high until
+that set's done arrives. The members of two sets can leave interleaved (for
+example A1, A2, B1, A3, A4), and without this window the matrix would not skip
+sync set B, whose errors would then overwrite those of set A before A's walk
+reads them. A skipped set's done inside the window leaves busy high. The done
+of an incomplete set ends the window without a walk.
 
 The walk captures the set's configuration and count. In the next cycle it
 takes the pilot bits of count t (with ``PILOT_LOG2`` as it stands then) and
@@ -195,12 +202,12 @@ Downstream, the samples of one report are applied in arrival order because
 the queue, the jobs and the request register keep their order and the store
 applies changes in the order it takes them.
 
-A walk reads the sync error RAM while the matrix may still write it. The
-matrix writes only the errors of a set that it did not skip, and it skips
-every set whose first member leaves while ``upd_mat_busy`` is high. A set
-that finishes complete while a walk runs would need errors that the RAM no
-longer holds. The unit counts it as skipped (``sync_skip``) and makes no
-update.
+The sync error RAM holds the errors of one set at a time. The matrix writes
+only the errors of a set that it did not skip, and it skips every set whose
+first member leaves while ``upd_mat_busy`` is high, which the error window
+above extends back to the first error write. A set that still finishes
+complete while a walk runs would need errors that the RAM no longer holds. The
+unit counts it as skipped (``sync_skip``) and makes no update.
 
 Latency and rate
 ----------------
@@ -251,6 +258,10 @@ These behaviours are not fixed by the specification and are the unit's own:
   and vectored, since only vectored lines have errors in the RAM.
 * A complete upstream set that finishes while a walk runs is counted in
   ``US_SYNC_SKIP`` and makes no update.
+* ``UPDATE_BUSY`` (``upd_ctl_busy``) is the same signal as ``upd_mat_busy``.
+  It rises with the first error write of an upstream sync set, a few cycles
+  after its first member starts to leave, and not at the leaving itself. An
+  incomplete sync set also raises it, until its done.
 * A row with no term to change (no other vectored column, or no valid
   reciprocal) takes no request.
 * ``PILOT_LOG2`` and ``SYNC_SCALE`` are read when a sample is judged or a
