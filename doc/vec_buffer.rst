@@ -323,10 +323,11 @@ well within the 90,112 cycles of a symbol period, and each line needs at most
 two symbols of area, the one being read and the next.
 
 The upstream instance alone was synthesized at the slow corner with the
-project's constraints (a quarter of the period on every port). It has 22,699
-cells, 4,796 of them flops, besides the 32 bank macros, and meets the
-2,573 ps period by an estimated 53 ps. The latest path runs from ``s_tid``
-through the set lookup and the stall closure to the last closed index.
+project's constraints (a quarter of the period on every port). It has 22,675
+cells, 4,780 of them flops, besides the 32 bank macros, and meets the
+2,573 ps period by an estimated 48 ps. The latest path runs from ``s_tid``
+through the set lookup and the size check of a one-tone symbol to the SIZE
+event flop.
 
 Checker
 -------
