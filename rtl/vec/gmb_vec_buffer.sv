@@ -618,7 +618,7 @@ module gmb_vec_buffer
     end
   end
 
-  // Flush: wait for the symbol being sent, then drop everything at once
+  // Flush waits for the symbol being sent, then drops everything at once
   assign drop = flush_busy_q && !sym_valid_q && !sending_q && !free_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
