@@ -458,8 +458,12 @@ track-full: $(TRACK_FULL_RESULTS)
 # Line and branch coverage of the RTL over the top-level tests, in Verilator
 COV_DIR := $(BUILD)/coverage
 COV_SOURCES := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv \
-	$(ROOT)/dv/chk/* $(ROOT)/dv/tb/*)
-COV_UNITS := frm teq cor slv trk feq ctl common top
+	$(ROOT)/dv/chk/* $(ROOT)/dv/tb/* $(ROOT)/dv/vec/*.f $(ROOT)/dv/vec/tb/* $(ROOT)/dv/coverage/*.sv)
+# The vectoring block keeps its units in one folder, so the report splits
+# rtl/vec by the instance under the top and names each unit vec/NAME.
+COV_BUILDS := $(BUILDS) vec
+COV_UNITS := frm teq cor slv trk feq ctl common top \
+	vec/buffer vec/matrix vec/coef vec/update vec/ctl
 # The run-once code holds one call per counter, about 15,000 in one function,
 # which takes the compiler minutes at -O1. We build it at -O0, since it runs once.
 COV_VERILATOR := verilator $(ROOT)/lint/verilator.vlt --binary --timing --assert -Wno-fatal \
@@ -467,7 +471,9 @@ COV_VERILATOR := verilator $(ROOT)/lint/verilator.vlt --binary --timing --assert
 	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
 COV_DEFINE_cpe := +define+GMB_BUILD_CPE
 COV_DEFINE_lc := +define+GMB_BUILD_LC
-COV_RESULTS := $(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
+# The vectoring testbench gets the monitors of its cover points, bound to its units
+COV_EXTRA_vec := $(addprefix $(ROOT)/dv/coverage/gmb_vec_cover_,buffer.sv coef.sv update.sv)
+COV_RESULTS := $(foreach build,$(COV_BUILDS),$(foreach entry,$(TESTS_$(build)),\
 	$(COV_DIR)/$(build)/$(call test_name,$(entry))-$(call test_seed,$(entry)).result))
 COV_DATA := $(COV_RESULTS:.result=.dat)
 # Counting makes Verilator several times slower than the simulator, so the
@@ -477,7 +483,7 @@ COV_LOGS := $(COV_RESULTS:.result=.log)
 
 # The models take minutes to build, so CI names them first to start them early.
 .PHONY: coverage coverage-models
-coverage-models: $(foreach build,$(BUILDS),$(COV_DIR)/$(build)/obj/Vtb_top)
+coverage-models: $(foreach build,$(COV_BUILDS),$(COV_DIR)/$(build)/obj/Vtb_top)
 
 # A run without its data or log fails the whole report, so no test drops out
 # unseen. A failed run that left its data still counts in the figures.
@@ -485,7 +491,7 @@ coverage: $(COV_RESULTS)
 	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/report.txt
 	@status=0; missing=0; \
 	$(MAKE) --no-print-directory test-summary RESULTS="$(COV_RESULTS)" \
-		REQUIRED="$(foreach build,$(BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
+		REQUIRED="$(foreach build,$(COV_BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
 		SUMMARY=$(COV_DIR)/summary.txt || status=1; \
 	for file in $(COV_DATA) $(COV_LOGS); do \
 		[[ -s $$file ]] || { echo "coverage input missing: $${file#$(ROOT)/}"; missing=1; }; \
@@ -495,7 +501,7 @@ coverage: $(COV_RESULTS)
 	fi; \
 	if [[ $$missing == 0 ]]; then \
 		python3 $(ROOT)/scripts/coverage/gmb_coverage_report.py $(COV_DIR)/merged.dat --root $(ROOT) \
-			--units $(COV_UNITS) --exclusions $(ROOT)/dv/coverage/exclusions \
+			--units $(COV_UNITS) --split vec=$(TOP_vec) --exclusions $(ROOT)/dv/coverage/exclusions \
 			--uncovered $(COV_DIR)/uncovered.txt --cover-points $(ROOT)/dv/coverage/cover_points \
 			--logs $(COV_LOGS) > $(COV_DIR)/report.txt || status=1; \
 		cat $(COV_DIR)/report.txt; \
@@ -504,12 +510,17 @@ coverage: $(COV_RESULTS)
 	fi; \
 	exit $$status
 
-$(COV_DIR)/%/obj/Vtb_top: $(MODEL_LIB) $(COV_SOURCES)
-	@mkdir -p $(COV_DIR)/$*
-	cd $(COV_DIR)/$* && $(COV_VERILATOR) -Mdir obj -F $(RTL_LIST_$*) -F $(MEM_SIM_LIST) \
-		-F $(CHK_LIST) -F $(TB_LIST) --top-module $(TB_TOP) $(COV_DEFINE_$*) \
-		$(MODEL_LIB) -LDFLAGS -Wl$(comma)-rpath$(comma)$(dir $(MODEL_LIB)) > build.log 2>&1 \
-		|| { tail -n 40 build.log; exit 1; }
+# Every build's model is named Vtb_top, whatever its testbench top.
+define coverage_model_rule
+$(COV_DIR)/$(1)/obj/Vtb_top: $(MODEL_LIB_$(1)) $(COV_SOURCES)
+	@mkdir -p $(COV_DIR)/$(1)
+	cd $(COV_DIR)/$(1) && $(COV_VERILATOR) -Mdir obj -o Vtb_top -F $(RTL_LIST_$(1)) -F $(MEM_SIM_LIST) \
+		-F $(call chk_list,$(1)) -F $(call tb_list,$(1)) $(COV_EXTRA_$(1)) --top-module $(call tb_top,$(1)) \
+		$(COV_DEFINE_$(1)) $(MODEL_LIB_$(1)) -LDFLAGS -Wl$(comma)-rpath$(comma)$(dir $(MODEL_LIB_$(1))) \
+		> build.log 2>&1 || { tail -n 40 build.log; exit 1; }
+endef
+
+$(foreach build,$(COV_BUILDS),$(eval $(call coverage_model_rule,$(build))))
 
 define coverage_test_rule
 $(COV_DIR)/$(1)/$(2)-$(3).result: $(COV_DIR)/$(1)/obj/Vtb_top FORCE
@@ -520,7 +531,7 @@ $(COV_DIR)/$(1)/$(2)-$(3).result: $(COV_DIR)/$(1)/obj/Vtb_top FORCE
 	@$$(call judge,$(COV_DIR)/$(1)/$(2)-$(3).log,$(COV_DIR)/$(1)/$(2)-$(3).exit,$$@)
 endef
 
-$(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
+$(foreach build,$(COV_BUILDS),$(foreach entry,$(TESTS_$(build)),\
 	$(eval $(call coverage_test_rule,$(build),$(call test_name,$(entry)),$(call test_seed,$(entry))))))
 
 # Formal proofs, one set per folder of dv/formal with exactly one .sby file.

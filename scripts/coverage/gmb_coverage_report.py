@@ -3,6 +3,7 @@
 
 import argparse
 import collections
+import os
 import pathlib
 import re
 import sys
@@ -109,6 +110,9 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--units", nargs="+", required=True,
                         help="folders of rtl/ that must each have lines and branches")
+    parser.add_argument("--split", nargs="*", default=[], metavar="FOLDER=TOP",
+                        help="name each unit of rtl/FOLDER FOLDER/INSTANCE after the instance "
+                        "under the module TOP that holds it")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--uncovered", help="write the uncovered lines and branches here")
     parser.add_argument("--cover-points", help="cover points that the tests must hit")
@@ -123,34 +127,60 @@ def main():
     rtl = root / "rtl"
     exclusions = read_exclusions(arguments.exclusions, root)
 
+    points = read_points(arguments.data)
+
+    # A block whose units share one folder is split by instance. The top's
+    # path is the longest one that every point of the folder lies under, since
+    # the top itself may have no counter, and the next level names the unit.
+    splits = {}
+    for item in arguments.split:
+        folder, _, top = item.partition("=")
+        paths = [point.get("h", "").split(".") for point in points
+                 if str(pathlib.Path(point["f"]).resolve()).startswith(str(rtl / folder) + "/")]
+        common = os.path.commonprefix(paths) if paths else []
+        if not common:
+            sys.exit(f"--split {item}: no instance of {top} holds the points of rtl/{folder}")
+        splits[folder] = ".".join(common)
+
+    def unit_of(file, hierarchy):
+        folder = pathlib.Path(file).relative_to(rtl).parts[0]
+        if folder not in splits:
+            return folder
+        below = hierarchy[len(splits[folder]):].lstrip(".").split(".")[0]
+        if not hierarchy.startswith(splits[folder]) or not below:
+            return f"{folder}/top"
+        # u_us_buffer and u_ds_buffer are both the buffer. Verilator writes a
+        # counter that it shares between the two as u_*s_buffer.
+        name = re.sub(r"^(u_)?((us|ds|\*s)_)?", "", below)
+        return f"{folder}/{name}"
+
     # Lines and branches of the RTL, merged over builds and instances
     line_hits = collections.defaultdict(int)
     branch_hits = collections.defaultdict(int)
-    for point in read_points(arguments.data):
+    for point in points:
         file = str(pathlib.Path(point["f"]).resolve())
         if not file.startswith(str(rtl) + "/"):
             continue
+        unit = unit_of(file, point.get("h", ""))
         # Case items and else-if arms come as line points, and they are branches too
         arm = re.sub(r"S[0-9-]+$", "", point.get("o", ""))
         if point.get("t") == "branch" or arm in BRANCH_ARMS:
             line = int(point["l"])
             if excluded(exclusions, file, line):
                 continue
-            key = (file, line, point.get("n", ""), point.get("o", ""))
+            key = (unit, file, line, point.get("n", ""), point.get("o", ""))
             branch_hits[key] += point["count"]
         for line in point_lines(point):
             if excluded(exclusions, file, line):
                 continue
-            line_hits[(file, line)] += point["count"]
+            line_hits[(unit, file, line)] += point["count"]
 
     # Sums per unit
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
-    for (file, _), count in line_hits.items():
-        unit = pathlib.Path(file).relative_to(rtl).parts[0]
+    for (unit, *_), count in line_hits.items():
         units[unit][0] += 1
         units[unit][1] += count > 0
-    for (file, *_), count in branch_hits.items():
-        unit = pathlib.Path(file).relative_to(rtl).parts[0]
+    for (unit, *_), count in branch_hits.items():
         units[unit][2] += 1
         units[unit][3] += count > 0
 
@@ -158,19 +188,22 @@ def main():
     empty = [unit for unit in arguments.units if units[unit][0] == 0 or units[unit][2] == 0]
 
     total = [sum(values[index] for values in units.values()) for index in range(4)]
-    print(f"{'unit':<10}{'lines':>16}{'%':>8}{'branches':>16}{'%':>8}")
+    # The target is judged on the total, and a unit below it is marked
+    print(f"{'unit':<14}{'lines':>16}{'%':>8}{'branches':>16}{'%':>8}")
     for unit in sorted(set(units) | set(arguments.units)) + ["total"]:
         lines, lines_hit, branches, branches_hit = total if unit == "total" else units[unit]
-        print(f"{unit:<10}{lines_hit:>7} of {lines:<6}{percent(lines_hit, lines):>7.1f}"
-              f"{branches_hit:>7} of {branches:<6}{percent(branches_hit, branches):>7.1f}")
+        below = min(percent(lines_hit, lines), percent(branches_hit, branches)) < arguments.target
+        print(f"{unit:<14}{lines_hit:>7} of {lines:<6}{percent(lines_hit, lines):>7.1f}"
+              f"{branches_hit:>7} of {branches:<6}{percent(branches_hit, branches):>7.1f}"
+              f"{'  below target' if below else ''}")
 
     if arguments.uncovered:
         with open(arguments.uncovered, "w", encoding="utf-8") as listing:
-            for file, line in sorted(key for key, count in line_hits.items() if count == 0):
-                listing.write(f"line   {pathlib.Path(file).relative_to(root)}:{line}\n")
-            for file, line, column, comment in sorted(
+            for unit, file, line in sorted(key for key, count in line_hits.items() if count == 0):
+                listing.write(f"line   {unit} {pathlib.Path(file).relative_to(root)}:{line}\n")
+            for unit, file, line, column, comment in sorted(
                     key for key, count in branch_hits.items() if count == 0):
-                listing.write(f"branch {pathlib.Path(file).relative_to(root)}:{line}:{column} {comment}\n")
+                listing.write(f"branch {unit} {pathlib.Path(file).relative_to(root)}:{line}:{column} {comment}\n")
 
     print()
     for exclusion in exclusions:
