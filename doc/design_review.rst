@@ -209,3 +209,76 @@ Gambrel-EQ test plan.
        frame change for 16 periods.
      - not covered. No test makes a stale lock arrive, and the README's
        known issues list it.
+
+Vectoring block
+---------------
+
+The vectoring plan had the same kind of review before its design work, by a
+reviewer who had only the requirements and the two plans. Five faults were
+shown, and the plan carries every fix. The tests are listed in the Gambrel-VX
+test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - VR-1
+     - On a sync set, row 1 of tone k was read for z_1 and written back in
+       line, and the update also needed three other rows and four more
+       complex products, five one-port accesses per tone where there were
+       two. A four-line sync set at N = 8,192 took 81,920 of 90,112 cycles
+       and starved APB.
+     - missed rate
+     - The matrix only forms the sync errors, with no multiplier, and writes
+       them to a sync error RAM. The update unit applies them in the stores'
+       free cycles before the next sync set.
+     - ``vec_rate`` (four lines at N = 8,192 and CE = 0, sync sets every few
+       symbols, one tone every two cycles, APB row reads during a sync set
+       within the bound).
+   * - VR-2
+     - 65,536 = 255 x 257 + 1, so a sync test on the 16-bit set index took a
+       data symbol for the sync after the first wrap. A sync set dropped
+       whole left the sync count, and so the pilot phase, one behind the CPEs
+       for good.
+     - data corruption
+     - Each direction keeps a superframe phase and a sync count, both moved
+       by the step in set index between the sets that leave.
+     - ``vec_seq_wrap`` (the wrap with sync sets on both sides and a whole
+       sync set dropped, sync count and updates bit for bit).
+   * - VR-3
+     - A join cleared the line's row and column, so an adapting diagonal
+       G_22 stayed 0 and every update of column 2 with it. A tone whose
+       diagonal started on the negative real axis ran away, and a converged
+       diagonal changed the FEQ's gain by tens of dB.
+     - data corruption
+     - The diagonal is 1 in both directions. Upstream errors are taken
+       against a direct-path estimate D per line and tone that adapts from
+       zero, and off-diagonal steps are scaled by R = 1/D, held until R is
+       valid.
+     - ``vec_join_leave`` (a line joins from a cleared row and column while
+       three run, D converges from zero, then the line leaves in mid-traffic).
+   * - VR-4
+     - Firmware wrote G_13 at tone k while row (1, k) sat between its read
+       and its write-back, and the write-back restored the old value. Clears
+       and a second report of the same row lost changes the same way.
+     - data corruption
+     - Each store keeps a list of the rows between read and write, and any
+       other change of a listed row waits for that write. Changes apply in
+       acceptance order.
+     - ``vec_row_meet`` (APB writes, clears and two reports on one row around
+       an update, in both directions), the coefficient store's unit
+       testbench.
+   * - VR-5
+     - Line 3's sync symbol was dropped, the set closed with y_3 = 0, and
+       rows 0 to 2 updated with errors that held line 3's whole crosstalk.
+       Downstream, the CPEs' reports of that sync did the same.
+     - degraded performance
+     - No upstream update for a sync set that closed incomplete. Downstream
+       reports of an incomplete sync count are dropped and counted.
+     - ``vec_sync_drop`` (a sync set with one member dropped in each
+       direction, no coefficient change, the drop counted).
