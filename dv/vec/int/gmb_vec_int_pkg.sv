@@ -399,7 +399,7 @@ package gmb_vec_int_pkg;
         gmb_tb_log::error($sformatf("%0d returned symbol(s) unmatched %s", value, when));
       if (descriptors.peak_steady >= DescriptorSlots)
         gmb_tb_log::error($sformatf(
-                          "%0d descriptors in flight in steady state, the framer waited for a slot",
+                          "%0d descriptors in flight in steady state, the framer had no slot to start a symbol",
                           descriptors.peak_steady
                           ));
       $display("GMB-VEC-FIGURE descriptors_in_flight_peak %0d of %0d", descriptors.peak_steady,
@@ -509,10 +509,10 @@ package gmb_vec_int_pkg;
     int small_ce;
 
     function new(gmb_tb_env env, gmb_vec_env vec, gmb_vec_int_fext fext,
-                 gmb_vec_int_descriptors descriptors);
+                 gmb_vec_int_descriptors descriptors, int small_ce);
       super.new(env, vec, fext, descriptors);
       min_checks = SmallSymbols * 256 + 3 * 4096;
-      if (!$value$plusargs("SMALL_CE=%d", small_ce)) small_ce = 64;
+      this.small_ce = small_ce;
     endfunction
 
     task body();
@@ -598,7 +598,11 @@ package gmb_vec_int_pkg;
         return fext_test;
       end
       "vec_int_retrain_512": begin
-        retrain_test = new(env, vec, fext, descriptors);
+        retrain_test = new(env, vec, fext, descriptors, 64);
+        return retrain_test;
+      end
+      "vec_int_retrain_512_ce0": begin
+        retrain_test = new(env, vec, fext, descriptors, 0);
         return retrain_test;
       end
       default: return null;
