@@ -593,19 +593,23 @@ package gmb_vec_tb_agents_pkg;
         // From a random start the synchronized reset can be low from time 0, so
         // it never falls and the flops' asynchronous reset first acts at the
         // first edge. The outputs are judged from the second edge of a reset.
-        if (!state.ports_live() && !(pins.rst_n !== 1'b1 && reset_edges < 2)) begin
-          if (pins.in_ready[0] === 1'b1 || pins.in_ready[1] === 1'b1 ||
-              pins.in_ready[2] === 1'b1 || pins.pready === 1'b1)
-            gmb_vec_log::error(
-                $sformatf(
-                "a port is ready in reset (edge %0d after release)", state.edges_since_release));
-          if (pins.out_valid[0] === 1'b1 || pins.out_valid[1] === 1'b1 || pins.irq === 1'b1)
-            gmb_vec_log::error($sformatf(
-                               "an output is valid in reset (m_us_tvalid %b, m_ds_tvalid %b, irq %b)",
-                               pins.out_valid[0],
-                               pins.out_valid[1],
-                               pins.irq
-                               ));
+        if (!state.ports_live()) begin
+          if (!(pins.rst_n !== 1'b1 && reset_edges < 2)) begin
+            if (pins.in_ready[0] === 1'b1 || pins.in_ready[1] === 1'b1 ||
+                pins.in_ready[2] === 1'b1 || pins.pready === 1'b1)
+              gmb_vec_log::error(
+                  $sformatf(
+                  "a port is ready in reset (edge %0d after release)", state.edges_since_release));
+            if (pins.out_valid[0] === 1'b1 || pins.out_valid[1] === 1'b1 || pins.irq === 1'b1)
+              gmb_vec_log::error($sformatf(
+                                 "an output is valid in reset (m_us_tvalid %b, m_ds_tvalid %b, irq %b)",
+                                 pins.out_valid[0],
+                                 pins.out_valid[1],
+                                 pins.irq
+                                 ));
+          end
+
+          // Nothing is taken in reset, the first edge included
           out_waiting[0] = 0;
           out_waiting[1] = 0;
           in_stalled[0]  = 0;
