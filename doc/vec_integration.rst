@@ -97,8 +97,11 @@ symbols with zero coefficients, divided by the same over three symbols after
 the load. Only loaded tones count, and a window starts two symbols after the
 newest symbol on ``m_fft``, so no set that opened before the change is
 measured. The expected gain comes from the same tables the crosstalk stage
-uses: for each tone the residual coupling of the product of the loaded
-coefficients and the coupling matrix, plus the channel's noise.
+uses: for each tone the residual coupling of the product of the binder's
+zero-forcing solution and the coupling matrix, plus the channel's noise. It
+takes the solution in double precision rather than the words we loaded, so a
+wrong word or address in the load shows as a gain off the prediction (a load
+with the sign of every real part flipped fails this check).
 
 Tests
 -----

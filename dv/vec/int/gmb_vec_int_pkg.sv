@@ -338,7 +338,9 @@ package gmb_vec_int_pkg;
       end
     endtask
 
-    // Error power of line i the tables predict, noise and crosstalk against the grid's signal
+    // Error power of line i the tables predict, noise and crosstalk against the grid's signal.
+    // The cancelled case takes the binder's solution itself, not the words we loaded, so a wrong
+    // word or address in the load shows as a gain off the prediction.
     function real predicted_db(int line, int mask, bit cancelled);
       real total = 0.0;
       int  count = 0;
@@ -357,8 +359,7 @@ package gmb_vec_int_pkg;
               real f_re;
               real f_im;
               if (middle == line || !((mask >> middle) & 1)) continue;
-              c_re = real'(int'(16'(coef_word[line][middle][tone]))) / 16384.0;
-              c_im = real'(int'(16'(coef_word[line][middle][tone] >>> 16))) / 16384.0;
+              gmb_vec_ch_solution(DirUs, 3, mask, tone, line, middle, c_re, c_im);
               f_re = (middle == source) ? 1.0 : fext.coupling_re[middle][source][tone];
               f_im = (middle == source) ? 0.0 : fext.coupling_im[middle][source][tone];
               sum_re += c_re * f_re - c_im * f_im;
