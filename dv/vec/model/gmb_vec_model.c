@@ -973,15 +973,18 @@ int gmb_vec_m_in_symbol(int dir, long long first_cycle, long long last_cycle, in
 
   regs = regs_at(dir, first_cycle);
   index = (seq - regs->set_offset[line]) & 0xFFFF;
-  vectored = (regs->vec_mask >> line) & 1;
+  set = set_find(d, index);
+
+  /* An open set judges the line by the mask it captured, so a line that has just left the
+     mask still joins the sets opened before, and a line that has just joined does not */
+  if (set && set->state == SET_OPEN)
+    vectored = (set->cfg.vec_mask >> line) & 1;
+  else
+    vectored = (regs->vec_mask >> line) & 1;
   if (dir == GMB_VEC_DIR_US && ((tuser >> 20) & 1)) vectored = 0;
 
   if (vectored) {
-    set = set_find(d, index);
-    if (set && set->state == SET_OPEN && !((set->cfg.vec_mask >> line) & 1)) {
-      set = NULL;
-      vectored = 0;
-    } else if (set && (set->state != SET_OPEN || set->members[line])) {
+    if (set && (set->state != SET_OPEN || set->members[line])) {
       verdict = GMB_VEC_SYM_LATE;
     } else if (!set && d->last_closed_valid && !newer(index, d->last_closed)) {
       verdict = GMB_VEC_SYM_LATE;
