@@ -21,14 +21,34 @@ module gmb_vec_cover_buffer
     input logic                in_stall_close
 );
 
-  // Counters
-  longint set_complete;
-  longint set_closed_timeout;
-  longint set_closed_stall;
-  longint sym_late;
-  longint sym_duplicate;
-  longint sym_wrong_size;
-  longint sym_cut;
+  // Hits by name. The first hit of each point is printed at once, so a run
+  // that stops on a failure still shows what it reached, and the rest at the end.
+  longint hits[string];
+  bit shown[string];
+
+  function automatic void hit(input string name, input longint amount = 1);
+    if (amount == 0) return;
+    if (!shown.exists(name)) begin
+      $display("GMB-COVER %s 1", name);
+      shown[name] = 1'b1;
+      amount--;
+    end
+    hits[name] += amount;
+  endfunction
+
+  final begin
+    foreach (hits[name]) $display("GMB-COVER %s %0d", name, hits[name]);
+  end
+
+  initial begin
+    hits["vec_set_complete"] = 0;
+    hits["vec_set_closed_timeout"] = 0;
+    hits["vec_set_closed_stall"] = 0;
+    hits["vec_sym_late"] = 0;
+    hits["vec_sym_duplicate"] = 0;
+    hits["vec_sym_wrong_size"] = 0;
+    hits["vec_sym_cut"] = 0;
+  end
 
   // Input symbols
   int unsigned tones_in_symbol;
@@ -38,8 +58,9 @@ module gmb_vec_cover_buffer
   int unsigned stall_closures_owed;
   bit stall_close_seen;
 
-  function automatic int unsigned symbol_key(input int unsigned line, input int unsigned seq);
-    return (line << VecSeqWidth) | seq;
+  function automatic int unsigned symbol_key(input logic [VecLineWidth-1:0] line,
+                                             input logic [VecSeqWidth-1:0] seq);
+    return int'({line, seq});
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -73,12 +94,12 @@ module gmb_vec_cover_buffer
         if (stored.exists(key) && stored[key] > 0) stored[key]--;
         if (buf_mat_sym.in_set && buf_mat_sym.set_first) begin
           if (buf_mat_sym.complete) begin
-            set_complete++;
+            hit("vec_set_complete");
           end else if (stall_closures_owed > 0) begin
-            set_closed_stall++;
+            hit("vec_set_closed_stall");
             stall_closures_owed <= stall_closures_owed - 1;
           end else begin
-            set_closed_timeout++;
+            hit("vec_set_closed_timeout");
           end
         end
       end
@@ -93,25 +114,15 @@ module gmb_vec_cover_buffer
       // Late verdicts split by whether a symbol of the same seq was still stored
       for (int line = 0; line < VecLines; line++) begin
         if (buf_ctl_events.late[line]) begin
-          if (last_duplicate[line]) sym_duplicate++;
-          else sym_late++;
+          if (last_duplicate[line]) hit("vec_sym_duplicate");
+          else hit("vec_sym_late");
         end
         if (buf_ctl_events.size[line]) begin
-          if (last_tones[line] > VecTonesMax || tones_in_symbol >= VecTonesMax) sym_cut++;
-          else sym_wrong_size++;
+          if (last_tones[line] > VecTonesMax || tones_in_symbol >= VecTonesMax) hit("vec_sym_cut");
+          else hit("vec_sym_wrong_size");
         end
       end
     end
-  end
-
-  final begin
-    $display("GMB-COVER vec_set_complete %0d", set_complete);
-    $display("GMB-COVER vec_set_closed_timeout %0d", set_closed_timeout);
-    $display("GMB-COVER vec_set_closed_stall %0d", set_closed_stall);
-    $display("GMB-COVER vec_sym_late %0d", sym_late);
-    $display("GMB-COVER vec_sym_duplicate %0d", sym_duplicate);
-    $display("GMB-COVER vec_sym_wrong_size %0d", sym_wrong_size);
-    $display("GMB-COVER vec_sym_cut %0d", sym_cut);
   end
 
 endmodule

@@ -18,21 +18,42 @@ module gmb_vec_cover_coef
     input logic              [VecRowAddrWidth-1:0] coef_ram_addr
 );
 
-  // Counters
-  longint meet_apb_update;
-  longint meet_update_clear;
-  longint meet_apb_clear;
-  longint meet_two_updates;
+  // Hits by name. The first hit of each point is printed at once, so a run
+  // that stops on a failure still shows what it reached, and the rest at the end.
+  longint hits[string];
+  bit shown[string];
+
+  function automatic void hit(input string name, input longint amount = 1);
+    if (amount == 0) return;
+    if (!shown.exists(name)) begin
+      $display("GMB-COVER %s 1", name);
+      shown[name] = 1'b1;
+      amount--;
+    end
+    hits[name] += amount;
+  endfunction
+
+  final begin
+    foreach (hits[name]) $display("GMB-COVER %s %0d", name, hits[name]);
+  end
+
+  initial begin
+    hits["vec_meet_apb_update"] = 0;
+    hits["vec_meet_update_clear"] = 0;
+    hits["vec_meet_apb_clear"] = 0;
+    hits["vec_meet_two_updates"] = 0;
+  end
 
   // Last cycle in which each source changed each row
+  typedef logic [VecRowAddrWidth-1:0] row_t;
   longint cycle;
-  longint apb_at[int unsigned];
-  longint update_at[int unsigned];
-  longint clear_at[int unsigned];
+  longint apb_at[row_t];
+  longint update_at[row_t];
+  longint clear_at[row_t];
 
-  function automatic bit near(ref longint at[int unsigned], input int unsigned row,
+  function automatic bit near(ref longint at[row_t], input row_t row,
                               input longint now);
-    return at.exists(row) && now - at[row] <= MEET_WINDOW;
+    return at.exists(row) && now - at[row] <= longint'(MEET_WINDOW);
   endfunction
 
   logic apb_change;
@@ -56,34 +77,27 @@ module gmb_vec_cover_coef
 
       if (ctl_coef_req_valid && upd_coef_req_valid && ctl_coef_req.op != COEF_OP_READ
           && upd_coef_req.op != COEF_OP_READ && ctl_coef_req.row == upd_coef_req.row)
-        meet_apb_update++;
+        hit("vec_meet_apb_update");
 
       if (apb_change) begin
-        if (near(update_at, ctl_coef_req.row, cycle)) meet_apb_update++;
-        if (near(clear_at, ctl_coef_req.row, cycle)) meet_apb_clear++;
+        if (near(update_at, ctl_coef_req.row, cycle)) hit("vec_meet_apb_update");
+        if (near(clear_at, ctl_coef_req.row, cycle)) hit("vec_meet_apb_clear");
         apb_at[ctl_coef_req.row] = cycle;
       end
 
       if (update_change) begin
-        if (near(apb_at, upd_coef_req.row, cycle)) meet_apb_update++;
-        if (near(update_at, upd_coef_req.row, cycle)) meet_two_updates++;
-        if (near(clear_at, upd_coef_req.row, cycle)) meet_update_clear++;
+        if (near(apb_at, upd_coef_req.row, cycle)) hit("vec_meet_apb_update");
+        if (near(update_at, upd_coef_req.row, cycle)) hit("vec_meet_two_updates");
+        if (near(clear_at, upd_coef_req.row, cycle)) hit("vec_meet_update_clear");
         update_at[upd_coef_req.row] = cycle;
       end
 
       if (clear_access) begin
-        if (near(apb_at, coef_ram_addr, cycle)) meet_apb_clear++;
-        if (near(update_at, coef_ram_addr, cycle)) meet_update_clear++;
+        if (near(apb_at, coef_ram_addr, cycle)) hit("vec_meet_apb_clear");
+        if (near(update_at, coef_ram_addr, cycle)) hit("vec_meet_update_clear");
         clear_at[coef_ram_addr] = cycle;
       end
     end
-  end
-
-  final begin
-    $display("GMB-COVER vec_meet_apb_update %0d", meet_apb_update);
-    $display("GMB-COVER vec_meet_update_clear %0d", meet_update_clear);
-    $display("GMB-COVER vec_meet_apb_clear %0d", meet_apb_clear);
-    $display("GMB-COVER vec_meet_two_updates %0d", meet_two_updates);
   end
 
 endmodule
