@@ -240,6 +240,20 @@ static int tracing(void) {
   return state;
 }
 
+/* GMB_VEC_MODEL_TRACE_TONE=k also prints the upstream update and output of tone k */
+static int trace_tone(int tone) {
+  static int chosen = -2;
+  if (chosen == -2) {
+    const char *value = getenv("GMB_VEC_MODEL_TRACE_TONE");
+    chosen = value ? atoi(value) : -1;
+  }
+  return chosen >= 0 && tone == chosen;
+}
+
+static void trace_row(const char *label, const int32_t *row) {
+  printf(" %s (%d,%d) (%d,%d) (%d,%d)", label, row[0], row[1], row[2], row[3], row[4], row[5]);
+}
+
 static void complain(const char *format, const char *detail, long long cycle) {
   model_checks++;
   printf("VEC MODEL @%lld: ", cycle);
@@ -647,6 +661,17 @@ static void diag_change(int line, int tone, int kind, int64_t re, int64_t im, lo
   op.value[0] = re;
   op.value[1] = im;
   store_op(&diag_cells[row_index], &diag_order[row_index], &op, low, high, group);
+  if (trace_tone(tone)) {
+    const order_t *order = &diag_order[row_index];
+    const int32_t *value = cell_newest(&diag_cells[row_index]);
+    int other;
+    printf("VEC TRACE @%lld: us D%d tone %d change %d (%lld,%lld) group %d gives (%d,%d), %d "
+           "landing, %d other orders:", low, line, tone, kind, (long long)re, (long long)im, group,
+           value[0], value[1], order->count, order->alternatives);
+    for (other = 0; other < order->alternatives; other++)
+      printf(" (%d,%d)", order->alternative[other][0], order->alternative[other][1]);
+    printf("\n");
+  }
 }
 
 /* Reciprocal of a direct-path estimate */
@@ -1304,6 +1329,12 @@ int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, cons
           }
         }
       }
+      if (trace_tone(tone) && dir == GMB_VEC_DIR_US) {
+        const order_t *order = &coef_order[dir][tone * GMB_VEC_LINES + symbol->line];
+        printf("VEC TRACE @%lld: us out tone %d line %d seen (%d,%d) matched %d, %d versions, "
+               "%d other orders\n", first_cycle + 2LL * tone, tone, symbol->line, re_seen[tone],
+               im_seen[tone], matched, count, order->alternatives);
+      }
       z_re = best_re;
       z_im = best_im;
       if ((cell->known & used_terms(set, symbol->line)) != used_terms(set, symbol->line)) {
@@ -1527,6 +1558,16 @@ static void us_update(set_t *set, long long cycle) {
       int d_re = diag->count ? cell_newest(diag)[0] : 0;
       int d_im = diag->count ? cell_newest(diag)[1] : 0;
       r_valid[line] = gmb_vec_recip(d_re, d_im, &r_re[line], &r_im[line], &r_exp[line]);
+      if (trace_tone(tone)) {
+        const order_t *order = &diag_order[tone * GMB_VEC_LINES + line];
+        int other;
+        printf("VEC TRACE @%lld: us update tone %d D%d (%d,%d) R (%d,%d) 2^-%d valid %d, %d other"
+               " orders:", cycle, tone, line, d_re, d_im, r_re[line], r_im[line], r_exp[line],
+               r_valid[line], order->alternatives);
+        for (other = 0; other < order->alternatives; other++)
+          printf(" (%d,%d)", order->alternative[other][0], order->alternative[other][1]);
+        printf("\n");
+      }
       sync_point(GMB_VEC_DIR_US, line, tone, set->count, &x_re[line], &x_im[line]);
       update_context.x_re[line][tone] = (int8_t)x_re[line];
       update_context.x_im[line][tone] = (int8_t)x_im[line];
@@ -1554,6 +1595,18 @@ static void us_update(set_t *set, long long cycle) {
         coef_op(GMB_VEC_DIR_US, row_line, target, &op, cycle, NEVER, update_group);
         update_variants(cfg, row_line, tone, target, before, ei_re, ei_im, x_re, x_im, r_re, r_im,
                         r_exp, r_valid);
+        if (trace_tone(target)) {
+          const order_t *order = &coef_order[GMB_VEC_DIR_US][target * GMB_VEC_LINES + row_line];
+          int other;
+          printf("VEC TRACE @%lld: us update tone %d row %d e (%lld,%lld)", cycle, target,
+                 row_line, (long long)ei_re, (long long)ei_im);
+          trace_row("before", before);
+          trace_row("after", cell_newest(cell));
+          printf(", %d landing, %d other orders:", order->count, order->alternatives);
+          for (other = 0; other < order->alternatives; other++)
+            trace_row("or", order->alternative[other]);
+          printf("\n");
+        }
       }
       for (line = 0; line < GMB_VEC_LINES; line++) {
         int64_t g_re;

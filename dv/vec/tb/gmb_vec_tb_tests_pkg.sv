@@ -866,6 +866,16 @@ package gmb_vec_tb_tests_pkg;
         env.wait_updates(env.updates_seen + 1);
         env.wait_clear(DirUs);
         env.read_rows(DirUs, 0, 256, 17);
+
+        // The clear and the D writes can land on either side of the update's own change of D,
+        // and the next update would be formed from whichever did. Reading every D back lets the
+        // model take the one the design holds before the next sync set.
+        for (int tone = 0; tone < 256; tone++)
+          for (int line = 0; line < 4; line++) begin
+            env.write_dir(DirUs, RegDiagAddr, (line << 16) | tone);
+            env.read_dir(DirUs, RegDiagDRe, status);
+            env.read_dir(DirUs, RegDiagDIm, status);
+          end
       end
       env.read_counters();
     endtask
