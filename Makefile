@@ -73,6 +73,12 @@ SDC_FILE := $(ROOT)/syn/gmb_eq.sdc
 
 # Units that keep their ports in synthesis, each laid out alone
 UNIT_MODULES := gmb_afe_fifo gmb_frm_timing gmb_frm_buffer gmb_teq gmb_cor gmb_slv gmb_trk gmb_feq gmb_ctl
+
+# The vectoring block has units and constraints of its own
+UNIT_MODULES_vec := gmb_vec_buffer gmb_vec_matrix gmb_vec_coef gmb_vec_update gmb_vec_ctl
+SDC_FILE_vec := $(ROOT)/syn/gmb_vec.sdc
+synth-vec: UNIT_MODULES := $(UNIT_MODULES_vec)
+synth-vec: SDC_FILE := $(SDC_FILE_vec)
 SYNTH_LIBS := \
 	$(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	$(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -342,11 +348,40 @@ GATE_NETLISTS := $(foreach build,$(BUILDS),$(SYNTH_DIR)/$(build)/$(TOP_$(build))
 
 .PHONY: gate gate-results
 gate:
-	@$(MAKE) --no-print-directory synth
-	@$(MAKE) --no-print-directory gate-results
+	@$(MAKE) --no-print-directory synth synth-vec
+	@$(MAKE) --no-print-directory gate-results gate-results-vec
 
 gate-results: $(GATE_RESULTS)
 	@$(MAKE) --no-print-directory test-summary RESULTS="$^"
+
+# The vectoring block runs its own smoke test and reset check on its netlist.
+# make gate-vec takes it alone.
+GATE_TEST_vec ?= vec_smoke
+GATE_RESULTS_vec := $(GATE_DIR)/vec/$(GATE_TEST_vec).result $(GATE_DIR)/reset_x_vec.result
+
+.PHONY: gate-vec gate-results-vec
+gate-vec:
+	@$(MAKE) --no-print-directory synth-vec
+	@$(MAKE) --no-print-directory gate-results-vec
+
+gate-results-vec: $(GATE_RESULTS_vec)
+	@$(MAKE) --no-print-directory test-summary RESULTS="$^"
+
+$(GATE_DIR)/vec/$(GATE_TEST_vec).result: MODEL_LIB := $(VEC_MODEL_LIB)
+$(GATE_DIR)/vec/$(GATE_TEST_vec).result: $(VEC_MODEL_LIB) FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@cd $(@D) && timeout 1800 $(call sim_gate_cmd,$(ROOT)/rtl/vec/gmb_vec_pkg.sv $(SYNTH_DIR)/vec/$(TOP_vec).v \
+		-F $(TB_LIST_vec),$(TB_TOP_vec),--seed 1 +TEST=$(GATE_TEST_vec) $(TB_PLUSARGS_$(GATE_TEST_vec))) \
+		> $(GATE_TEST_vec).log 2>&1; echo $$? > $(GATE_TEST_vec).exit
+	@$(call judge,$(@D)/$(GATE_TEST_vec).log,$(@D)/$(GATE_TEST_vec).exit,$@)
+
+$(GATE_DIR)/reset_x_vec.result: MODEL_LIB :=
+$(GATE_DIR)/reset_x_vec.result: FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@cd $(@D) && timeout 1800 $(call sim_gate_cmd,$(ROOT)/rtl/vec/gmb_vec_pkg.sv $(SYNTH_DIR)/vec/$(TOP_vec).v \
+		$(ROOT)/dv/unit/reset_x_vec/tb_reset_x_vec.sv,tb_reset_x_vec) > reset_x_vec.log 2>&1; \
+		echo $$? > reset_x_vec.exit
+	@$(call judge,$(@D)/reset_x_vec.log,$(@D)/reset_x_vec.exit,$@)
 
 $(GATE_DIR)/%/$(GATE_TEST).result: $(MODEL_LIB) FORCE
 	@mkdir -p $(@D) && rm -f $@
@@ -391,6 +426,25 @@ endef
 
 $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(build),$(unit)))))
 
+# The vectoring block is laid out by instance, each parameter set apart:
+# make pnr-vec after make synth-vec, or make pnr-vec-UNIT for one
+PNR_UNITS_vec := us_buffer ds_buffer us_matrix ds_matrix us_coef ds_coef update ctl
+PNR_RESULTS_vec := $(foreach unit,$(PNR_UNITS_vec),$(PNR_DIR)/vec/$(unit)/layout.exit)
+
+.PHONY: pnr-vec pnr-layouts-vec pnr-report-vec pnr-eq-vec
+pnr-vec: synth-vec
+	@$(MAKE) --no-print-directory pnr-layouts-vec
+	@$(MAKE) --no-print-directory pnr-report-vec
+	@$(MAKE) --no-print-directory -k pnr-eq-vec
+
+pnr-layouts-vec: $(PNR_RESULTS_vec)
+
+pnr-report-vec:
+	python3 $(ROOT)/scripts/pnr/gmb_pnr_report.py $(PNR_DIR) --builds vec --units $(PNR_UNITS_vec) \
+		| tee $(PNR_DIR)/summary_vec.txt
+
+$(foreach unit,$(PNR_UNITS_vec),$(eval $(call pnr_rule,vec,$(unit))))
+
 # Equivalence of a routed unit with its RTL: make eq-BUILD-UNIT after its
 # layout. The reference takes the parameters that the core gives the unit.
 EQ_DIR := $(BUILD)/eq
@@ -422,6 +476,39 @@ $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call eq_rule,$(bu
 
 .PHONY: pnr-eq
 pnr-eq: $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),eq-$(build)-$(unit)))
+
+# The vectoring units against their RTL, each with its instance's parameters.
+# The netlist's module of a unit is found by its instance, as in syn/config.mk.
+EQ_MODULE_vec_us_buffer := gmb_vec_buffer
+EQ_MODULE_vec_ds_buffer := gmb_vec_buffer
+EQ_MODULE_vec_us_matrix := gmb_vec_matrix
+EQ_MODULE_vec_ds_matrix := gmb_vec_matrix
+EQ_MODULE_vec_us_coef := gmb_vec_coef
+EQ_MODULE_vec_ds_coef := gmb_vec_coef
+EQ_MODULE_vec_update := gmb_vec_update
+EQ_MODULE_vec_ctl := gmb_vec_ctl
+EQ_PARAMS_vec_us_buffer := PART_WIDTH=32 USER_WIDTH=21 HAS_REF=1
+EQ_PARAMS_vec_ds_buffer := PART_WIDTH=16 USER_WIDTH=16 HAS_REF=0
+EQ_PARAMS_vec_us_matrix := PART_WIDTH=32 USER_WIDTH=21 UPSTREAM=1
+EQ_PARAMS_vec_ds_matrix := PART_WIDTH=16 USER_WIDTH=16 UPSTREAM=0
+EQ_PARAMS_vec_us_coef := UPSTREAM=1
+EQ_PARAMS_vec_ds_coef := UPSTREAM=0
+vec_netlist_module = $(shell awk '$$1 ~ /^gmb_vec_/ && $$2 == "u_$(1)" {print $$1}' $(SYNTH_DIR)/vec/$(TOP_vec).v)
+
+define eq_vec_rule
+.PHONY: eq-vec-$(1)
+eq-vec-$(1):
+	@mkdir -p $(EQ_DIR)/vec/$(1)
+	@cd $(EQ_DIR)/vec/$(1) && start=$$$$(date +%s) && \
+		{ ( $$(call eq_cmd,$(EQ_MODULE_vec_$(1)),$(EQ_PARAMS_vec_$(1)),$(PNR_DIR)/vec/$(1)/results/asap7/vec_$(1)/base/6_final.v,$(RTL_LIST_vec),$$(call vec_netlist_module,$(1))) ) \
+		> eq.log 2>&1; echo $$$$? > eq.exit; } ; \
+		echo "vec $(1): exit $$$$(cat eq.exit) after $$$$(( $$$$(date +%s) - start )) s" | tee eq.summary; \
+		[[ "$$$$(cat eq.exit)" == 0 ]]
+endef
+
+$(foreach unit,$(PNR_UNITS_vec),$(eval $(call eq_vec_rule,$(unit))))
+
+pnr-eq-vec: $(foreach unit,$(PNR_UNITS_vec),eq-vec-$(unit))
 
 tool-versions:
 	@$(tool_versions_cmd)

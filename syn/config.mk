@@ -15,6 +15,17 @@ export SYNTH_NETLIST_FILES = $(GMB_ROOT)/build/synth/$(GMB_BUILD)/gmb_eq_$(GMB_B
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(GMB_ROOT)/syn/gmb_eq.sdc
 
+# The vectoring block has a netlist and constraints of its own. Its units are
+# named by instance (us_matrix for u_us_matrix), because a unit with an
+# upstream and a downstream parameter set has two modules in the netlist, and
+# synthesis names each after a digest of its parameters.
+ifeq ($(GMB_BUILD),vec)
+export SYNTH_NETLIST_FILES = $(GMB_ROOT)/build/synth/vec/gmb_vec.v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(GMB_ROOT)/syn/gmb_vec.sdc
+export DESIGN_NAME := $(shell awk '$$1 ~ /^gmb_vec_/ && $$2 == "u_$(GMB_UNIT)" {print $$1}' $(SYNTH_NETLIST_FILES))
+endif
+
 # SRAM macros
 GMB_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34
 export ADDITIONAL_LEFS = $(foreach macro,$(GMB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
@@ -44,4 +55,18 @@ export POST_FINAL_REPORT_TCL = $(GMB_ROOT)/syn/gmb_signoff.tcl
 # that unit keeps none.
 ifeq ($(GMB_UNIT),feq)
 export HOLD_SLACK_MARGIN = 20
+endif
+
+# A vectoring matrix keeps its sync patterns in two 2048x39 macros, each
+# taller (167 um) than the core that 40% utilization gives its few cells
+ifneq ($(filter us_matrix ds_matrix,$(GMB_UNIT)),)
+ifeq ($(GMB_BUILD),vec)
+export CORE_UTILIZATION = 25
+endif
+endif
+
+# The vectoring control unit has 3,460 pins, more than every second track of
+# its die edge takes, so its pins take every track
+ifeq ($(GMB_BUILD)-$(GMB_UNIT),vec-ctl)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
