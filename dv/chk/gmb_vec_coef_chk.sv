@@ -73,9 +73,11 @@ module gmb_vec_coef_chk
   assert property ((coef_ctl_req_ready |-> ctl_coef_req_valid)
                    and (coef_upd_req_ready |-> upd_coef_req_valid));
 
+  // Judged from the second edge of a reset, because from a random start the
+  // synchronized reset can be low from time 0 and only act at the first edge
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff (1'b0)
-                   !rst_n |-> !coef_ctl_req_ready && !coef_upd_req_ready && !diag_ctl_req_ready
+                   !rst_n ##1 !rst_n |-> !coef_ctl_req_ready && !coef_upd_req_ready && !diag_ctl_req_ready
                    && !diag_upd_req_ready && !coef_clear_grant);
 
   // At most one acceptance per cycle
