@@ -1533,6 +1533,7 @@ static void us_update(set_t *set, long long cycle) {
   int tone;
   int vec = cfg->vec_mask;
   int adapt = cfg->adapt_mask & vec;
+  int unknown;
 
   update_pending_set = -1;
   update_context.valid = 1;
@@ -1577,6 +1578,14 @@ static void us_update(set_t *set, long long cycle) {
       e_im[line] = set->err_im[line] ? set->err_im[line][tone] : 0;
     }
 
+    /* A pattern byte or a D that was never written since power-up leaves every change it
+       drives unknown, so those rows and estimates are no longer checked */
+    unknown = 0;
+    if (!dirs[GMB_VEC_DIR_US].pattern_known[tone]) unknown = 0xF;
+    for (line = 0; line < GMB_VEC_LINES; line++)
+      if (((vec >> line) & 1) && !diag_cells[tone * GMB_VEC_LINES + line].known)
+        unknown |= 1 << line;
+
     for (target = tone; target <= target_end && target < GMB_VEC_TONES_MAX; target++) {
       for (row_line = 0; row_line < GMB_VEC_LINES; row_line++) {
         cell_t *cell = &coef_cells[GMB_VEC_DIR_US][target * GMB_VEC_LINES + row_line];
@@ -1593,6 +1602,7 @@ static void us_update(set_t *set, long long cycle) {
         ei_im = set->err_im[row_line][tone];
         update_op(cfg, row_line, ei_re, ei_im, x_re, x_im, r_re, r_im, r_exp, r_valid, &op);
         coef_op(GMB_VEC_DIR_US, row_line, target, &op, cycle, NEVER, update_group);
+        if (unknown) cell->known &= ~op.mask;
         update_variants(cfg, row_line, tone, target, before, ei_re, ei_im, x_re, x_im, r_re, r_im,
                         r_exp, r_valid);
         if (trace_tone(target)) {
@@ -1620,6 +1630,7 @@ static void us_update(set_t *set, long long cycle) {
         shift = cfg->dstep[line];
         diag_change(line, target, OP_ADD32, (g_re + ((int64_t)1 << shift)) >> (shift + 1),
                     (g_im + ((int64_t)1 << shift)) >> (shift + 1), cycle, NEVER, update_group);
+        if ((unknown >> line) & 1) diag_cells[target * GMB_VEC_LINES + line].known = 0;
       }
     }
     vec_d_us_tone(tone, target_end < GMB_VEC_TONES_MAX ? target_end : GMB_VEC_TONES_MAX - 1, vec,
@@ -1706,6 +1717,8 @@ int gmb_vec_m_err_sample(long long cycle, int line, int tuser, int data, int las
         op.value[2 * term + 1] = delta_im;
       }
       coef_op(GMB_VEC_DIR_DS, line, target, &op, cycle, NEVER, settle_group[1]);
+      if (!d->pattern_known[tone])
+        coef_cells[GMB_VEC_DIR_DS][target * GMB_VEC_LINES + line].known &= ~op.mask;
       vec_d_ds_tone(target, target, line, cfg->vec_mask, cfg->step[line], scale, e_re, e_im,
                     x_re, x_im);
     }

@@ -22,10 +22,12 @@ extern "C" {
  * - A set that opens at cycle o closes on time-out at o + SET_TIMEOUT, with
  *   SET_TIMEOUT read live. A member whose last tone falls in that cycle is
  *   still a member.
- * - A symbol counts as of a vectored line by the live VEC_MASK at its first
- *   tone. A line outside the mask of an already open set is not a member and
- *   is not counted. A late symbol counts in LATE only, even with the wrong
- *   size, but a cut symbol always counts once in SIZE.
+ * - A symbol whose set is open is judged by the vectored mask the set
+ *   captured, so a line that has just left VEC_MASK still joins the sets
+ *   opened before, and a line that has just joined is neither a member nor
+ *   counted in them. Any other symbol counts as of a vectored line by the
+ *   live VEC_MASK at its first tone. A late symbol counts in LATE only, even
+ *   with the wrong size, but a cut symbol always counts once in SIZE.
  * - The last closed index is the newest, in half-range order, of the sets
  *   that completed, closed or left.
  * - A symbol holds its area and queue entry until its last tone has been
@@ -38,7 +40,9 @@ extern "C" {
  *   while an update runs. An update tone updates C_ij only for i in both the
  *   adapt and the vectored mask.
  * - The pattern, pilots, PILOT_LOG2 and SYNC_SCALE are read live, upstream
- *   when the update is formed and downstream when a sample arrives.
+ *   when the update is formed and downstream when a sample arrives. An update
+ *   or sample at a tone whose pattern byte, or upstream whose D, was never
+ *   written or cleared since power-up leaves the rows it changes unknown.
  * - SYNC_INDEX and SYNC_PHASE read either the reference or the staged value,
  *   and the STEP word of the downstream block reads DSTEP as written or as 0.
  *   A CTRL read returns 0 with or without PSLVERR. Both are accepted.
@@ -49,8 +53,13 @@ extern "C" {
  *   outcome until a read or an output tells them apart. A D write that meets
  *   a running update also gives the canceller terms formed with its
  *   reciprocal. Later updates and sync errors use the model's own order of
- *   D, so a test that lets a D write meet an update must read that entry
- *   back (DIAG_D_RE) before the next sync set.
+ *   D, so a test that lets a D write or a clear meet an update must read
+ *   that entry back (DIAG_D_RE) before the next sync set.
+ *
+ * GMB_VEC_MODEL_TRACE in the environment prints every verdict, and
+ * GMB_VEC_MODEL_TRACE_TONE=k also prints each upstream update of tone k
+ * (D, reciprocal, error, row before and after, other orders) and each
+ * upstream output of that tone.
  */
 
 #define GMB_VEC_LINES 4

@@ -1520,7 +1520,8 @@ package gmb_vec_tb_tests_pkg;
           end
           for (int line = 0; line < 4; line++) offset_value[line] = env.rng.range(0, 'hFFFF);
           env.offsets(dir, offset_value);
-          if (env.rng.chance(50)) env.load_pattern(dir, 64);
+          // The pattern RAM is not reset, so every tone an update can read is loaded at first
+          if (phase == 0 || env.rng.chance(50)) env.load_pattern(dir, 512);
           if (env.rng.chance(50)) env.load_pilots(dir, env.rng.range(0, 8));
           env.load_coefs(dir, lo, hi + 1, env.rng.range(3, 40), env.rng.range(100, 16000));
           env.write_dir(dir, RegVecMask, mask);
