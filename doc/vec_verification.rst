@@ -97,6 +97,10 @@ pending row accept either version.
 With ``GMB_VEC_MODEL_TRACE`` set in the environment, the model prints every
 symbol verdict, stall decision and output start with the number of open sets,
 which is usually the quickest way to see where the design and the model part.
+``GMB_VEC_MODEL_TRACE_TONE=k`` adds, for tone k, every upstream update (D,
+reciprocal and other orders of each line, then each row's error, value before
+and after, and other orders), every change of D and every upstream output
+tone with whether it matched.
 
 Arrays are fixed-size ``int`` arrays of 4,096 entries (``input int re[4096]``),
 which both simulators pass as plain C pointers, as in the equalizer's model.
@@ -118,9 +122,11 @@ and a test that reaches one of them should be read with it in mind.
        register read live, and a member whose last tone falls in that cycle is
        still taken
    * - vectored line
-     - a line is vectored by the ``VEC_MASK`` in force at the symbol's first
-       tone, and a line outside the mask of an open set is neither a member
-       nor counted
+     - a symbol whose set is open is judged by the vectored mask the set
+       captured, as the membership rule says. A line that leaves
+       ``VEC_MASK`` still joins the sets opened before, and a line that joins
+       is neither a member nor counted in them. Any other symbol is judged by
+       the ``VEC_MASK`` in force at its first tone
    * - late and wrong size at once
      - counted in ``LATE`` only, but a cut symbol always counts once in
        ``SIZE``, late or not
@@ -139,6 +145,11 @@ and a test that reaches one of them should be read with it in mind.
    * - live tables
      - the pattern, the pilots, ``PILOT_LOG2`` and ``SYNC_SCALE`` are read
        when the upstream update is formed and when a downstream sample arrives
+   * - tables never written
+     - an update or a report sample at a tone whose pattern byte, or upstream
+       whose D, was never written or cleared since power-up makes the rows it
+       changes unknown, so they are not checked until they are written or
+       cleared again
    * - staged registers
      - ``SYNC_INDEX`` and ``SYNC_PHASE`` may read the reference or the staged
        value, and both are accepted
@@ -162,7 +173,13 @@ output tone that matches only one of them makes the model adopt it. The
 direct-path store is handled the same way, through ``DIAG_D_RE`` reads. An
 upstream update is still computed from the model's own order of the direct
 path and the sync errors use the newest estimate, so a test that lets a D
-write meet an update should read that D back before the next sync set.
+write or a clear meet an update should read that D back before the next sync
+set. For example, a clear of line 3 that overtakes a running update at tone
+201 leaves D_3(201) at the update's change alone, where the model's own order
+(update, then clear) leaves 0. The next update then forms C_i3(201) with a
+valid reciprocal in the design and none in the model. The model keeps both
+outcomes of the meeting itself, one line's D at a time, but not every mix of
+them in the updates that follow, so only the read-back tells them apart.
 
 Double path and binder
 ~~~~~~~~~~~~~~~~~~~~~~
