@@ -19,17 +19,17 @@ elab_cmd = $(SYNTH) lint --top $(1) --rules chip --no-latches \
 # Top-level test: $(call sim_top_cmd,BUILD,SEED,ARGUMENTS)
 # The design under test starts from a random two-state state drawn from the
 # seed, and the testbench around it stays four-state.
-sim_top_cmd = $(SIM) sim $(SIM_CACHE) -F $(RTL_LIST_$(1)) -F $(MEM_SIM_LIST) -F $(call chk_list,$(1)) \
-	-F $(call tb_list,$(1)) --top $(call tb_top,$(1)) $(TB_DEFINES_$(1)) --seed $(2) \
-	--two-state=random:$(2) --two-state-module $(TOP_$(1)) \
-	$(if $(MODEL_LIB_$(1)),-sv_lib $(MODEL_LIB_$(1))) $(3)
+sim_top_cmd = $(SIM) sim $(SIM_CACHE) $(addprefix -F ,$(RTL_LIST_$(1)) $(MEM_SIM_LIST) $(call chk_list,$(1)) \
+	$(call tb_list,$(1))) --top $(call tb_top,$(1)) $(TB_DEFINES_$(1)) --seed $(2) \
+	--two-state=random:$(2) $(addprefix --two-state-module ,$(TOP_$(1))) \
+	$(addprefix -sv_lib ,$(MODEL_LIB_$(1))) $(3)
 
 # Unit test: $(call sim_unit_cmd,UNIT_LIST,TOP,SEED,MODEL_LIBRARY)
 sim_unit_cmd = $(SIM) sim $(SIM_CACHE) -F $(1) --top $(2) --seed $(3) $(foreach lib,$(4),-sv_lib $(lib))
 
 # Compile only, to tell a build error from a failed test
-sim_elab_top_cmd = $(SIM) elab -F $(RTL_LIST_$(1)) -F $(MEM_SIM_LIST) -F $(call chk_list,$(1)) \
-	-F $(call tb_list,$(1)) --top $(call tb_top,$(1)) $(TB_DEFINES_$(1))
+sim_elab_top_cmd = $(SIM) elab $(addprefix -F ,$(RTL_LIST_$(1)) $(MEM_SIM_LIST) $(call chk_list,$(1)) \
+	$(call tb_list,$(1))) --top $(call tb_top,$(1)) $(TB_DEFINES_$(1))
 sim_elab_unit_cmd = $(SIM) elab -F $(1) --top $(2)
 
 # Synthesis of one build: $(call synth_cmd,TOP,FILE_LIST,OUT_DIR)
