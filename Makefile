@@ -26,7 +26,7 @@ RTL_LIST_lc := $(ROOT)/rtl/gmb_eq_lc.f
 TOP_vec := gmb_vec
 RTL_LIST_vec := $(ROOT)/rtl/vec/gmb_vec.f
 LINT_BUILDS := $(BUILDS) vec
-TEST_BUILDS := $(BUILDS) vec
+TEST_BUILDS := $(BUILDS) vec int
 
 MEM_DIR := $(ROOT)/rtl/mem
 MEM_SIM_LIST := $(MEM_DIR)/mem_sim.f
@@ -42,9 +42,19 @@ TB_PASS_LINE ?= GMB-RESULT PASS
 TB_LIST_vec := $(ROOT)/dv/vec/tb/tb.f
 CHK_LIST_vec := $(ROOT)/dv/vec/chk.f
 TB_TOP_vec := tb_vec
-tb_list = $(or $(TB_LIST_$(1)),$(TB_LIST))
-chk_list = $(or $(CHK_LIST_$(1)),$(CHK_LIST))
-tb_top = $(or $(TB_TOP_$(1)),$(TB_TOP))
+# The integration bench runs the line card and the vectoring block in one
+# testbench, whose list holds both designs and their checkers.
+-include $(ROOT)/dv/vec/int/int.mk
+TOP_int := $(VEC_INT_RANDOM_START)
+RTL_LIST_int :=
+CHK_LIST_int :=
+TB_LIST_int := $(VEC_INT_LIST)
+TB_TOP_int := $(VEC_INT_TOP)
+TESTS_int := $(TESTS_VEC_INT)
+build_list = $(if $(filter undefined,$(origin $(1)_$(2))),$($(1)),$($(1)_$(2)))
+tb_list = $(call build_list,TB_LIST,$(1))
+chk_list = $(call build_list,CHK_LIST,$(1))
+tb_top = $(call build_list,TB_TOP,$(1))
 TEST_TIMEOUT ?= 480
 # Verilator runs the longer unit testbenches several times slower than the
 # simulator, so its runs get a limit of their own, as coverage runs do.
@@ -64,6 +74,7 @@ VEC_MODEL_LIB := $(if $(VEC_MODEL_SOURCES),$(BUILD)/model/libgmb_vec_model.so)
 MODEL_LIB_cpe := $(MODEL_LIB)
 MODEL_LIB_lc := $(MODEL_LIB)
 MODEL_LIB_vec := $(VEC_MODEL_LIB)
+MODEL_LIB_int := $(MODEL_LIB) $(VEC_MODEL_LIB)
 
 # Synthesis, ASAP7 slow corner, macros last
 FLOW_HOME ?= /opt/orfs/flow
@@ -288,6 +299,13 @@ bringup: $(MODEL_LIB)
 	@$(call judge,$(BRINGUP_DIR)/bringup-1.log,$(BRINGUP_DIR)/bringup-1.exit,$(BRINGUP_DIR)/bringup-1.result)
 	@grep -h 'GMB-BRINGUP' $(BRINGUP_DIR)/bringup-1.log || echo "no bring-up figure in the log"
 	@[[ "$$(cat $(BRINGUP_DIR)/bringup-1.result)" == passed ]]
+
+# Integration bench of the line card with the upstream canceller, and its figures
+VEC_INT_RESULTS := $(foreach entry,$(TESTS_int),$(TEST_DIR)/int/$(call test_name,$(entry))-$(call test_seed,$(entry)).result)
+.PHONY: vec-int
+vec-int: $(VEC_INT_RESULTS)
+	@grep -h 'GMB-VEC-FIGURE' $(VEC_INT_RESULTS:.result=.log) || echo "no integration figure in the logs"
+	@$(MAKE) --no-print-directory test-summary RESULTS="$^"
 
 # Implementation noise per FFT size, with loaded coefficients and with
 # coefficients the FEQ trained, held and adapting
