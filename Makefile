@@ -21,6 +21,13 @@ TOP_lc := gmb_eq_lc
 RTL_LIST_cpe := $(ROOT)/rtl/gmb_eq_cpe.f
 RTL_LIST_lc := $(ROOT)/rtl/gmb_eq_lc.f
 
+# The vectoring block is a top of its own, with its own testbench and model.
+# Lint, elaboration and tests cover it beside the two equalizer builds.
+TOP_vec := gmb_vec
+RTL_LIST_vec := $(ROOT)/rtl/vec/gmb_vec.f
+LINT_BUILDS := $(BUILDS) vec
+TEST_BUILDS := $(BUILDS) vec int
+
 MEM_DIR := $(ROOT)/rtl/mem
 MEM_SIM_LIST := $(MEM_DIR)/mem_sim.f
 MACROS := $(sort $(basename $(notdir $(wildcard $(MEM_DIR)/fakeram*.sv))))
@@ -32,11 +39,28 @@ TB_TOP ?= tb_top
 TB_DEFINES_cpe ?= -D GMB_BUILD_CPE
 TB_DEFINES_lc ?= -D GMB_BUILD_LC
 TB_PASS_LINE ?= GMB-RESULT PASS
+TB_LIST_vec := $(ROOT)/dv/vec/tb/tb.f
+CHK_LIST_vec := $(ROOT)/dv/vec/chk.f
+TB_TOP_vec := tb_vec
+# The integration bench runs the line card and the vectoring block in one
+# testbench, whose list holds both designs and their checkers.
+-include $(ROOT)/dv/vec/int/int.mk
+TOP_int := $(VEC_INT_RANDOM_START)
+RTL_LIST_int :=
+CHK_LIST_int :=
+TB_LIST_int := $(VEC_INT_LIST)
+TB_TOP_int := $(VEC_INT_TOP)
+TESTS_int := $(TESTS_VEC_INT)
+build_list = $(if $(filter undefined,$(origin $(1)_$(2))),$($(1)),$($(1)_$(2)))
+tb_list = $(call build_list,TB_LIST,$(1))
+chk_list = $(call build_list,CHK_LIST,$(1))
+tb_top = $(call build_list,TB_TOP,$(1))
 TEST_TIMEOUT ?= 480
 # Verilator runs the longer unit testbenches several times slower than the
 # simulator, so its runs get a limit of their own, as coverage runs do.
 UNIT_VERILATOR_TIMEOUT ?= 1200
 include $(ROOT)/dv/tests/tests.mk
+-include $(ROOT)/dv/vec/tests.mk
 
 # Reference model, built once with the project's floating-point flags
 MODEL_SOURCES := $(wildcard $(ROOT)/dv/model/*.c)
@@ -44,6 +68,13 @@ MODEL_HEADERS := $(wildcard $(ROOT)/dv/model/*.h)
 MODEL_CFLAGS := -O2 -std=gnu11 -fPIC -ffp-contract=off -Wall -Wextra
 MODEL_INCLUDES := -I$(ROOT)/dv/model -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 MODEL_LIB := $(if $(MODEL_SOURCES),$(BUILD)/model/libgmb_model.so)
+VEC_MODEL_SOURCES := $(wildcard $(ROOT)/dv/vec/model/*.c)
+VEC_MODEL_HEADERS := $(wildcard $(ROOT)/dv/vec/model/*.h)
+VEC_MODEL_LIB := $(if $(VEC_MODEL_SOURCES),$(BUILD)/model/libgmb_vec_model.so)
+MODEL_LIB_cpe := $(MODEL_LIB)
+MODEL_LIB_lc := $(MODEL_LIB)
+MODEL_LIB_vec := $(VEC_MODEL_LIB)
+MODEL_LIB_int := $(MODEL_LIB) $(VEC_MODEL_LIB)
 
 # Synthesis, ASAP7 slow corner, macros last
 FLOW_HOME ?= /opt/orfs/flow
@@ -53,6 +84,12 @@ SDC_FILE := $(ROOT)/syn/gmb_eq.sdc
 
 # Units that keep their ports in synthesis, each laid out alone
 UNIT_MODULES := gmb_afe_fifo gmb_frm_timing gmb_frm_buffer gmb_teq gmb_cor gmb_slv gmb_trk gmb_feq gmb_ctl
+
+# The vectoring block has units and constraints of its own
+UNIT_MODULES_vec := gmb_vec_buffer gmb_vec_matrix gmb_vec_coef gmb_vec_update gmb_vec_ctl
+SDC_FILE_vec := $(ROOT)/syn/gmb_vec.sdc
+synth-vec: UNIT_MODULES := $(UNIT_MODULES_vec)
+synth-vec: SDC_FILE := $(SDC_FILE_vec)
 SYNTH_LIBS := \
 	$(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	$(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -70,7 +107,7 @@ all: lint elab test
 VERILATOR_LINT := verilator -Wall --lint-only $(ROOT)/lint/verilator.vlt
 SLANG_LINT := slang -q
 
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
 
 lint-verilator-%:
 	$(VERILATOR_LINT) -F $(RTL_LIST_$*) -F $(MEM_SIM_LIST) --top-module $(TOP_$*)
@@ -79,7 +116,7 @@ lint-slang-%:
 	$(SLANG_LINT) -F $(RTL_LIST_$*) -F $(MEM_SIM_LIST) --top $(TOP_$*)
 
 # Elaboration by synthesis: no latch, loop, undriven or multiply driven net
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(LINT_BUILDS))
 
 elab-%:
 	$(call elab_cmd,$(TOP_$*),$(RTL_LIST_$*))
@@ -88,6 +125,10 @@ elab-%:
 $(BUILD)/model/libgmb_model.so: $(MODEL_SOURCES) $(MODEL_HEADERS) $(ROOT)/sw/gmb_regs.h
 	@mkdir -p $(@D)
 	gcc $(MODEL_CFLAGS) $(MODEL_INCLUDES) -shared -o $@ $(MODEL_SOURCES) -lm
+
+$(BUILD)/model/libgmb_vec_model.so: $(VEC_MODEL_SOURCES) $(VEC_MODEL_HEADERS) $(wildcard $(ROOT)/sw/gmb_vec_regs.h)
+	@mkdir -p $(@D)
+	gcc $(MODEL_CFLAGS) $(MODEL_INCLUDES) -I$(ROOT)/dv/vec/model -I$(ROOT)/sw -shared -o $@ $(VEC_MODEL_SOURCES) -lm
 
 # Tests
 # Every test leaves a log and a one-word result, so one failure never stops
@@ -98,21 +139,22 @@ test_seed = $(word 2,$(subst :, ,$(1)))
 comma := ,
 TESTS_cpe := $(TESTS_CPE)
 TESTS_lc := $(TESTS_LC)
-TOP_RESULTS := $(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
+TESTS_vec := $(TESTS_VEC)
+TOP_RESULTS := $(foreach build,$(TEST_BUILDS),$(foreach entry,$(TESTS_$(build)),\
 	$(TEST_DIR)/$(build)/$(call test_name,$(entry))-$(call test_seed,$(entry)).result))
 
 # Judge a finished run: $(call judge,LOG,EXIT_STATUS_FILE,RESULT)
 judge = if [[ "$$(cat $(2))" == 0 ]] && grep -q -F -- '$(TB_PASS_LINE)' $(1); then echo passed > $(3); else echo "failed (exit $$(cat $(2)))" > $(3); fi
 
 define top_test_rule
-$(TEST_DIR)/$(1)/$(2)-$(3).result: $(MODEL_LIB) FORCE
+$(TEST_DIR)/$(1)/$(2)-$(3).result: $(MODEL_LIB_$(1)) FORCE
 	@mkdir -p $$(@D) && rm -f $$@
 	@cd $$(@D) && timeout $(or $(4),$(TEST_TIMEOUT)) $$(call sim_top_cmd,$(1),$(3),+TEST=$(2) $$(TB_PLUSARGS_$(2))) \
 		> $(2)-$(3).log 2>&1; echo $$$$? > $(2)-$(3).exit
 	@$$(call judge,$(TEST_DIR)/$(1)/$(2)-$(3).log,$(TEST_DIR)/$(1)/$(2)-$(3).exit,$$@)
 endef
 
-$(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
+$(foreach build,$(TEST_BUILDS),$(foreach entry,$(TESTS_$(build)),\
 	$(eval $(call top_test_rule,$(build),$(call test_name,$(entry)),$(call test_seed,$(entry))))))
 
 # Unit testbenches: dv/unit/NAME/unit.f with top tb_NAME, run in the simulator
@@ -170,7 +212,8 @@ sim-elab-%:
 # implementations, and its FFT engine against NumPy
 MODEL_CHECK_DIR := $(BUILD)/model-check
 MODEL_CORE_SOURCES := $(MODEL_SOURCES)
-MODEL_RESULTS := $(MODEL_CHECK_DIR)/selftest.result $(MODEL_CHECK_DIR)/numpy.result
+MODEL_RESULTS := $(MODEL_CHECK_DIR)/selftest.result $(MODEL_CHECK_DIR)/numpy.result \
+	$(if $(VEC_MODEL_SOURCES),$(MODEL_CHECK_DIR)/vec_selftest.result $(MODEL_CHECK_DIR)/vec_zf.result)
 
 .PHONY: model-check
 model-check: $(MODEL_RESULTS)
@@ -192,11 +235,28 @@ $(MODEL_CHECK_DIR)/numpy.result: FORCE
 	@if [[ "$$(cat $(@D)/numpy.exit)" == 0 ]] && grep -q -F 'NUMPY CHECK PASSED' $(@D)/numpy.log; \
 		then echo passed > $@; else echo "failed (exit $$(cat $(@D)/numpy.exit))" > $@; fi
 
+# The vectoring model's selftest, and its double-precision solutions against NumPy
+$(MODEL_CHECK_DIR)/vec_selftest.result: FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@{ gcc -O2 -std=gnu11 -ffp-contract=off -Wall -Wextra -I$(ROOT)/dv/vec/model -I$(ROOT)/sw \
+		$(MODEL_INCLUDES) -o $(@D)/gmb_vec_selftest $(ROOT)/dv/vec/model/selftest/gmb_vec_selftest.c \
+		$(VEC_MODEL_SOURCES) -lm && timeout $(TEST_TIMEOUT) $(@D)/gmb_vec_selftest $(ROOT); } \
+		> $(@D)/vec_selftest.log 2>&1; echo $$? > $(@D)/vec_selftest.exit
+	@if [[ "$$(cat $(@D)/vec_selftest.exit)" == 0 ]] && grep -q -F 'VEC SELFTEST PASSED' $(@D)/vec_selftest.log; \
+		then echo passed > $@; else echo "failed (exit $$(cat $(@D)/vec_selftest.exit))" > $@; fi
+
+$(MODEL_CHECK_DIR)/vec_zf.result: $(VEC_MODEL_LIB) FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@timeout $(TEST_TIMEOUT) python3 $(ROOT)/dv/vec/model/check_zf.py $(VEC_MODEL_LIB) > $(@D)/vec_zf.log 2>&1; \
+		echo $$? > $(@D)/vec_zf.exit
+	@if [[ "$$(cat $(@D)/vec_zf.exit)" == 0 ]] && grep -q -F 'VEC ZF CHECK PASSED' $(@D)/vec_zf.log; \
+		then echo passed > $@; else echo "failed (exit $$(cat $(@D)/vec_zf.exit))" > $@; fi
+
 # Lint and elaboration finish first when they are asked for together with
 # the tests, so the summary stays the last line.
 test: $(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
 	@$(MAKE) --no-print-directory test-summary RESULTS="$(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS)" \
-		REQUIRED="$(foreach build,$(BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
+		REQUIRED="$(foreach build,$(TEST_BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
 		SUMMARY=$(TEST_DIR)/summary.txt
 
 .PHONY: test-summary
@@ -239,6 +299,13 @@ bringup: $(MODEL_LIB)
 	@$(call judge,$(BRINGUP_DIR)/bringup-1.log,$(BRINGUP_DIR)/bringup-1.exit,$(BRINGUP_DIR)/bringup-1.result)
 	@grep -h 'GMB-BRINGUP' $(BRINGUP_DIR)/bringup-1.log || echo "no bring-up figure in the log"
 	@[[ "$$(cat $(BRINGUP_DIR)/bringup-1.result)" == passed ]]
+
+# Integration bench of the line card with the upstream canceller, and its figures
+VEC_INT_RESULTS := $(foreach entry,$(TESTS_int),$(TEST_DIR)/int/$(call test_name,$(entry))-$(call test_seed,$(entry)).result)
+.PHONY: vec-int
+vec-int: $(VEC_INT_RESULTS)
+	@grep -h 'GMB-VEC-FIGURE' $(VEC_INT_RESULTS:.result=.log) || echo "no integration figure in the logs"
+	@$(MAKE) --no-print-directory test-summary RESULTS="$^"
 
 # Implementation noise per FFT size, with loaded coefficients and with
 # coefficients the FEQ trained, held and adapting
@@ -299,11 +366,40 @@ GATE_NETLISTS := $(foreach build,$(BUILDS),$(SYNTH_DIR)/$(build)/$(TOP_$(build))
 
 .PHONY: gate gate-results
 gate:
-	@$(MAKE) --no-print-directory synth
-	@$(MAKE) --no-print-directory gate-results
+	@$(MAKE) --no-print-directory synth synth-vec
+	@$(MAKE) --no-print-directory gate-results gate-results-vec
 
 gate-results: $(GATE_RESULTS)
 	@$(MAKE) --no-print-directory test-summary RESULTS="$^"
+
+# The vectoring block runs its own smoke test and reset check on its netlist.
+# make gate-vec takes it alone.
+GATE_TEST_vec ?= vec_smoke
+GATE_RESULTS_vec := $(GATE_DIR)/vec/$(GATE_TEST_vec).result $(GATE_DIR)/reset_x_vec.result
+
+.PHONY: gate-vec gate-results-vec
+gate-vec:
+	@$(MAKE) --no-print-directory synth-vec
+	@$(MAKE) --no-print-directory gate-results-vec
+
+gate-results-vec: $(GATE_RESULTS_vec)
+	@$(MAKE) --no-print-directory test-summary RESULTS="$^"
+
+$(GATE_DIR)/vec/$(GATE_TEST_vec).result: MODEL_LIB := $(VEC_MODEL_LIB)
+$(GATE_DIR)/vec/$(GATE_TEST_vec).result: $(VEC_MODEL_LIB) FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@cd $(@D) && timeout 1800 $(call sim_gate_cmd,$(ROOT)/rtl/vec/gmb_vec_pkg.sv $(SYNTH_DIR)/vec/$(TOP_vec).v \
+		-F $(TB_LIST_vec),$(TB_TOP_vec),--seed 1 +TEST=$(GATE_TEST_vec) $(TB_PLUSARGS_$(GATE_TEST_vec))) \
+		> $(GATE_TEST_vec).log 2>&1; echo $$? > $(GATE_TEST_vec).exit
+	@$(call judge,$(@D)/$(GATE_TEST_vec).log,$(@D)/$(GATE_TEST_vec).exit,$@)
+
+$(GATE_DIR)/reset_x_vec.result: MODEL_LIB :=
+$(GATE_DIR)/reset_x_vec.result: FORCE
+	@mkdir -p $(@D) && rm -f $@
+	@cd $(@D) && timeout 1800 $(call sim_gate_cmd,$(ROOT)/rtl/vec/gmb_vec_pkg.sv $(SYNTH_DIR)/vec/$(TOP_vec).v \
+		$(ROOT)/dv/unit/reset_x_vec/tb_reset_x_vec.sv,tb_reset_x_vec) > reset_x_vec.log 2>&1; \
+		echo $$? > reset_x_vec.exit
+	@$(call judge,$(@D)/reset_x_vec.log,$(@D)/reset_x_vec.exit,$@)
 
 $(GATE_DIR)/%/$(GATE_TEST).result: $(MODEL_LIB) FORCE
 	@mkdir -p $(@D) && rm -f $@
@@ -348,6 +444,25 @@ endef
 
 $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(build),$(unit)))))
 
+# The vectoring block is laid out by instance, each parameter set apart:
+# make pnr-vec after make synth-vec, or make pnr-vec-UNIT for one
+PNR_UNITS_vec := us_buffer ds_buffer us_matrix ds_matrix us_coef ds_coef update ctl
+PNR_RESULTS_vec := $(foreach unit,$(PNR_UNITS_vec),$(PNR_DIR)/vec/$(unit)/layout.exit)
+
+.PHONY: pnr-vec pnr-layouts-vec pnr-report-vec pnr-eq-vec
+pnr-vec: synth-vec
+	@$(MAKE) --no-print-directory pnr-layouts-vec
+	@$(MAKE) --no-print-directory pnr-report-vec
+	@$(MAKE) --no-print-directory -k pnr-eq-vec
+
+pnr-layouts-vec: $(PNR_RESULTS_vec)
+
+pnr-report-vec:
+	python3 $(ROOT)/scripts/pnr/gmb_pnr_report.py $(PNR_DIR) --builds vec --units $(PNR_UNITS_vec) \
+		| tee $(PNR_DIR)/summary_vec.txt
+
+$(foreach unit,$(PNR_UNITS_vec),$(eval $(call pnr_rule,vec,$(unit))))
+
 # Equivalence of a routed unit with its RTL: make eq-BUILD-UNIT after its
 # layout. The reference takes the parameters that the core gives the unit.
 EQ_DIR := $(BUILD)/eq
@@ -379,6 +494,39 @@ $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call eq_rule,$(bu
 
 .PHONY: pnr-eq
 pnr-eq: $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),eq-$(build)-$(unit)))
+
+# The vectoring units against their RTL, each with its instance's parameters.
+# The netlist's module of a unit is found by its instance, as in syn/config.mk.
+EQ_MODULE_vec_us_buffer := gmb_vec_buffer
+EQ_MODULE_vec_ds_buffer := gmb_vec_buffer
+EQ_MODULE_vec_us_matrix := gmb_vec_matrix
+EQ_MODULE_vec_ds_matrix := gmb_vec_matrix
+EQ_MODULE_vec_us_coef := gmb_vec_coef
+EQ_MODULE_vec_ds_coef := gmb_vec_coef
+EQ_MODULE_vec_update := gmb_vec_update
+EQ_MODULE_vec_ctl := gmb_vec_ctl
+EQ_PARAMS_vec_us_buffer := PART_WIDTH=32 USER_WIDTH=21 HAS_REF=1
+EQ_PARAMS_vec_ds_buffer := PART_WIDTH=16 USER_WIDTH=16 HAS_REF=0
+EQ_PARAMS_vec_us_matrix := PART_WIDTH=32 USER_WIDTH=21 UPSTREAM=1
+EQ_PARAMS_vec_ds_matrix := PART_WIDTH=16 USER_WIDTH=16 UPSTREAM=0
+EQ_PARAMS_vec_us_coef := UPSTREAM=1
+EQ_PARAMS_vec_ds_coef := UPSTREAM=0
+vec_netlist_module = $(shell awk '$$1 ~ /^gmb_vec_/ && $$2 == "u_$(1)" {print $$1}' $(SYNTH_DIR)/vec/$(TOP_vec).v)
+
+define eq_vec_rule
+.PHONY: eq-vec-$(1)
+eq-vec-$(1):
+	@mkdir -p $(EQ_DIR)/vec/$(1)
+	@cd $(EQ_DIR)/vec/$(1) && start=$$$$(date +%s) && \
+		{ ( $$(call eq_cmd,$(EQ_MODULE_vec_$(1)),$(EQ_PARAMS_vec_$(1)),$(PNR_DIR)/vec/$(1)/results/asap7/vec_$(1)/base/6_final.v,$(RTL_LIST_vec),$$(call vec_netlist_module,$(1))) ) \
+		> eq.log 2>&1; echo $$$$? > eq.exit; } ; \
+		echo "vec $(1): exit $$$$(cat eq.exit) after $$$$(( $$$$(date +%s) - start )) s" | tee eq.summary; \
+		[[ "$$$$(cat eq.exit)" == 0 ]]
+endef
+
+$(foreach unit,$(PNR_UNITS_vec),$(eval $(call eq_vec_rule,$(unit))))
+
+pnr-eq-vec: $(foreach unit,$(PNR_UNITS_vec),eq-vec-$(unit))
 
 tool-versions:
 	@$(tool_versions_cmd)
@@ -415,8 +563,12 @@ track-full: $(TRACK_FULL_RESULTS)
 # Line and branch coverage of the RTL over the top-level tests, in Verilator
 COV_DIR := $(BUILD)/coverage
 COV_SOURCES := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv \
-	$(ROOT)/dv/chk/* $(ROOT)/dv/tb/*)
-COV_UNITS := frm teq cor slv trk feq ctl common top
+	$(ROOT)/dv/chk/* $(ROOT)/dv/tb/* $(ROOT)/dv/vec/*.f $(ROOT)/dv/vec/tb/* $(ROOT)/dv/coverage/*.sv)
+# The vectoring block keeps its units in one folder, so the report splits
+# rtl/vec by the instance under the top and names each unit vec/NAME.
+COV_BUILDS := $(BUILDS) vec
+COV_UNITS := frm teq cor slv trk feq ctl common top \
+	vec/buffer vec/matrix vec/coef vec/update vec/ctl
 # The run-once code holds one call per counter, about 15,000 in one function,
 # which takes the compiler minutes at -O1. We build it at -O0, since it runs once.
 COV_VERILATOR := verilator $(ROOT)/lint/verilator.vlt --binary --timing --assert -Wno-fatal \
@@ -424,7 +576,9 @@ COV_VERILATOR := verilator $(ROOT)/lint/verilator.vlt --binary --timing --assert
 	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
 COV_DEFINE_cpe := +define+GMB_BUILD_CPE
 COV_DEFINE_lc := +define+GMB_BUILD_LC
-COV_RESULTS := $(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
+# The vectoring testbench gets the monitors of its cover points, bound to its units
+COV_EXTRA_vec := $(addprefix $(ROOT)/dv/coverage/gmb_vec_cover_,buffer.sv coef.sv update.sv)
+COV_RESULTS := $(foreach build,$(COV_BUILDS),$(foreach entry,$(TESTS_$(build)),\
 	$(COV_DIR)/$(build)/$(call test_name,$(entry))-$(call test_seed,$(entry)).result))
 COV_DATA := $(COV_RESULTS:.result=.dat)
 # Counting makes Verilator several times slower than the simulator, so the
@@ -434,7 +588,7 @@ COV_LOGS := $(COV_RESULTS:.result=.log)
 
 # The models take minutes to build, so CI names them first to start them early.
 .PHONY: coverage coverage-models
-coverage-models: $(foreach build,$(BUILDS),$(COV_DIR)/$(build)/obj/Vtb_top)
+coverage-models: $(foreach build,$(COV_BUILDS),$(COV_DIR)/$(build)/obj/Vtb_top)
 
 # A run without its data or log fails the whole report, so no test drops out
 # unseen. A failed run that left its data still counts in the figures.
@@ -442,7 +596,7 @@ coverage: $(COV_RESULTS)
 	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/report.txt
 	@status=0; missing=0; \
 	$(MAKE) --no-print-directory test-summary RESULTS="$(COV_RESULTS)" \
-		REQUIRED="$(foreach build,$(BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
+		REQUIRED="$(foreach build,$(COV_BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
 		SUMMARY=$(COV_DIR)/summary.txt || status=1; \
 	for file in $(COV_DATA) $(COV_LOGS); do \
 		[[ -s $$file ]] || { echo "coverage input missing: $${file#$(ROOT)/}"; missing=1; }; \
@@ -452,7 +606,7 @@ coverage: $(COV_RESULTS)
 	fi; \
 	if [[ $$missing == 0 ]]; then \
 		python3 $(ROOT)/scripts/coverage/gmb_coverage_report.py $(COV_DIR)/merged.dat --root $(ROOT) \
-			--units $(COV_UNITS) --exclusions $(ROOT)/dv/coverage/exclusions \
+			--units $(COV_UNITS) --split vec=$(TOP_vec) --exclusions $(ROOT)/dv/coverage/exclusions \
 			--uncovered $(COV_DIR)/uncovered.txt --cover-points $(ROOT)/dv/coverage/cover_points \
 			--logs $(COV_LOGS) > $(COV_DIR)/report.txt || status=1; \
 		cat $(COV_DIR)/report.txt; \
@@ -461,12 +615,17 @@ coverage: $(COV_RESULTS)
 	fi; \
 	exit $$status
 
-$(COV_DIR)/%/obj/Vtb_top: $(MODEL_LIB) $(COV_SOURCES)
-	@mkdir -p $(COV_DIR)/$*
-	cd $(COV_DIR)/$* && $(COV_VERILATOR) -Mdir obj -F $(RTL_LIST_$*) -F $(MEM_SIM_LIST) \
-		-F $(CHK_LIST) -F $(TB_LIST) --top-module $(TB_TOP) $(COV_DEFINE_$*) \
-		$(MODEL_LIB) -LDFLAGS -Wl$(comma)-rpath$(comma)$(dir $(MODEL_LIB)) > build.log 2>&1 \
-		|| { tail -n 40 build.log; exit 1; }
+# Every build's model is named Vtb_top, whatever its testbench top.
+define coverage_model_rule
+$(COV_DIR)/$(1)/obj/Vtb_top: $(MODEL_LIB_$(1)) $(COV_SOURCES)
+	@mkdir -p $(COV_DIR)/$(1)
+	cd $(COV_DIR)/$(1) && $(COV_VERILATOR) -Mdir obj -o Vtb_top -F $(RTL_LIST_$(1)) -F $(MEM_SIM_LIST) \
+		-F $(call chk_list,$(1)) -F $(call tb_list,$(1)) $(COV_EXTRA_$(1)) --top-module $(call tb_top,$(1)) \
+		$(COV_DEFINE_$(1)) $(MODEL_LIB_$(1)) -LDFLAGS -Wl$(comma)-rpath$(comma)$(dir $(MODEL_LIB_$(1))) \
+		> build.log 2>&1 || { tail -n 40 build.log; exit 1; }
+endef
+
+$(foreach build,$(COV_BUILDS),$(eval $(call coverage_model_rule,$(build))))
 
 define coverage_test_rule
 $(COV_DIR)/$(1)/$(2)-$(3).result: $(COV_DIR)/$(1)/obj/Vtb_top FORCE
@@ -477,7 +636,7 @@ $(COV_DIR)/$(1)/$(2)-$(3).result: $(COV_DIR)/$(1)/obj/Vtb_top FORCE
 	@$$(call judge,$(COV_DIR)/$(1)/$(2)-$(3).log,$(COV_DIR)/$(1)/$(2)-$(3).exit,$$@)
 endef
 
-$(foreach build,$(BUILDS),$(foreach entry,$(TESTS_$(build)),\
+$(foreach build,$(COV_BUILDS),$(foreach entry,$(TESTS_$(build)),\
 	$(eval $(call coverage_test_rule,$(build),$(call test_name,$(entry)),$(call test_seed,$(entry))))))
 
 # Formal proofs, one set per folder of dv/formal with exactly one .sby file.

@@ -19,17 +19,17 @@ elab_cmd = $(SYNTH) lint --top $(1) --rules chip --no-latches \
 # Top-level test: $(call sim_top_cmd,BUILD,SEED,ARGUMENTS)
 # The design under test starts from a random two-state state drawn from the
 # seed, and the testbench around it stays four-state.
-sim_top_cmd = $(SIM) sim $(SIM_CACHE) -F $(RTL_LIST_$(1)) -F $(MEM_SIM_LIST) -F $(CHK_LIST) -F $(TB_LIST) \
-	--top $(TB_TOP) $(TB_DEFINES_$(1)) --seed $(2) \
-	--two-state=random:$(2) --two-state-module $(TOP_$(1)) \
-	$(if $(MODEL_LIB),-sv_lib $(MODEL_LIB)) $(3)
+sim_top_cmd = $(SIM) sim $(SIM_CACHE) $(addprefix -F ,$(RTL_LIST_$(1)) $(MEM_SIM_LIST) $(call chk_list,$(1)) \
+	$(call tb_list,$(1))) --top $(call tb_top,$(1)) $(TB_DEFINES_$(1)) --seed $(2) \
+	--two-state=random:$(2) $(addprefix --two-state-module ,$(TOP_$(1))) \
+	$(addprefix -sv_lib ,$(MODEL_LIB_$(1))) $(3)
 
 # Unit test: $(call sim_unit_cmd,UNIT_LIST,TOP,SEED,MODEL_LIBRARY)
 sim_unit_cmd = $(SIM) sim $(SIM_CACHE) -F $(1) --top $(2) --seed $(3) $(foreach lib,$(4),-sv_lib $(lib))
 
 # Compile only, to tell a build error from a failed test
-sim_elab_top_cmd = $(SIM) elab -F $(RTL_LIST_$(1)) -F $(MEM_SIM_LIST) -F $(CHK_LIST) -F $(TB_LIST) \
-	--top $(TB_TOP) $(TB_DEFINES_$(1))
+sim_elab_top_cmd = $(SIM) elab $(addprefix -F ,$(RTL_LIST_$(1)) $(MEM_SIM_LIST) $(call chk_list,$(1)) \
+	$(call tb_list,$(1))) --top $(call tb_top,$(1)) $(TB_DEFINES_$(1))
 sim_elab_unit_cmd = $(SIM) elab -F $(1) --top $(2)
 
 # Synthesis of one build: $(call synth_cmd,TOP,FILE_LIST,OUT_DIR)
@@ -60,13 +60,15 @@ pnr_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFI
 # Equivalence of one routed unit with its RTL, run in the unit's folder of
 # build/eq with the inputs one folder below, as the checker requires. The
 # macros are boxes, declared by their simulation models:
-# $(call eq_cmd,UNIT_MODULE,PARAMETERS,ROUTED_NETLIST,FILE_LIST)
+# $(call eq_cmd,UNIT_MODULE,PARAMETERS,ROUTED_NETLIST,FILE_LIST[,NETLIST_MODULE])
+# A unit synthesized with two parameter sets has a renamed module in the
+# netlist, given as NETLIST_MODULE.
 EQ_DIR_INPUTS := in
 eq_cmd = rm -rf $(EQ_DIR_INPUTS) && mkdir -p $(EQ_DIR_INPUTS) && cp $(3) $(EQ_DIR_INPUTS)/net.v && \
 	$(SYNTH) ref --top $(1) $(foreach param,$(2),-G $(param)) \
 	$(foreach macro,$(MACROS),--blackbox $(macro)) -F $(4) -F $(MEM_SIM_LIST) \
 	-o $(EQ_DIR_INPUTS)/ref.v --findings $(EQ_DIR_INPUTS)/findings.txt && \
 	python3 $(ROOT)/tools/gmb_eq_job.py --top $(1) --reference $(EQ_DIR_INPUTS)/ref.v \
-	--netlist $(EQ_DIR_INPUTS)/net.v \
+	--netlist $(EQ_DIR_INPUTS)/net.v $(if $(5),--netlist-top $(5)) \
 	$(filter-out $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib),$(SYNTH_LIBS)) > job.yaml && \
 	eqcheck --config job.yaml
