@@ -130,13 +130,15 @@ void gmb_track_sample(int line, int flags, int pos, int log2n, int seq, int gen,
 
   /* A symbol whose tags show a frame change is never measured, so it gets no number */
   if (flags & GMB_TRK_TAG_EV_FRAME) symbol_log[line].frame_seen = 1;
-  if ((flags & GMB_TRK_TAG_FIRST_KEPT) && gmb_trs_active(line)) {
+  if ((flags & GMB_TRK_TAG_FIRST_KEPT) && gmb_trs_active(line))
     mine->first_time = gmb_trs_time(line, index);
-    symbol_log[line].first_tracked = tracking(line);
-  }
 
   gear = gmb_trk_gear(line);
   out = gmb_trk_sample(line, log2n, pos, flags, seq, gen, epoch, value);
+
+  /* Symbols opened before the loop took effect are not counted */
+  if ((flags & GMB_TRK_TAG_FIRST_KEPT) && gmb_trs_active(line))
+    symbol_log[line].first_tracked = tracking(line) && gmb_trk_open(line);
 
   /* Held delay: the mean over the capture symbols of the true delay less the moves since the first */
   if ((flags & GMB_TRK_TAG_LAST_KEPT) && gmb_trs_active(line)) {

@@ -23,6 +23,7 @@ typedef __int128 wide_t;
 #define SEQ_HALF 0x8000
 #define SEQ_MASK 0xFFFF
 #define REQUEST_APPLY_DISTANCE 2
+#define ARM_PERIODS 2
 
 /* Angles atan(2^-i) in 2^-48 turns */
 static const int64_t trk_atan[COEF_ITERATIONS] = {
@@ -62,6 +63,7 @@ typedef struct {
   trk_pilot_t pilot[GMB_TRK_PILOTS];
 
   int gear;
+  int arm;
   int gear_count;
   int averaged;
   int start_part;
@@ -317,6 +319,7 @@ static void trk_restart(trk_line_t *line) {
 
 static void trk_start(trk_line_t *line) {
   trk_restart(line);
+  line->arm = ARM_PERIODS;
   line->freq = (int64_t)trk_sext(line->reg[GMB_TRK_REG_VCXO_START], 16) * 65536;
   line->symbols = 0;
 }
@@ -378,7 +381,10 @@ int gmb_trk_write(int index, int word, int value) {
   line->reg[word] = data;
   if (word == GMB_TRK_REG_PILOT0 || word == GMB_TRK_REG_PILOT1) {
     trk_job(line);
-    if (line->gear != GEAR_IDLE) trk_restart(line);
+    if (line->gear != GEAR_IDLE) {
+      trk_restart(line);
+      line->arm = ARM_PERIODS;
+    }
   }
   return 0;
 }
@@ -449,6 +455,7 @@ int gmb_trk_word(int index) { return trk_line(index)->word; }
 int gmb_trk_timing(int index) { return (int)trk_line(index)->timing; }
 int gmb_trk_symbols(int index) { return trk_line(index)->symbols; }
 int gmb_trk_gear(int index) { return trk_line(index)->gear; }
+int gmb_trk_open(int index) { return trk_line(index)->sym_open; }
 int gmb_trk_errors(void) { return trk_error_count; }
 
 /* Per-symbol update */
@@ -649,8 +656,9 @@ int gmb_trk_sample(int index, int log2n, int pos, int flags, int seq, int gen, i
     trk_restart(line);
   if (line->gear != GEAR_IDLE && period_start && (flags & GMB_TRK_TAG_EV_FRAME)) trk_restart(line);
 
-  /* Period start */
+  /* Period start. A start from idle or a pilot write waits out two of them. */
   if (period_start) {
+    if (line->gear != GEAR_IDLE && line->arm > 0) line->arm--;
     line->start_known = 1;
     line->start_seq = seq & SEQ_MASK;
     line->start_move = move;
@@ -666,7 +674,7 @@ int gmb_trk_sample(int index, int log2n, int pos, int flags, int seq, int gen, i
 
   /* First kept sample opens a symbol */
   if (flags & GMB_TRK_TAG_FIRST_KEPT) {
-    line->sym_open = line->gear != GEAR_IDLE;
+    line->sym_open = line->gear != GEAR_IDLE && line->arm == 0;
     line->sym_broken = 0;
     line->sym_part = 0;
     line->sym_gen = gen;

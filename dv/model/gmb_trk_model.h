@@ -79,6 +79,7 @@ int gmb_trk_slope(int line);
 int gmb_trk_timing(int line);
 int gmb_trk_symbols(int line);
 int gmb_trk_gear(int line);
+int gmb_trk_open(int line);
 int gmb_trk_errors(void);
 
 /* Loop gains from the specification's formulas for a frame of N + CE */

@@ -51,6 +51,8 @@ module gmb_trk
   trk_line_stat_t [      NUM_LINES-1:0]                 loop_stat;
   trk_coef_t      [      NUM_LINES-1:0][ PilotsMax-1:0] coef;
   logic           [      NUM_LINES-1:0][Log2nWidth-1:0] coef_log2n;
+  logic           [      NUM_LINES-1:0]                 coef_busy;
+  logic           [      NUM_LINES-1:0]                 line_armed;
   logic           [      NUM_LINES-1:0]                 pilot_write;
   logic           [      NUM_LINES-1:0][Log2nWidth-1:0] frame_log2n;
   logic           [      NUM_LINES-1:0]                 loop_enable;
@@ -145,7 +147,8 @@ module gmb_trk
       .pilot_write(pilot_write),
       .frame_log2n(frame_log2n),
       .coef       (coef),
-      .coef_log2n (coef_log2n)
+      .coef_log2n (coef_log2n),
+      .coef_busy  (coef_busy)
   );
 
   // Kept samples to the Goertzel engine
@@ -231,6 +234,7 @@ module gmb_trk
       .pilot_write       (pilot_write),
       .coef              (coef),
       .coef_log2n        (coef_log2n),
+      .coef_busy         (coef_busy),
       .end_valid         (watch_end_valid),
       .end_record        (watch_end_record),
       .start_valid       (start_valid),
@@ -238,7 +242,8 @@ module gmb_trk
       .start_seq         (start_seq),
       .start_move        (start_move),
       .start_clear       (start_clear),
-      .start_refused     (start_refused)
+      .start_refused     (start_refused),
+      .line_armed        (line_armed)
   );
 
   // Symbol records and bins pair up in order, and restart records pass alone
@@ -302,6 +307,7 @@ module gmb_trk
       .loop_cfg           (loop_cfg),
       .coef               (coef),
       .pilot_write        (pilot_write),
+      .line_armed         (line_armed),
       .start_valid        (start_valid),
       .start_line         (start_line),
       .start_seq          (start_seq),

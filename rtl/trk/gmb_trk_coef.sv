@@ -21,7 +21,8 @@ module gmb_trk_coef
     input logic           [NUM_LINES-1:0][Log2nWidth-1:0] frame_log2n,
 
     output trk_coef_t [NUM_LINES-1:0][ PilotsMax-1:0] coef,
-    output logic      [NUM_LINES-1:0][Log2nWidth-1:0] coef_log2n
+    output logic      [NUM_LINES-1:0][Log2nWidth-1:0] coef_log2n,
+    output logic      [NUM_LINES-1:0]                 coef_busy
 );
 
   localparam int unsigned LineIndexWidth = (NUM_LINES > 1) ? $clog2(NUM_LINES) : 1;
@@ -114,6 +115,14 @@ module gmb_trk_coef
   end
 
   assign job_start = (job_state_q == JobIdle) && (job_pending_q != '0);
+
+  // A line is busy from its request until its last job writes the results
+  always_comb begin
+    for (int line = 0; line < NUM_LINES; line++) begin
+      coef_busy[line] = job_event[line] || job_pending_q[line] ||
+          ((job_state_q != JobIdle) && ((job_line_q & LineMask) == LineIndexWidth'(line)));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

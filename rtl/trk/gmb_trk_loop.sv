@@ -21,6 +21,7 @@ module gmb_trk_loop
     input trk_line_cfg_t [NUM_LINES-1:0]                loop_cfg,
     input trk_coef_t     [NUM_LINES-1:0][PilotsMax-1:0] coef,
     input logic          [NUM_LINES-1:0]                pilot_write,
+    input logic          [NUM_LINES-1:0]                line_armed,
 
     input logic                             start_valid,
     input logic        [LineIndexWidth-1:0] start_line,
@@ -267,7 +268,8 @@ module gmb_trk_loop
   // A restart record has no bins, and any other record waits for its own
   assign record_take = (seq_q == SqIdle) && end_valid && (!end_record.ended || bins_valid);
   assign record_work = end_record.ended && end_record.measured &&
-      (line_q[LineIndexWidth'(end_record.line)&LineMask].gear != GearIdle);
+      (line_q[LineIndexWidth'(end_record.line)&LineMask].gear != GearIdle) &&
+      !line_armed[LineIndexWidth'(end_record.line)&LineMask];
   assign end_ready = record_take;
   assign bins_ready = record_take && end_record.ended;
 

@@ -5,7 +5,9 @@
 // frame size hold, and no restart comes between. At the last kept sample a
 // record goes to the loop, in the same order as the Goertzel bins that follow.
 // Restarts seen in the tags travel in the same queue, so that the loop applies
-// them only after the updates of the symbols that ended before them.
+// them only after the updates of the symbols that ended before them. A start
+// from idle or a pilot write arms the line, and the loop measures nothing until
+// two period starts have passed and the line's coefficient jobs have ended.
 
 module gmb_trk_watch
   import gmb_pkg::*;
@@ -28,6 +30,7 @@ module gmb_trk_watch
     input logic      [NUM_LINES-1:0]                 pilot_write,
     input trk_coef_t [NUM_LINES-1:0][ PilotsMax-1:0] coef,
     input logic      [NUM_LINES-1:0][Log2nWidth-1:0] coef_log2n,
+    input logic      [NUM_LINES-1:0]                 coef_busy,
 
     output logic                              end_valid,
     output trk_sym_end_t                      end_record,
@@ -36,10 +39,13 @@ module gmb_trk_watch
     output logic         [      SeqWidth-1:0] start_seq,
     output logic signed  [               1:0] start_move,
     output logic                              start_clear,
-    output logic                              start_refused
+    output logic                              start_refused,
+    output logic         [     NUM_LINES-1:0] line_armed
 );
 
   localparam logic [LineIndexWidth-1:0] LineMask = LineIndexWidth'(NUM_LINES - 1);
+  localparam int unsigned ArmWidth = 2;
+  localparam logic [ArmWidth-1:0] ArmPeriods = ArmWidth'(2);
 
   typedef struct packed {
     logic                  open;
@@ -62,6 +68,8 @@ module gmb_trk_watch
   open_sym_t                         open_next;
   loop_view_t                        view_q             [NUM_LINES];
   loop_view_t                        view_next;
+  logic         [      ArmWidth-1:0] arm_q              [NUM_LINES];
+  logic         [      ArmWidth-1:0] arm_next;
   logic         [LineIndexWidth-1:0] beat_line;
   logic                              beat_restart_sent;
   logic                              beat_end;
@@ -100,9 +108,11 @@ module gmb_trk_watch
     beat_start_clear   = 1'b0;
     beat_start_refused = 1'b0;
     line_active        = loop_active[beat_line&LineMask];
+    arm_next           = arm_q[beat_line&LineMask];
     if (!line_active || pilot_write[beat_line&LineMask]) begin
       open_next.open    = 1'b0;
       view_next.running = 1'b0;
+      arm_next          = ArmPeriods;
     end
     for (int j = 0; j < SAMPLES_PER_BEAT; j++) begin
       sample_restart = 1'b0;
@@ -117,6 +127,9 @@ module gmb_trk_watch
         beat_start_refused = beat_tag[j].ev_stuff_refused;
         if (beat_tag[j].ev_frame && line_active) begin
           sample_restart = 1'b1;
+        end
+        if (line_active && (arm_next != '0)) begin
+          arm_next = arm_next - 1'b1;
         end
       end
 
@@ -138,7 +151,8 @@ module gmb_trk_watch
 
       // Open at the first kept sample
       if (beat_tag[j].first_kept) begin
-        open_next.open = line_active && !beat_tag[j].ev_frame;
+        open_next.open = line_active && !beat_tag[j].ev_frame && (arm_next == '0) &&
+            !coef_busy[beat_line&LineMask];
         open_next.gen = beat_tag[j].gen;
         open_next.log2n = beat_tag[j].log2n;
         open_next.seq = beat_tag[j].seq;
@@ -191,17 +205,28 @@ module gmb_trk_watch
       for (int line = 0; line < NUM_LINES; line++) begin
         open_q[line] <= '0;
         view_q[line] <= '0;
+        arm_q[line]  <= ArmPeriods;
       end
     end else begin
       for (int line = 0; line < NUM_LINES; line++) begin
         if (beat_valid && (beat_line == LineIndexWidth'(line))) begin
           open_q[line] <= open_next;
           view_q[line] <= view_next;
+          arm_q[line]  <= arm_next;
         end else if (!loop_active[line] || pilot_write[line]) begin
           open_q[line].open    <= 1'b0;
           view_q[line].running <= 1'b0;
+          arm_q[line]          <= ArmPeriods;
         end
       end
+    end
+  end
+
+  // Records that reach the loop while a line is armed belong to symbols that
+  // opened before the start or the pilot write, and the loop drops them
+  always_comb begin
+    for (int line = 0; line < NUM_LINES; line++) begin
+      line_armed[line] = (arm_q[line] != '0);
     end
   end
 
