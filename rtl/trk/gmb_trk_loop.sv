@@ -336,11 +336,13 @@ module gmb_trk_loop
         end
       end
 
-      // Phases, zero for a pilot that takes no part
+      // Phases, zero for a pilot that takes no part, and its bins as well
       SqPhase: begin
         if (!work_take_q[work_pilot_q]) begin
           work_q.phase[work_pilot_q] <= '0;
           work_q.error[work_pilot_q] <= '0;
+          work_q.sym_bins.re[work_pilot_q] <= '0;
+          work_q.sym_bins.im[work_pilot_q] <= '0;
         end
       end
       SqPhaseWait: begin
