@@ -264,7 +264,7 @@ static uint32_t trk_delay_phase(int64_t timing, int k, int log2n) {
 
 /* Registers */
 static const uint32_t trk_reset[GMB_TRK_WORDS] = {
-    [GMB_TRK_REG_GEAR] = 0x2008,      [GMB_TRK_REG_KA] = 362319,
+    [GMB_TRK_REG_GEAR] = 0x2010,      [GMB_TRK_REG_KA] = 181159,
     [GMB_TRK_REG_KP_WIDE] = 362319,   [GMB_TRK_REG_KI_WIDE] = 362319,
     [GMB_TRK_REG_KP_NARROW] = 181159, [GMB_TRK_REG_KI_NARROW] = 90580,
     [GMB_TRK_REG_LOCK] = 0x0408,      [GMB_TRK_REG_LOCK_THRESH] = 1u << 16,
@@ -907,7 +907,7 @@ static int trk_gain(double scale, double gain, int log2n, int ce) {
 }
 
 void gmb_trk_gains(int line, int log2n, int ce) {
-  gmb_trk_write(line, GMB_TRK_REG_KA, trk_gain(128.0, 1.0 / 2, log2n, ce));
+  gmb_trk_write(line, GMB_TRK_REG_KA, trk_gain(128.0, 1.0 / 4, log2n, ce));
   gmb_trk_write(line, GMB_TRK_REG_KP_WIDE, trk_gain(256.0, 1.0 / 4, log2n, ce));
   gmb_trk_write(line, GMB_TRK_REG_KI_WIDE, trk_gain(4096.0, 1.0 / 64, log2n, ce));
   gmb_trk_write(line, GMB_TRK_REG_KP_NARROW, trk_gain(256.0, 1.0 / 8, log2n, ce));

@@ -87,10 +87,10 @@ package gmb_trk_pkg;
   localparam int unsigned RegBinLast = 51;
 
   // Reset values of the loop registers (N = 16,384, CE = 1,280)
-  localparam logic [GearLenWidth-1:0] AcqLenReset = 8'd8;
+  localparam logic [GearLenWidth-1:0] AcqLenReset = 8'd16;
   localparam logic [GearLenWidth-1:0] WideLenReset = 8'd32;
   localparam logic [CaptureLog2Width-1:0] CaptureLog2Reset = 3'd5;
-  localparam logic [GainWidth-1:0] KaReset = 24'd362319;
+  localparam logic [GainWidth-1:0] KaReset = 24'd181159;
   localparam logic [GainWidth-1:0] KpWideReset = 24'd362319;
   localparam logic [GainWidth-1:0] KiWideReset = 24'd362319;
   localparam logic [GainWidth-1:0] KpNarrowReset = 24'd181159;
