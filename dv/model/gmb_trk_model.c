@@ -536,7 +536,8 @@ static int trk_update(trk_line_t *line) {
   }
 
   /* Combined error and timing */
-  if (gear == GEAR_WIDE || gear == GEAR_NARROW) {
+  if (gear == GEAR_WIDE || gear == GEAR_NARROW ||
+      (gear == GEAR_ACQUISITION && line->gear_count >= trk_acq_len(line) / 2)) {
     if (part == 3)
       error = trk_rs((int64_t)mix * line->pilot[0].error +
                          (int64_t)(MIX_ONE - mix) * line->pilot[1].error,
@@ -621,7 +622,9 @@ static int trk_update(trk_line_t *line) {
 
   /* Slip or stuff. A refused stuff holds off further stuffs until T is back
      inside the margin, so that the VCXO alone brings T back. */
-  if (!start && line->gear != GEAR_CAPTURE && pending == 0) {
+  if (!start && line->gear != GEAR_CAPTURE && pending == 0 &&
+      !(line->gear == GEAR_ACQUISITION && !line->averaged &&
+        line->gear_count == trk_acq_len(line) - 1)) {
     if (line->timing <= REQUEST_MARGIN) line->stuff_held = 0;
     if (line->timing > REQUEST_MARGIN && !line->stuff_held) {
       line->pending = -1;

@@ -117,6 +117,8 @@ module gmb_trk_loop
   logic                                                  work_lock_lost_q;
   timing_t                                               work_request_offset;
   logic                                                  work_capture_done_q;
+  logic                                                  work_mixed;
+  logic                                                  work_capture_next;
   capture_sum_t    [      PilotsMax-1:0]                 work_average_sum_q;
   phase_t          [      PilotsMax-1:0]                 work_average_q;
   phase_t          [      PilotsMax-1:0]                 work_ref_sum_q;
@@ -230,7 +232,7 @@ module gmb_trk_loop
         mul_shift = MulShiftWidth'(ErrorShiftBase) - MulShiftWidth'(work_log2n_q);
       end
       SqMix: begin
-        mul_start = (work_q.gear == GearWide || work_q.gear == GearNarrow) && (&work_take_q);
+        mul_start = work_mixed && (&work_take_q);
         mul_a = MulAWidth'(work_cfg_q.mix);
         mul_b = MulBWidth'(signed'(work_q.error[0])) - MulBWidth'(signed'(work_q.error[1]));
         mul_shift = MulShiftWidth'(MixShift);
@@ -258,6 +260,17 @@ module gmb_trk_loop
       end
     endcase
   end
+
+  // Both pilots mix in the PI gears and in the second half of acquisition, where
+  // the drift per symbol is already far inside pilot 1's alias bound
+  assign work_mixed = (work_q.gear == GearWide) || (work_q.gear == GearNarrow) ||
+      ((work_q.gear == GearAcquire) && (work_q.count >= (work_cfg_q.acq_len >> 1)));
+
+  // A request from the second to last acquisition symbol would land on the
+  // first capture symbol and shift the reference by a whole sample, so that
+  // update requests nothing
+  assign work_capture_next = (work_q.gear == GearAcquire) && !work_q.averaged &&
+      (work_q.count == work_cfg_q.acq_len - 1'b1);
 
   // A pending request counts as already done
   assign work_request_offset = work_slip_pending_q ? OneSample :
@@ -500,8 +513,8 @@ module gmb_trk_loop
       // Whole samples go to the framer, one request at a time. After a
       // refused stuff we leave T to the VCXO until it is back inside the limit.
       SqRequest: begin
-        if (!work_start_q && (work_q.gear != GearCapture) && !work_slip_pending_q &&
-            !work_stuff_pending_q) begin
+        if (!work_start_q && (work_q.gear != GearCapture) && !work_capture_next &&
+            !work_slip_pending_q && !work_stuff_pending_q) begin
           work_stuff_q   <= (work_q.timing > RequestLimit) && !stuff_held[work_line_q&LineMask];
           work_slip_q    <= (work_q.timing < -RequestLimit);
           work_release_q <= (work_q.timing <= RequestLimit);
