@@ -320,6 +320,16 @@ static void take_sample(int line, int sample) {
                    state->epoch, teq);
 }
 
+/* Samples the timing stage takes before its next period start */
+int gmb_m_period_left(int line) {
+  const gmb_line_t *state;
+
+  if (!gmb_line_valid(line)) return -1;
+  state = &gmb_m.line[line];
+  if (!state->in_period) return 0;
+  return state->discard + (1 << state->log2n) - state->pos;
+}
+
 void gmb_m_afe_beat(int line, int s0, int s1) {
   gmb_line_t *state;
 

@@ -34,6 +34,7 @@ int gmb_m_apb(int write, int addr, int wdata, int strb, int prdata_seen, int psl
 
 /* Block ports, every transfer in order */
 void gmb_m_afe_beat(int line, int s0, int s1);
+int gmb_m_period_left(int line);
 int gmb_m_fft_out_beat(int line, int tuser, int d0, int d1, int last);
 void gmb_m_fft_ret_beat(int line, int tuser, int re, int im, int last);
 int gmb_m_dmp_beat(int line, int tuser, int zr, int zi, int er, int ei, int last);
@@ -102,6 +103,8 @@ double gmb_vcxo_ppm(int line);
 void gmb_trs_config(int line, int log2n, int ce, int bits, int pilot0, int pilot1, double snr_db,
                     int seed);
 int gmb_trs_next_sample(int line);
+void gmb_trs_headroom(int line, int divisor);
+void gmb_trs_pilot_scale(int line, int pilot, double full_scale);
 int gmb_trs_active(int line);
 double gmb_trs_time(int line, long long index);
 int gmb_trs_tx_point(int line, int seq, int tone, int *re, int *im);

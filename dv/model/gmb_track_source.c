@@ -19,6 +19,7 @@ typedef struct {
   int ce;
   int bits;
   int pilot[2];
+  int pilot_point[2];
   double amplitude;
   double sigma;
   uint64_t random;
@@ -76,8 +77,8 @@ static void make_symbols(track_source_t *state, int64_t period) {
       int y = 0;
       int bits = 0;
       if (is_pilot(state, tone)) {
-        x = 1;
-        y = 1;
+        x = state->pilot_point[tone == state->pilot[0] ? 0 : 1];
+        y = x;
         bits = 2;
       } else if (tone >= 1 && tone <= half - 2 && count > 0) {
         int pick = (int)(next_random(&state->random) % (uint64_t)count);
@@ -121,6 +122,8 @@ void gmb_trs_config(int line, int log2n, int ce, int bits, int pilot0, int pilot
   state->bits = bits;
   state->pilot[0] = pilot0;
   state->pilot[1] = pilot1;
+  state->pilot_point[0] = 1;
+  state->pilot_point[1] = 1;
   state->random = (uint64_t)(uint32_t)seed * 0x100000001ull + 0x7AC0ull + (uint64_t)line;
 
   /* Full scale over a crest factor of 5 for the data tones */
@@ -206,6 +209,36 @@ int gmb_trs_next_sample(int line) {
   if (value > 32767.0) value = 32767.0;
   if (value < -32768.0) value = -32768.0;
   return (int)value;
+}
+
+/* Data tones divided down, with the pilots kept where they were, to leave room for a large pilot */
+void gmb_trs_headroom(int line, int divisor) {
+  track_source_t *state;
+
+  if (line < 0 || line >= GMB_M_LINES_MAX || !source[line].configured || divisor < 1) {
+    printf("gmb_model: ERROR headroom %d on line %d\n", divisor, line);
+    gmb_m.errors++;
+    return;
+  }
+  state = &source[line];
+  state->amplitude /= divisor;
+  for (int pilot = 0; pilot < 2; pilot++) state->pilot_point[pilot] *= divisor;
+}
+
+/* A pilot whose cosine alone peaks at the given fraction of full scale. Its point is a whole
+   multiple of the data tones' unit, so it can only be raised. */
+void gmb_trs_pilot_scale(int line, int pilot, double full_scale) {
+  track_source_t *state;
+  int point;
+
+  if (line < 0 || line >= GMB_M_LINES_MAX || !source[line].configured || pilot < 0 || pilot > 1) {
+    printf("gmb_model: ERROR pilot %d of line %d has no tracking source\n", pilot, line);
+    gmb_m.errors++;
+    return;
+  }
+  state = &source[line];
+  point = (int)floor(full_scale * 32767.0 / (state->amplitude * sqrt(2.0)));
+  state->pilot_point[pilot] = point < 1 ? 1 : point;
 }
 
 int gmb_trs_active(int line) {

@@ -29,6 +29,7 @@ package gmb_tb_model_pkg;
     input int s0,
     input int s1
   );
+  import "DPI-C" function int gmb_m_period_left(input int line);
   import "DPI-C" function int gmb_m_fft_out_beat(
     input int line,
     input int tuser,
@@ -204,6 +205,15 @@ package gmb_tb_model_pkg;
     input int  seed
   );
   import "DPI-C" function int gmb_trs_next_sample(input int line);
+  import "DPI-C" function void gmb_trs_headroom(
+    input int line,
+    input int divisor
+  );
+  import "DPI-C" function void gmb_trs_pilot_scale(
+    input int  line,
+    input int  pilot,
+    input real full_scale
+  );
   import "DPI-C" function int gmb_trs_tx_point(
     input  int line,
     input  int seq,
