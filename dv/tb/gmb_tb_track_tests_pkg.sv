@@ -24,6 +24,10 @@ package gmb_tb_track_tests_pkg;
     real offset_ppm      [4];
     int  lock_symbol     [4];
     bit  locked          [4];
+    int  pilot_k         [2];
+    real pilot_full_scale[2];
+    int  data_headroom;
+    int  line_teq_shift;
 
     function new(gmb_tb_env env);
       super.new(env);
@@ -39,6 +43,17 @@ package gmb_tb_track_tests_pkg;
         locked[line] = 0;
         offset_ppm[line] = 0.0;
       end
+      pilot_k = '{0, 0};
+      pilot_full_scale = '{0.0, 0.0};
+      data_headroom = 1;
+      line_teq_shift = 16;
+    endfunction
+
+    // Pilots at N/8 and N/4 unless the test places them
+    function int pilot_of(int pilot);
+      int size = 1 << line_log2n;
+      if (pilot_k[pilot] != 0) return pilot_k[pilot];
+      return pilot == 0 ? size / 8 : size / 4;
     endfunction
 
     function int reg_of(string name);
@@ -50,12 +65,19 @@ package gmb_tb_track_tests_pkg;
       return int'(scale * loop_gain / drift + 0.5);
     endfunction
 
-    // Pilots at N/8 and N/4, gains of the tracker document for this frame, lock interrupt only
+    // Pilots, gains of the tracker document for this frame, lock interrupt only
     task setup_tracker(int line);
-      int size = 1 << line_log2n;
-      env.line_wr(line, reg_of("GMB_TRK_PILOT0"), (size / 8) | reg_of("GMB_TRK_PILOT_ENABLE_MASK"));
-      env.line_wr(line, reg_of("GMB_TRK_PILOT1"), (size / 4) | reg_of("GMB_TRK_PILOT_ENABLE_MASK"));
-      env.line_wr(line, reg_of("GMB_TRK_KA"), gain_of(128.0, 1.0 / 2));
+      write_pilot_registers(line);
+      setup_gains(line);
+    endtask
+
+    task write_pilot_registers(int line);
+      env.line_wr(line, reg_of("GMB_TRK_PILOT0"), pilot_of(0) | reg_of("GMB_TRK_PILOT_ENABLE_MASK"));
+      env.line_wr(line, reg_of("GMB_TRK_PILOT1"), pilot_of(1) | reg_of("GMB_TRK_PILOT_ENABLE_MASK"));
+    endtask
+
+    task setup_gains(int line);
+      env.line_wr(line, reg_of("GMB_TRK_KA"), gain_of(128.0, 1.0 / 4));
       env.line_wr(line, reg_of("GMB_TRK_KP_WIDE"), gain_of(256.0, 1.0 / 4));
       env.line_wr(line, reg_of("GMB_TRK_KI_WIDE"), gain_of(4096.0, 1.0 / 64));
       env.line_wr(line, reg_of("GMB_TRK_KP_NARROW"), gain_of(256.0, 1.0 / 8));
@@ -70,8 +92,11 @@ package gmb_tb_track_tests_pkg;
       gmb_taps_t taps = taps_pass();
       offset_ppm[line] = ppm;
       gmb_vcxo_config(line, ppm);
-      gmb_trs_config(line, line_log2n, line_ce, DataBits, size / 8, size / 4, PilotSnrDb,
+      gmb_trs_config(line, line_log2n, line_ce, DataBits, pilot_of(0), pilot_of(1), PilotSnrDb,
                      env.seed * 13 + line);
+      if (data_headroom > 1) gmb_trs_headroom(line, data_headroom);
+      for (int pilot = 0; pilot < 2; pilot++)
+        if (pilot_full_scale[pilot] > 0.0) gmb_trs_pilot_scale(line, pilot, pilot_full_scale[pilot]);
       env.afe.track_source[line] = 1;
       env.channel(line, line_log2n, line_ce, 0, 200.0);
       for (int bank = 0; bank < 2; bank++)
@@ -80,10 +105,13 @@ package gmb_tb_track_tests_pkg;
           int re;
           int im;
           bits = (tone >= 1 && tone <= size / 2 - 2) ? DataBits : 0;
-          if (tone == size / 8 || tone == size / 4) bits = 2;
+          if (tone == pilot_of(0) || tone == pilot_of(1)) bits = 2;
+          // A pilot raised above the data points is no point of the loading
+          if (tone == pilot_of(0) && pilot_full_scale[0] > 0.0) bits = 0;
+          if (tone == pilot_of(1) && pilot_full_scale[1] > 0.0) bits = 0;
           env.bits[line][bank][tone] = bits;
         end
-      env.setup_line(line, line_log2n, line_ce, taps, 16, 0);
+      env.setup_line(line, line_log2n, line_ce, taps, line_teq_shift, 0);
       write_coefs(line, -real'(line_ce / 2));
     endtask
 
@@ -250,13 +278,9 @@ package gmb_tb_track_tests_pkg;
         while (env.mon.dmp_symbols[line] < target[line]) @(negedge env.vif.clk);
     endtask
 
-    // Pilot coefficient jobs of every line run one after another, about 170
-    // cycles each, and TRACK waits for them as the tracker document asks of firmware
-    localparam int CoefJobsCycles = 2000;
-
+    // TRACK may follow the pilot writes at once, because the loop waits for their coefficient jobs
     task run_lines(int lines);
       for (int line = 0; line < lines; line++) setup_tracker(line);
-      repeat (CoefJobsCycles) @(negedge env.vif.clk);
       for (int line = 0; line < lines; line++) env.enable_line(line, env.regs.ctrl_track);
       watch_lock(lines, 100 + 4);
       retune(lines);
@@ -313,7 +337,9 @@ package gmb_tb_track_tests_pkg;
 
     task body();
       int  lines = env.build.num_lines;
+      int  forced_sign;
       real sign = ((env.seed >>> 1) & 1) ? 1.0 : -1.0;
+      if ($value$plusargs("TRACK_SIGN=%d", forced_sign)) sign = forced_sign < 0 ? -1.0 : 1.0;
       void'($value$plusargs("TRACK_LOG2N=%d", line_log2n));
       void'($value$plusargs("TRACK_CE=%d", line_ce));
       void'($value$plusargs("TRACK_LINES=%d", lines));
@@ -679,9 +705,7 @@ package gmb_tb_track_tests_pkg;
       gmb_tb_cover::hit($sformatf("track_gears_%s", what));
     endtask
 
-    // Every loop register at a quiescent point, where the model compares them. The bins are left
-    // out while a pilot takes no part, because the specification does not say what its bins
-    // then show.
+    // Every loop register at a quiescent point, where the model compares them
     task snapshot(bit with_bins = 1);
       int value;
       env.drain();
@@ -700,9 +724,9 @@ package gmb_tb_track_tests_pkg;
       wait_until({what, "_relocked"}, 5, 1, 80);
     endtask
 
-    // A pilot write restarts the loop at once, and a symbol that ended within about 1,000 cycles
-    // before it may or may not become the start symbol. The line is held quiet for longer, so the
-    // next symbol is the start symbol in the RTL and in the model alike.
+    // A pilot write drops the update in work and the records still queued, which the model, with
+    // no cycle time, cannot tell from updates already made. The line is held quiet for longer than
+    // four updates, so no update is pending at the write in the RTL or in the model.
     function int size_of();
       return 1 << line_log2n;
     endfunction
@@ -770,7 +794,7 @@ package gmb_tb_track_tests_pkg;
 
       // Reset gears from idle to lock
       env.enable_line(0, env.regs.ctrl_track);
-      wait_until("first_lock", 5, 1, 90);
+      wait_until("first_lock", 5, 1, 104);
       snapshot();
 
       // Short gears from here on
@@ -806,11 +830,11 @@ package gmb_tb_track_tests_pkg;
       env.line_wr(0, reg_of("GMB_TRK_MIX"), 256);
       write_pilots(0, 1);
       wait_until("pilot1_alone", 5, 1, 60);
-      snapshot(0);
+      snapshot();
       env.line_wr(0, reg_of("GMB_TRK_MIX"), 0);
       write_pilots(1, 0);
       wait_until("pilot0_alone", 5, 1, 60);
-      snapshot(0);
+      snapshot();
       write_pilots(0, 0);
       env.wait_fft_symbols(0, 4);
       write_pilots(1, 1);
@@ -818,7 +842,7 @@ package gmb_tb_track_tests_pkg;
 
       // Tracking off and on, then a start from idle with another VCXO word. The reset gears are
       // back for this, because the short ones lock late on some noise seeds.
-      env.line_wr(0, reg_of("GMB_TRK_GEAR"), 8 | (32 << 8));
+      env.line_wr(0, reg_of("GMB_TRK_GEAR"), 16 | (32 << 8));
       env.line_wr(0, reg_of("GMB_TRK_CAPTURE"), 5);
       env.line_wr(0, reg_of("GMB_TRK_LOCK"), 8 | (4 << 8));
       env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable);
@@ -884,6 +908,179 @@ package gmb_tb_track_tests_pkg;
     endtask
   endclass
 
+  // TRACK set in the first cycle after the second pilot write, just before a period start, so
+  // that the symbol there begins while both coefficient jobs still run. The loop must wait two
+  // period starts in the block and in the model alike, and then lock as usual. A short extension
+  // keeps that first kept sample inside the 330 cycles of the jobs on both builds.
+  class gmb_test_track_arm extends gmb_test_track;
+    function new(gmb_tb_env env);
+      super.new(env);
+      line_log2n = 9;
+      line_ce = 16;
+      after_lock = 24;
+      need_requests = 0;
+      min_checks = 20_000;
+    endfunction
+
+    // Stop the line a beat or two before its next period start, with nothing left in flight
+    task stop_before_period(int line);
+      int left;
+      forever begin
+        @(negedge env.vif.clk);
+        left = gmb_m_period_left(line);
+        if (left > 0 && left <= 2 * env.build.samples_per_beat) break;
+      end
+      env.hold_line(line);
+    endtask
+
+    task body();
+      int rdata;
+      bit slverr;
+      int ctrl = env.regs.ctrl_enable | env.regs.ctrl_track;
+      void'($value$plusargs("TRACK_LOG2N=%d", line_log2n));
+      void'($value$plusargs("TRACK_CE=%d", line_ce));
+      setup_source(0, ((env.seed >>> 1) & 1) ? 100.0 : -100.0);
+      setup_gains(0);
+      env.enable_line(0);
+      env.wait_fft_symbols(0, 3);
+
+      stop_before_period(0);
+      env.line_wr(0, reg_of("GMB_TRK_PILOT0"), pilot_of(0) | reg_of("GMB_TRK_PILOT_ENABLE_MASK"));
+      env.line_wr(0, reg_of("GMB_TRK_PILOT1"), pilot_of(1) | reg_of("GMB_TRK_PILOT_ENABLE_MASK"));
+      env.apb.transfer(1, env.regs.line_addr(0, env.regs.ctrl), ctrl, 4'b1111, rdata, slverr, 1);
+      if (slverr) gmb_tb_log::error("CTRL write with TRACK refused");
+      env.afe.start_now(0);
+      gmb_tb_log::note($sformatf("TRACK set %0d samples before a period start",
+                                 gmb_m_period_left(0)));
+      gmb_tb_cover::hit("track_set_during_jobs");
+
+      watch_lock(1, 100 + 4);
+      retune(1);
+      wait_after_lock(1);
+      judge(1);
+    endtask
+  endclass
+
+  // A full-scale pilot on the highest tone, N/2 - 1, from acquisition through lock. The TEQ
+  // gains 2^8, so the pilot's cosine peaks at 7/8 of the 24-bit range at the Goertzel input, and
+  // the data tones are divided by 8 to fill the rest without clipping. Pilot 0 keeps its level
+  // at N/8 for acquisition. The pilot is unloaded, so decisions are not judged.
+  class gmb_test_track_top_tone extends gmb_test_track_full;
+    function new(gmb_tb_env env);
+      super.new(env);
+      line_log2n = 9;
+      line_ce = 40;
+      after_lock = 24;
+      data_headroom = 8;
+      line_teq_shift = 8;
+    endfunction
+
+    task body();
+      int  lines = 1;
+      real sign = ((env.seed >>> 1) & 1) ? 1.0 : -1.0;
+      void'($value$plusargs("TRACK_LOG2N=%d", line_log2n));
+      void'($value$plusargs("TRACK_CE=%d", line_ce));
+      void'($value$plusargs("TRACK_LINES=%d", lines));
+      pilot_k[1] = (1 << (line_log2n - 1)) - 1;
+      pilot_full_scale[1] = 0.875;
+      for (int line = 0; line < lines; line++) begin
+        setup_source(line, sign * 100.0);
+        sign = -sign;
+      end
+      need_requests   = line_log2n >= 13;
+      check_decisions = 0;
+      run_lines(lines);
+    endtask
+  endclass
+
+  // Pilot 0 switched off while the loop tracks: the loop restarts on pilot 1 alone, and BIN0 of
+  // every later symbol reads 0, as PHASE0 and ERROR0 do
+  class gmb_test_track_pilot_off extends gmb_test_track_gears;
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 5_000;
+    endfunction
+
+    task body();
+      int value;
+      setup_source(0, -100.0);
+      setup_tracker(0);
+      env.line_wr(0, env.regs.line_irq_enable, 0);
+      env.enable_line(0, env.regs.ctrl_track);
+      wait_until("first_lock", 5, 1, 100);
+      snapshot();
+
+      write_pilots(0, 1);
+      wait_until("pilot1_capture", 3, -1, 10);
+      env.wait_fft_symbols(0, 4);
+
+      // Read where the model compares every word, pilot 1's bins among them
+      env.drain();
+      for (int word = 16; word <= 25; word++)
+        env.line_rd(0, reg_of("GMB_TRK_PILOT0") + 4 * word, value);
+      for (int word = 44; word <= 51; word++) begin
+        env.line_rd(0, reg_of("GMB_TRK_PILOT0") + 4 * word, value);
+        if (word < 48) expect_field($sformatf("tracker word %0d with pilot 0 off", word), value, 0);
+      end
+      env.afe.start(0, 0);
+
+      env.line_wr(0, reg_of("GMB_TRK_MIX"), 0);
+      wait_until("pilot1_alone_locked", 5, 1, 80);
+      snapshot();
+    endtask
+  endclass
+
+  // Pilot 1 moved to the highest tone, where the source sends nothing, for eight symbols while
+  // the loop tracks on pilot 1 alone, then back and a start from idle at another VCXO word. The
+  // steps before it are those of track_gears.
+  class gmb_test_track_empty_tone extends gmb_test_track_gears;
+    function new(gmb_tb_env env);
+      super.new(env);
+      min_checks = 5_000;
+    endfunction
+
+    task body();
+      int size = 1 << line_log2n;
+      int enable = reg_of("GMB_TRK_PILOT_ENABLE_MASK");
+      setup_source(0, 100.0);
+      setup_tracker(0);
+      env.line_wr(0, reg_of("GMB_TRK_VCXO_START"), 300);
+      env.line_wr(0, reg_of("GMB_TRK_MIX"), 96);
+      env.line_wr(0, env.regs.line_irq_enable, 0);
+      env.write_teq(0, 1, env.teq_taps[0], env.teq_shift[0]);
+      env.enable_line(0, env.regs.ctrl_track);
+      wait_until("first_lock", 5, 1, 104);
+
+      env.line_wr(0, reg_of("GMB_TRK_GEAR"), 4 | (6 << 8));
+      env.line_wr(0, reg_of("GMB_TRK_LOCK"), 3 | (2 << 8));
+      env.line_wr(0, reg_of("GMB_TRK_CAPTURE"), 1);
+      env.line_wr(0, reg_of("GMB_TRK_MIX"), 256);
+      write_pilots(0, 1);
+      wait_until("pilot1_alone", 5, 1, 60);
+      env.line_wr(0, reg_of("GMB_TRK_MIX"), 0);
+      write_pilots(1, 0);
+      wait_until("pilot0_alone", 5, 1, 60);
+      write_pilots(0, 0);
+      env.wait_fft_symbols(0, 4);
+      write_pilots(1, 1);
+      wait_until("pilots_back", 5, 1, 60);
+
+      env.held_write(0, reg_of("GMB_TRK_PILOT1"), (size / 2 - 1) | enable, 0, "PILOT1", 2000);
+      env.wait_fft_symbols(0, 8);
+      write_pilots(1, 1);
+
+      env.line_wr(0, reg_of("GMB_TRK_GEAR"), 16 | (32 << 8));
+      env.line_wr(0, reg_of("GMB_TRK_CAPTURE"), 5);
+      env.line_wr(0, reg_of("GMB_TRK_LOCK"), 8 | (4 << 8));
+      env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable);
+      env.wait_fft_symbols(0, 3);
+      env.line_wr(0, reg_of("GMB_TRK_VCXO_START"), -200 & 16'hFFFF);
+      env.held_write(0, env.regs.ctrl, env.regs.ctrl_enable | env.regs.ctrl_track);
+      wait_until("track_again", 5, 1, 104);
+      snapshot();
+    endtask
+  endclass
+
   function automatic gmb_tb_test make_track_test(string name, gmb_tb_env env);
     gmb_test_track track;
     gmb_test_track_lines track_lines;
@@ -892,7 +1089,27 @@ package gmb_tb_track_tests_pkg;
     gmb_test_track_drops track_drops;
     gmb_test_track_gears track_gears;
     gmb_test_track_limits track_limits;
+    gmb_test_track_arm track_arm;
+    gmb_test_track_top_tone track_top_tone;
+    gmb_test_track_pilot_off track_pilot_off;
+    gmb_test_track_empty_tone track_empty_tone;
     case (name)
+      "track_empty_tone": begin
+        track_empty_tone = new(env);
+        return track_empty_tone;
+      end
+      "track_arm": begin
+        track_arm = new(env);
+        return track_arm;
+      end
+      "track_top_tone", "track_top_tone_n16k", "track_top_tone_n8k": begin
+        track_top_tone = new(env);
+        return track_top_tone;
+      end
+      "track_pilot_off": begin
+        track_pilot_off = new(env);
+        return track_pilot_off;
+      end
       "track": begin
         track = new(env);
         return track;
@@ -917,7 +1134,7 @@ package gmb_tb_track_tests_pkg;
         track_drops = new(env);
         return track_drops;
       end
-      "track_n16k_ce0", "track_n16k_ce1280", "track_n8k", "track_n512": begin
+      "track_n16k_ce0", "track_n16k_ce1280", "track_n8k", "track_n512", "track_n16k_worst": begin
         track_full = new(env);
         return track_full;
       end

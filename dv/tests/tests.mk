@@ -48,13 +48,22 @@ TESTS_TRACK := \
 	track_expiry:1 \
 	track_drops:1 \
 	track_gears:1 \
-	track_limits:1
+	track_limits:1 \
+	track_arm:1 \
+	track_arm:2 \
+	track_pilot_off:1 \
+	track_top_tone:1 \
+	track_top_tone:2 \
+	track_empty_tone:1
 
 # A line-card symbol at N = 4,096 and CE = 640 lasts 52,096 cycles. Lock may
 # take up to 104 symbols and 40 more are judged after it, so the tracking tests
 # need about 7.9 million cycles at worst.
 TB_PLUSARGS_track := +MAX_CYCLES=9000000
 TB_PLUSARGS_track_gears := +MAX_CYCLES=5000000
+TB_PLUSARGS_track_pilot_off := +MAX_CYCLES=3000000
+TB_PLUSARGS_track_top_tone := +MAX_CYCLES=3000000
+TB_PLUSARGS_track_empty_tone := +MAX_CYCLES=3000000
 
 # Lock target on the RTL at the largest sizes, run by make track-full and kept
 # out of CI. A symbol at N = 16,384 lasts about 97,000 cycles.
@@ -65,6 +74,18 @@ TB_PLUSARGS_track_n16k_ce0 := +TRACK_LOG2N=14 +TRACK_CE=0 +MAX_CYCLES=16000000
 TB_PLUSARGS_track_n16k_ce1280 := +TRACK_LOG2N=14 +TRACK_CE=1280 +MAX_CYCLES=16000000
 TB_PLUSARGS_track_n8k := +TRACK_LOG2N=13 +TRACK_CE=640 +MAX_CYCLES=16000000
 TB_PLUSARGS_track_n512 := +TRACK_LOG2N=9 +TRACK_CE=40 +MAX_CYCLES=3000000
+
+# The condition with the largest 99th percentile in make lock (CE = 1,280 at
+# +100 ppm), on eight noise seeds
+TESTS_TRACK_FULL_CPE += track_n16k_worst:1 track_n16k_worst:2 track_n16k_worst:3 \
+	track_n16k_worst:4 track_n16k_worst:5 track_n16k_worst:6 track_n16k_worst:7 track_n16k_worst:8
+TB_PLUSARGS_track_n16k_worst := +TRACK_LOG2N=14 +TRACK_CE=1280 +TRACK_SIGN=1 +MAX_CYCLES=16000000
+
+# Full-scale pilot on the highest tone at each build's largest N
+TESTS_TRACK_FULL_CPE += track_top_tone_n16k:1 track_top_tone_n16k:2
+TESTS_TRACK_FULL_LC += track_top_tone_n8k:1 track_top_tone_n8k:2
+TB_PLUSARGS_track_top_tone_n16k := +TRACK_LOG2N=14 +TRACK_CE=1280 +MAX_CYCLES=16000000
+TB_PLUSARGS_track_top_tone_n8k := +TRACK_LOG2N=13 +TRACK_CE=640 +MAX_CYCLES=16000000
 
 TESTS_CPE := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK)
 TESTS_LC := $(TESTS_COMMON) $(TESTS_TRAIN) $(TESTS_TRACK) train_lines:1 track_lines:1
