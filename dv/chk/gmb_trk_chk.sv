@@ -351,3 +351,58 @@ bind gmb_trk_request gmb_trk_request_chk #(
     .stuff_held_q (stuff_held_q),
     .trk_ctl_stuff(trk_ctl_stuff)
 );
+
+// Arming of the loop at a start or a pilot write
+module gmb_trk_watch_chk #(
+    parameter int unsigned NUM_LINES = 1,
+    parameter int unsigned SAMPLES_PER_BEAT = 2,
+    parameter int unsigned LINE_INDEX_WIDTH = 1,
+    parameter int unsigned ARM_WIDTH = 2
+) (
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            beat_valid,
+    input gmb_pkg::gmb_sample_tag_t [SAMPLES_PER_BEAT-1:0] beat_tag,
+    input logic                     [LINE_INDEX_WIDTH-1:0] beat_line,
+    input logic                                            open_next,
+    input logic                     [       ARM_WIDTH-1:0] arm_next,
+    input logic                     [       NUM_LINES-1:0] coef_busy,
+    input logic                     [       NUM_LINES-1:0] line_armed
+);
+
+  logic first_kept;
+
+  always_comb begin
+    first_kept = 1'b0;
+    for (int j = 0; j < SAMPLES_PER_BEAT; j++) first_kept |= beat_tag[j].first_kept;
+  end
+
+  // A symbol opens only once the line is disarmed and its jobs have ended
+  symbol_opens_disarmed :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && first_kept && open_next |->
+      (arm_next == '0) && !coef_busy[beat_line])
+  else $error("line %0d: symbol opened while armed or with a coefficient job running", beat_line);
+
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
+    disarmed_seen :
+    cover property (@(posedge clk) disable iff (!rst_n) $fell(line_armed[line]));
+  end
+
+endmodule
+
+bind gmb_trk_watch gmb_trk_watch_chk #(
+    .NUM_LINES       (NUM_LINES),
+    .SAMPLES_PER_BEAT(SAMPLES_PER_BEAT),
+    .LINE_INDEX_WIDTH(LineIndexWidth),
+    .ARM_WIDTH       (ArmWidth)
+) u_watch_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .beat_valid(beat_valid),
+    .beat_tag  (beat_tag),
+    .beat_line (beat_line),
+    .open_next (open_next.open),
+    .arm_next  (arm_next),
+    .coef_busy (coef_busy),
+    .line_armed(line_armed)
+);

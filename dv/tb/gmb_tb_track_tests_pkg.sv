@@ -72,8 +72,9 @@ package gmb_tb_track_tests_pkg;
     endtask
 
     task write_pilot_registers(int line);
-      env.line_wr(line, reg_of("GMB_TRK_PILOT0"), pilot_of(0) | reg_of("GMB_TRK_PILOT_ENABLE_MASK"));
-      env.line_wr(line, reg_of("GMB_TRK_PILOT1"), pilot_of(1) | reg_of("GMB_TRK_PILOT_ENABLE_MASK"));
+      int enable = reg_of("GMB_TRK_PILOT_ENABLE_MASK");
+      env.line_wr(line, reg_of("GMB_TRK_PILOT0"), pilot_of(0) | enable);
+      env.line_wr(line, reg_of("GMB_TRK_PILOT1"), pilot_of(1) | enable);
     endtask
 
     task setup_gains(int line);
@@ -96,7 +97,8 @@ package gmb_tb_track_tests_pkg;
                      env.seed * 13 + line);
       if (data_headroom > 1) gmb_trs_headroom(line, data_headroom);
       for (int pilot = 0; pilot < 2; pilot++)
-        if (pilot_full_scale[pilot] > 0.0) gmb_trs_pilot_scale(line, pilot, pilot_full_scale[pilot]);
+        if (pilot_full_scale[pilot] > 0.0)
+          gmb_trs_pilot_scale(line, pilot, pilot_full_scale[pilot]);
       env.afe.track_source[line] = 1;
       env.channel(line, line_log2n, line_ce, 0, 200.0);
       for (int bank = 0; bank < 2; bank++)
@@ -936,6 +938,7 @@ package gmb_tb_track_tests_pkg;
     task body();
       int rdata;
       bit slverr;
+      int left;
       int ctrl = env.regs.ctrl_enable | env.regs.ctrl_track;
       void'($value$plusargs("TRACK_LOG2N=%d", line_log2n));
       void'($value$plusargs("TRACK_CE=%d", line_ce));
@@ -950,8 +953,8 @@ package gmb_tb_track_tests_pkg;
       env.apb.transfer(1, env.regs.line_addr(0, env.regs.ctrl), ctrl, 4'b1111, rdata, slverr, 1);
       if (slverr) gmb_tb_log::error("CTRL write with TRACK refused");
       env.afe.start_now(0);
-      gmb_tb_log::note($sformatf("TRACK set %0d samples before a period start",
-                                 gmb_m_period_left(0)));
+      left = gmb_m_period_left(0);
+      gmb_tb_log::note($sformatf("TRACK set %0d samples before a period start", left));
       gmb_tb_cover::hit("track_set_during_jobs");
 
       watch_lock(1, 100 + 4);
