@@ -264,7 +264,8 @@ static uint32_t trk_delay_phase(int64_t timing, int k, int log2n) {
 
 /* Registers */
 static const uint32_t trk_reset[GMB_TRK_WORDS] = {
-    [GMB_TRK_REG_GEAR] = 0x2010,      [GMB_TRK_REG_KA] = 181159,
+    [GMB_TRK_REG_GEAR] = 0x2010,      [GMB_TRK_REG_MIX] = 51,
+    [GMB_TRK_REG_KA] = 181159,
     [GMB_TRK_REG_KP_WIDE] = 362319,   [GMB_TRK_REG_KI_WIDE] = 362319,
     [GMB_TRK_REG_KP_NARROW] = 181159, [GMB_TRK_REG_KI_NARROW] = 90580,
     [GMB_TRK_REG_LOCK] = 0x0408,      [GMB_TRK_REG_LOCK_THRESH] = 1u << 16,

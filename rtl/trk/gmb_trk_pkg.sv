@@ -90,6 +90,7 @@ package gmb_trk_pkg;
   localparam logic [GearLenWidth-1:0] AcqLenReset = 8'd16;
   localparam logic [GearLenWidth-1:0] WideLenReset = 8'd32;
   localparam logic [CaptureLog2Width-1:0] CaptureLog2Reset = 3'd5;
+  localparam logic [MixWidth-1:0] MixReset = 9'd51;
   localparam logic [GainWidth-1:0] KaReset = 24'd181159;
   localparam logic [GainWidth-1:0] KpWideReset = 24'd362319;
   localparam logic [GainWidth-1:0] KiWideReset = 24'd362319;

@@ -179,7 +179,7 @@ module gmb_trk_regs
             acq_len: AcqLenReset,
             wide_len: WideLenReset,
             capture_log2: CaptureLog2Reset,
-            mix: '0,
+            mix: MixReset,
             ka: KaReset,
             kp_wide: KpWideReset,
             ki_wide: KiWideReset,
