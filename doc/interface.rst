@@ -589,9 +589,28 @@ TRACK hands the line's timing over to it:
 * The tracker's lock and loss of lock set ``IRQ_STATUS.LOCK`` and
   ``IRQ_STATUS.LOCK_LOST`` of the line.
 
+Setting TRACK arms the loop, and it measures nothing until two period starts
+of the line have passed and the line's coefficient jobs have ended. The first
+symbol that begins after both is the first one it can take as its start
+symbol. A pilot write while the line tracks restarts the loop and arms it in
+the same way, and the updates of symbols that ended before the write but
+were not yet made are dropped.
+At the contracted sample rate the jobs always end before the second period
+start, because a symbol lasts at least 2,816 cycles in the CPE and 5,632 in
+the line card, while the jobs take about 340 cycles for one line and 1,400
+for four. The start symbol therefore follows from the tags alone, and
+firmware may set TRACK in the cycle after its last pilot write. ``STATUS.GEAR``
+reads 1 while the loop is armed.
+
 When TRACK is cleared, ``vcxo_word`` takes the ``VCXO`` register again, with a
 strobe if the value differs, and symbols committed from the next cycle on use
 ``SLOPE``. A request that the tracker made before is not withdrawn.
+
+A pilot that takes no part in a measured symbol (switched off, out of range,
+or absent from the start symbol) shows 0 in its ``PHASE``, ``ERROR`` and
+``BIN`` words for that symbol. For example, with pilot 0 switched off while
+the line tracks, ``BIN0_RE`` and ``BIN0_IM`` read 0 from the first update
+after the restart on, while ``BIN1_RE`` and ``BIN1_IM`` show pilot 1.
 
 The tracker's registers sit in a 64-word window of each line (see
 `Register map`_). Unlike the other windows, the tracker judges its own
@@ -603,9 +622,9 @@ refused as in every table.
 For example, to track line 0 with pilots at k = 2,048 and 4,096 at N = 16,384,
 firmware writes ``PILOT0`` = 0x10800 and ``PILOT1`` = 0x11000 at line offsets
 0x00600 and 0x00604, loads the gains for the line's CE, and sets ``CTRL`` to
-0x5. The tracker's ``STATUS.GEAR`` then steps from 1 to 5, ``IRQ_STATUS.LOCK``
-rises when the loop declares lock, and from then on ``vcxo_word``, slips and
-stuffs come from the tracker alone.
+0x5, with no wait in between. The tracker's ``STATUS.GEAR`` then steps from 1
+to 5, ``IRQ_STATUS.LOCK`` rises when the loop declares lock, and from then on
+``vcxo_word``, slips and stuffs come from the tracker alone.
 
 Soft reset
 ----------
@@ -1721,9 +1740,10 @@ follows.
        whatever frame that symbol has
    * - ``PILOT0`` or ``PILOT1`` write and a frame change or soft reset of a
        tracking line close together
-     - both restart the loop. The pilot write does so at once and the frame
-       change or soft reset after the update of the symbol before it, so the
-       loop runs from the later of the two restarts
+     - both restart the loop. The pilot write does so at once and arms the
+       loop, and the frame change or soft reset restarts it after the update
+       of the symbol before it, so the loop runs from the later of the two
+       restarts
    * - Write to a tracker loop register (gains, gear lengths, lock and loss
        rules) while the line tracks
      - accepted. Each field takes effect at its next use, so the update in
