@@ -105,9 +105,10 @@ the ``log2n`` in the symbol's tags.
 
 A job that is overtaken by a newer request still runs to its end before the
 next one starts. Writing ``PILOT0`` and then ``PILOT1`` therefore takes two
-jobs, about 330 cycles, and a symbol whose first kept sample comes before they
-end takes no pilot. At CE = 0 that can be the first symbol after TRACK is set,
-so firmware should let the jobs finish before it sets TRACK.
+jobs, about 330 cycles. A symbol whose first kept sample came before they end
+would take no pilot, so the loop is armed when it leaves idle and on every
+pilot write, and measures nothing until the jobs are done (see `Measured
+symbols`_). Firmware can set TRACK in the cycle after its last pilot write.
 
 Recursion
 ~~~~~~~~~
@@ -273,7 +274,7 @@ Measured symbols
 A symbol is measured when all of these hold:
 
 * the tracker saw its first and its last kept sample while the loop was not
-  idle,
+  idle and not armed,
 * one generation and one ``log2n`` hold throughout the symbol,
 * its tags do not show ``ev_frame``,
 * none of its kept samples was dropped at the Goertzel queue (see
@@ -283,6 +284,20 @@ A symbol is measured when all of these hold:
 A pilot takes part when it is valid at the symbol's first kept sample (see
 `Coefficients`_) and, on every symbol but the start symbol, it also took part
 in the start symbol. Only pilots that take part get a reference.
+
+The loop is armed when it leaves idle and when a pilot register is written
+while it runs. An armed loop counts the period starts of the line, and it is
+disarmed at the second one, so the first symbol it can measure is the one
+that begins there. In the RTL the line must also have no coefficient job
+pending or running at that symbol's first kept sample, else the symbol is not
+measured and the next one is tried. Two jobs of one line take about 340
+cycles and four lines at most 1,400, while the shortest symbol lasts 2,816
+cycles in the CPE and 5,632 in the line card, so at the contracted sample
+rate the jobs have always ended and the rule depends on the tags alone. A
+record that reaches the sequencer while the line is armed belongs to a symbol
+that ended before the start or the write, and it is dropped. For example,
+TRACK set 20 samples before the period start of symbol 10 makes symbol 11 the
+start symbol, with symbol 10 taking no part whatever the jobs are doing.
 
 The loop restarts, and waits for a new start symbol, in these cases:
 
@@ -307,10 +322,12 @@ updated in its own gear, the loop then waits (``GEAR`` = 1), symbol 50 is not
 measured, and symbol 51 is the start symbol. A generation or ``log2n`` change
 is ordered in the same way. A pilot write and a change of ``track`` or
 ``enable`` are not. They take effect when they are made, and an update still
-in work is dropped. After a pilot write, a symbol that ended shortly before it
-(within four updates of about 250 cycles) can then be taken as the start
-symbol. This is one more reason to write the pilot registers with ``TRACK``
-clear. The gains, gear lengths, ``MIX``, ``CAPTURE`` and the lock rules are
+in work is dropped, as is every record that the sequencer takes while the
+loop is armed. A symbol that ended shortly before a pilot write (within four
+updates of about 250 cycles) therefore gets no update, which a model without
+cycle time cannot predict, so the pilot registers are best written with
+``TRACK`` clear or with the line quiet. The gains, gear lengths, ``MIX``,
+``CAPTURE`` and the lock rules are
 read once per update, when the sequencer takes the symbol's record, so a write
 to them applies from the next update on.
 
@@ -334,11 +351,13 @@ slip or stuff request pending at the symbol's last kept sample.
    sums and count, so the average starts again with it.
 #. Residuals r_p = wrap32(a_p - ref_p - P(T_pred, k_p)) and errors
    e_p = clamp(rs(r_p x R_p, 52 - L), 2^27).
-#. Combined error. On the start symbol, in acquisition and in capture,
-   e = e_0 if pilot 0 takes part and e_1 otherwise. In the PI gears,
+#. Combined error. In the PI gears and in the second half of acquisition
+   (gear count at least floor(``ACQ_LEN`` / 2) before this symbol),
    e = rs(MIX x e_0 + (256 - MIX) x e_1, 8) when both pilots take part, and
-   otherwise the one that does. The RTL forms the mix as
-   e_1 + rs(MIX x (e_0 - e_1), 8), which is the same number.
+   otherwise the one that does. On the start symbol, in the first half of
+   acquisition and in capture, e = e_0 if pilot 0 takes part and e_1
+   otherwise. The RTL forms the mix as e_1 + rs(MIX x (e_0 - e_1), 8), which
+   is the same number.
 #. Timing: T = clamp(T_pred, 2^27) in capture and T = clamp(T_pred + e, 2^27)
    otherwise. On the start symbol this gives T = 0.
 #. Integrator and word, with c = clamp(T + q, 2^19) where q is +2^20 when a
@@ -383,20 +402,28 @@ slip or stuff request pending at the symbol's last kept sample.
    gear. This step sees the gear that step 9 left, so the symbol on which the
    loop enters the narrow gear already counts. With the reset values and T
    inside ``LOCK_THRESH`` from then on, the pulse comes with the update that
-   makes ``SYMBOLS`` = 80 (1 start, 8 acquisition, 32 capture and 32 wide
+   makes ``SYMBOLS`` = 88 (1 start, 16 acquisition, 32 capture and 32 wide
    symbols, then 7 more).
 #. Slip or stuff, not on the start symbol, not when the loop is in capture
-   after step 9, and only with no request pending. If T <= 2^19 + 2^16 the
+   after step 9, not when it is in acquisition after step 9 with the gear
+   count at ``ACQ_LEN`` - 1 and the reference not yet averaged, and only with
+   no request pending. If T <= 2^19 + 2^16 the
    stuff hold is cleared. Then a stuff is requested if T > 2^19 + 2^16 and
    the stuff hold is clear, and a slip if T < -(2^19 + 2^16).
 
 ``PHASE0``, ``PHASE1``, ``ERROR0``, ``ERROR1`` and the bins take the values of
-the symbol. A pilot that takes no part shows phase and error 0.
+the symbol. A pilot that takes no part shows phase, error and bins of 0.
 
 The clamp in step 7 keeps the PI gears from fighting the slips. Beyond half a
 sample the whole samples are the slips' job, and a pending request already
 counts as done. The extra 1/16 sample in step 11 stops a request ping-pong
-around exactly half a sample.
+around exactly half a sample. A request made on the second to last
+acquisition symbol would apply at the first capture symbol, whose reference
+is taken with that move in T_pred. The loop would then hold the window a
+whole sample away from where capture found it, and at CE = 0, where the stuff
+back is refused, the VCXO alone would have to move it after capture. So that
+update makes no request, and a request from the symbol before it applies
+during acquisition.
 
 Slip and stuff requests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -467,8 +494,8 @@ causes. With loop gains g per symbol, the register values are:
      - Formula
      - Reset (N = 16,384, CE = 1,280)
    * - ``KA``
-     - 2^7 x g_a / a, g_a = 1/2
-     - 362,319
+     - 2^7 x g_a / a, g_a = 1/4
+     - 181,159
    * - ``KP_WIDE``
      - 2^8 x g_p / a, g_p = 1/4
      - 362,319
@@ -481,18 +508,43 @@ causes. With loop gains g per symbol, the register values are:
    * - ``KI_NARROW``
      - 2^12 x g_i / a, g_i = 1/256
      - 90,580
+   * - ``MIX``
+     - 256 x k_0^2 / (k_0^2 + k_1^2)
+     - 51 (pilots at N/8 and N/4)
 
 Both PI gears are critically damped (g_i = g_p^2 / 4), with a double pole at
 0.875 and 0.9375 per symbol. At N = 512 and CE = 0 the largest value is
 12.5 x 10^6, which still fits the 24-bit fields. Firmware must recompute the
 gains whenever N or CE changes.
 
+Acquisition is critically damped too. The word of an update reaches the VCXO
+after the symbol, so the drift that symbol q + 1 measures still carries the
+frequency error of symbol q, and the gear behaves as
+f(q+1) = f(q) - g_a x f(q-1). With g_a = 1/4 both poles sit at 0.5, and after
+16 symbols a 100 ppm offset is down to a few VCXO LSBs. What is left then is
+the measurement noise, which is why the second half of acquisition mixes in
+pilot 1. By then the drift is a few hundredths of a sample per symbol, far
+inside pilot 1's alias bound, and with ``MIX`` = 51 the noise of e drops to
+0.45 of pilot 0's alone.
+
+An earlier revision used g_a = 1/2 with 8 symbols on pilot 0 alone. Its poles
+sit at 0.71 with an angle of 45 degrees, so several ppm could be left when
+capture began (193 LSBs, 0.034 sample per symbol, in one run). The window
+then drifted by more than a sample during capture, and the PI gears were
+still taking that transient out after lock. That, and the slips that landed
+on the first capture symbol, made the tail of the phase error figures (see
+`Lock target`_).
+
 At 30 dB pilot SNR the bin phase has 0.0036 turn rms of noise, so a pilot at
 k = N/4 measures T with 0.014 sample rms, and pilot 0 at N/8 with 0.028. The
-narrow gear passes g_p / (2 - g_p) = 0.067 of the measurement variance, so the
-window should jitter by about 0.0037 sample rms. The reference averaged over
-32 capture symbols adds a fixed offset of about 0.0025 sample rms, so we
-expect about 0.0045 sample in all.
+timing noise of a pilot goes as 1/k, so the mix with the least noise weights
+each pilot by k^2, and ``MIX`` = 51 gives pilots at N/8 and N/4 a combined
+0.0125 sample rms. The narrow gear passes g_p / (2 - g_p) = 0.067 of the
+measurement variance, so the window should jitter by about 0.0033 sample rms.
+The references averaged over 32 capture symbols add a fixed offset of about
+0.0022 sample rms through the same mix, so we expect about 0.004 sample in
+all. A run misses 0.01 only if that offset passes about four of its standard
+deviations.
 
 Lock target
 ~~~~~~~~~~~
@@ -512,46 +564,97 @@ but the lock target counts.
 unit testbench shows equal to the RTL. It closes the loop through a VCXO of
 0.01 ppm per LSB at N = 16,384 with pilots at k = 2,048 and 4,096, 30 dB pilot
 SNR, the reset values of the registers and the gains of the table above for
-the CE in use. Every run lasts 200 symbols, and noise seeds 1 to 16 run at
-each sign of the offset.
+the CE in use. Every run lasts 200 symbols, and noise seeds 1 to 256 run at
+each CE and sign of the offset. The table gives this revision ("after") and
+the previous one with g_a = 1/2, 8 acquisition symbols on pilot 0 alone and
+``MIX`` = 0 ("before").
 
 .. list-table::
    :header-rows: 1
 
-   * - CE
+   * - Design
+     - CE
      - Offset
      - Lock after (symbols)
-     - RMS error after lock (sample)
-     - Runs over 0.01
-   * - 1,280
+     - Worst RMS error (sample)
+     - 99th percentile
+     - Median
+     - Runs missing a target
+   * - before
+     - 1,280
      - +100 ppm
-     - 80 in every run
-     - 0.0045 to 0.0078
-     - 0 of 16
-   * - 1,280
+     - 80 to 103
+     - 0.0239
+     - 0.0207
+     - 0.0048
+     - 9 of 256
+   * - before
+     - 1,280
      - -100 ppm
-     - 80 in every run
-     - 0.0038 to 0.0071
-     - 0 of 16
-   * - 0
+     - 80 to 99
+     - 0.0204
+     - 0.0184
+     - 0.0048
+     - 6 of 256
+   * - before
+     - 0
      - +100 ppm
-     - 80 in every run
-     - 0.0041 to 0.0081
-     - 0 of 16
-   * - 0
+     - 80 to 99
+     - 0.3697
+     - 0.0201
+     - 0.0049
+     - 13 of 256
+   * - before
+     - 0
      - -100 ppm
-     - 80 in every run
-     - 0.0034 to 0.0087
-     - 0 of 16
+     - 80 to 88
+     - 0.0203
+     - 0.0145
+     - 0.0050
+     - 4 of 256
+   * - after
+     - 1,280
+     - +100 ppm
+     - 88 in every run
+     - 0.0099
+     - 0.0074
+     - 0.0042
+     - 0 of 256
+   * - after
+     - 1,280
+     - -100 ppm
+     - 88 in every run
+     - 0.0081
+     - 0.0070
+     - 0.0042
+     - 0 of 256
+   * - after
+     - 0
+     - +100 ppm
+     - 88 in every run
+     - 0.0091
+     - 0.0073
+     - 0.0041
+     - 0 of 256
+   * - after
+     - 0
+     - -100 ppm
+     - 88 in every run
+     - 0.0084
+     - 0.0072
+     - 0.0041
+     - 0 of 256
 
-Most of the error is the fixed offset of the averaged reference. With the
-16-symbol capture of an earlier revision, 2 of these 64 runs ended at
-0.0104 sample, both at CE = 0 with one noise seed whose capture symbols held
-the window 0.0097 sample off. The longer capture lets the window drift for
-longer on the frequency error that acquisition leaves (a few hundredths of a
-sample per symbol), so the PI gears start further out. At CE = 0 that can push
-T past the stuff limit, and the stuff hold keeps the refused stuffs from
-swinging the VCXO word while the PI gears bring T back.
+Before, the misses came from the acquisition transient described in `Gains
+and expected figures`_, and at CE = 0 from slips that landed on the first
+capture symbol (the 0.37 sample run lost lock after it). Now every run locks
+at symbol 88. What remains of the tail is the offset of the references
+averaged over the 32 capture symbols, which the error definition counts. In
+the worst run (CE = 1,280, +100 ppm, seed 86) it is 0.0090 of the 0.0099
+sample. A 64-symbol capture, with the wide gear cut to 8 symbols to stay
+inside 100 symbols, was tried on the worst seeds and made them worse (up to
+0.024 sample), because the window drifts for longer during capture and the
+PI gears are still settling at lock.
 
 Registers
 ---------
@@ -560,8 +663,8 @@ The tracker window sits at line offset 0x00600, 64 words, register r at word
 r. Writes take the whole word, bits outside the fields are ignored and read
 as 0. A write to a read-only or unlisted word, or a value out of range, is
 answered with an error and changes nothing. A read of an unlisted word is
-answered with an error and returns 0. Writes to pilot registers should be
-made with ``TRACK`` clear, since they restart the loop.
+answered with an error and returns 0. A write to a pilot register restarts
+the loop and arms it.
 
 .. list-table::
    :header-rows: 1
@@ -584,17 +687,17 @@ made with ``TRACK`` clear, since they restart the loop.
    * - 2
      - ``GEAR``
      - RW
-     - 0x2008
+     - 0x2010
      - [7:0] ACQ_LEN, [15:8] WIDE_LEN (symbols)
    * - 3
      - ``MIX``
      - RW
-     - 0
+     - 51
      - [8:0] weight of pilot 0 in 1/256, at most 256
    * - 4
      - ``KA``
      - RW
-     - 362,319
+     - 181,159
      - [23:0]
    * - 5
      - ``KP_WIDE``
@@ -645,7 +748,7 @@ made with ``TRACK`` clear, since they restart the loop.
      - ``STATUS``
      - RO
      - 0
-     - [2:0] GEAR (0 idle, 1 waiting for the start symbol, 2 acquisition,
+     - [2:0] GEAR (0 idle, 1 armed or waiting for the start symbol, 2 acquisition,
        3 capture, 4 wide, 5 narrow), [3] LOCKED, [4] SLIP_PENDING,
        [5] STUFF_PENDING, [6] PILOT0_VALID, [7] PILOT1_VALID
    * - 17
@@ -703,7 +806,8 @@ made with ``TRACK`` clear, since they restart the loop.
      - ``BIN0_RE``, ``BIN0_IM``, ``BIN1_RE``, ``BIN1_IM``
      - RO
      - 0
-     - 40-bit bins of the last measured symbol, low word first
+     - 40-bit bins of the last measured symbol, low word first, 0 for a
+       pilot that took no part
 
 Ports
 -----
@@ -815,7 +919,7 @@ Modules
    * - ``gmb_trk_goertzel``
      - sample queue, recursion pipeline and bins
    * - ``gmb_trk_watch``
-     - measured symbols, restarts and period starts from the tags
+     - measured symbols, arming, restarts and period starts from the tags
    * - ``gmb_trk_loop``
      - line states, restarts and the working copy of the per-symbol update
    * - ``gmb_trk_step``
@@ -844,8 +948,8 @@ previous text:
   and no request is made (`Per-symbol update`_, steps 3, 6, 7, 9 and 11).
 * ``STATUS.GEAR`` is three bits with the codes of the gear table, and
   ``CAPTURE_WAIT`` is replaced by code 1.
-* ``CAPTURE`` is a new register at word 13. ``GEAR`` resets to
-  0x2008 (``WIDE_LEN`` = 32) and ``LOCK_THRESH`` to 2^16.
+* ``CAPTURE`` is a new register at word 13. ``GEAR`` resets with
+  ``WIDE_LEN`` = 32 and ``LOCK_THRESH`` to 2^16.
 * A symbol whose tags show ``ev_frame`` is not measured and restarts the loop.
   ``ev_frame`` no longer re-takes the reference.
 * A pilot takes part only if it took part in the start symbol, and it is valid
@@ -863,8 +967,8 @@ previous text:
   the input term into the product sum. Neither changes a result.
 * The capture sums S_p are 37 bits wide, not 36, because 32 residuals of up
   to 2^31 need 37 bits.
-* ``CAPTURE`` resets to 5, so the reference is averaged over 32 symbols and
-  lock comes at ``SYMBOLS`` = 80 with the reset values.
+* ``CAPTURE`` resets to 5, so the reference is averaged over 32 symbols, and
+  lock comes at ``SYMBOLS`` = 88 with the reset values.
 * A refused stuff sets the line's stuff hold, which blocks further stuff
   requests until T is back within the request limit (`Slip and stuff
   requests`_, step 11).
@@ -880,3 +984,17 @@ previous text:
   it, and a pilot write or a change of ``track`` or ``enable`` takes effect at
   once. The lock step counts the symbol on which the loop enters the narrow
   gear. The previous text implied both and now states them.
+* A start from idle and a pilot write arm the loop, which then measures no
+  symbol before the second period start of the line and drops the records it
+  takes meanwhile. Before, the symbol that began during the coefficient jobs
+  took no pilot in the RTL but both in the model, so firmware had to wait for
+  the jobs before it set TRACK.
+* The bins of a pilot that takes no part read 0, like its phase and error.
+  Before, the RTL kept the Goertzel engine's bins of such a pilot.
+* ``KA`` follows g_a = 1/4 and resets to 181,159, and ``GEAR`` resets to
+  0x2010 (``ACQ_LEN`` = 16), so that acquisition is critically damped
+  (`Gains and expected figures`_). The second half of acquisition uses the
+  mixed error of step 5, and the update of the second to last acquisition
+  symbol requests no slip or stuff (step 11).
+* ``MIX`` resets to 51 in place of 0, the noise weight of pilot 0 at N/8
+  against pilot 1 at N/4.
