@@ -784,15 +784,39 @@ every decision must equal the transmitted point.
      - Starts from idle at both ends of the VCXO word.
      - ``track_gears_after_saturation``
      - tracker registers
+   * - ``track_arm``
+     - N = 512, CE = 16. TRACK is set in the first cycle after the second
+       pilot write, a beat or two before a period start, so the next symbol
+       begins while the coefficient jobs run. Seed 1 at +100 ppm and seed 2
+       at -100 ppm. Every word must match the model, and the lock target is
+       judged as in ``track``.
+     - ``track_set_during_jobs``
+     - TRACK interlock
+   * - ``track_pilot_off``
+     - Pilot 0 switched off while the loop tracks. ``BIN0_RE`` and
+       ``BIN0_IM`` are read at a quiescent point after the restart, where the
+       model compares them, and must read 0. The loop must then lock on pilot
+       1 alone.
+     - ``track_gears_pilot1_alone_locked``
+     - tracker registers
+   * - ``track_top_tone``
+     - Pilot 1 at full scale on the highest tone (k = N/2 - 1) at N = 512,
+       from acquisition through lock, seeds 1 and 2. The same test runs in
+       ``make track-full`` at N = 16,384 (CPE) and 8,192 (line card).
+     - ``vcxo_update``
+     - corner case: pilot on the highest tone at full scale
 
 The lock target itself is stated at N = 16,384. ``make track-full`` runs it on
 the RTL outside CI: the CPE at N = 16,384 with CE = 0 and 1,280, the line card
 at N = 8,192 and CE = 640 with all four lines tracking, and both builds at
-N = 512 and CE = 40, each at +100 and -100 ppm. Each run takes up to 16
-million cycles. ``make lock`` runs 64 closed loops on the model.
+N = 512 and CE = 40, each at +100 and -100 ppm. It also runs eight seeds of
+the condition with the worst tail in ``make lock`` (CE = 1,280 at +100 ppm)
+and the full-scale pilot on the highest tone at the largest N of each build.
+Each run takes up to 16 million cycles. ``make lock`` runs 1,024 closed loops
+on the model, 256 per CE and sign.
 
-Results of ``make test`` on seed 1 and 2 with both the tracker and the solver
-in the core:
+Results of ``make test`` on seeds 1 and 2 with the armed start, the
+critically damped acquisition and ``MIX`` = 51:
 
 .. list-table::
    :header-rows: 1
@@ -800,33 +824,32 @@ in the core:
    * - Run
      - Lock (``SYMBOLS``)
      - RMS phase error after lock (sample)
-     - Requests
      - Result
-   * - ``track`` CPE, +100 ppm
-     - 64
-     - 0.0050
-     - 1
+   * - ``track`` CPE, +100 ppm and -100 ppm
+     - 88, 88
+     - 0.0023, 0.0027
      - passes
-   * - ``track`` CPE, -100 ppm
-     - 64
-     - 0.0051
-     - 1
-     - passes
-   * - ``track`` line card, +100 ppm
-     - 64
-     - 0.0051
-     - 1
-     - passes
-   * - ``track`` line card, -100 ppm
-     - 64
-     - 0.0051
-     - 1
+   * - ``track`` line card, +100 ppm and -100 ppm
+     - 88, 88
+     - 0.0023, 0.0028
      - passes
    * - ``track_lines``, lines 0 to 3
-     - 64 on every line
-     - 0.0040, 0.0031, 0.0091, 0.0038
-     - 0
+     - 88 on every line
+     - 0.0045, 0.0018, 0.0040, 0.0036
      - passes
+   * - ``track_arm``, both builds, +100 ppm and -100 ppm
+     - 88, 88
+     - 0.0035, 0.0051
+     - passes
+   * - ``track_top_tone``, both builds, +100 ppm and -100 ppm
+     - 88, 88
+     - 0.0016, 0.0027
+     - passes
+   * - ``track_pilot_off``, ``track_empty_tone``, ``track_gears``,
+       ``track_limits``, ``track_expiry``, ``track_drops``, both builds
+     -
+     -
+     - pass
 
 Every VCXO word, slip, FFT-out sample and demapper beat matched the model in
 these runs, and the model declared lock at the same symbol as the block.
