@@ -805,6 +805,13 @@ every decision must equal the transmitted point.
        ``make track-full`` at N = 16,384 (CPE) and 8,192 (line card).
      - ``vcxo_update``
      - corner case: pilot on the highest tone at full scale
+   * - ``track_empty_tone``
+     - The steps of ``track_gears`` with single pilots, then pilot 1 moved to
+       the highest tone (k = 255 at N = 512, no signal there) for eight
+       symbols, moved back, and a start from idle. Every word must match the
+       model, and the loop must lock again.
+     - ``track_gears_track_again``
+     - corner case: pilot on the highest tone
 
 The lock target itself is stated at N = 16,384. ``make track-full`` runs it on
 the RTL outside CI: the CPE at N = 16,384 with CE = 0 and 1,280, the line card
