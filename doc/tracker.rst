@@ -565,85 +565,11 @@ unit testbench shows equal to the RTL. It closes the loop through a VCXO of
 0.01 ppm per LSB at N = 16,384 with pilots at k = 2,048 and 4,096, 30 dB pilot
 SNR, the reset values of the registers and the gains of the table above for
 the CE in use. Every run lasts 200 symbols, and noise seeds 1 to 256 run at
-each CE and sign of the offset. The table gives this revision ("after") and
-the previous one with g_a = 1/2, 8 acquisition symbols on pilot 0 alone and
-``MIX`` = 0 ("before").
-
-.. list-table::
-   :header-rows: 1
-
-   * - Design
-     - CE
-     - Offset
-     - Lock after (symbols)
-     - Worst RMS error (sample)
-     - 99th percentile
-     - Median
-     - Runs missing a target
-   * - before
-     - 1,280
-     - +100 ppm
-     - 80 to 103
-     - 0.0239
-     - 0.0207
-     - 0.0048
-     - 9 of 256
-   * - before
-     - 1,280
-     - -100 ppm
-     - 80 to 99
-     - 0.0204
-     - 0.0184
-     - 0.0048
-     - 6 of 256
-   * - before
-     - 0
-     - +100 ppm
-     - 80 to 99
-     - 0.3697
-     - 0.0201
-     - 0.0049
-     - 13 of 256
-   * - before
-     - 0
-     - -100 ppm
-     - 80 to 88
-     - 0.0203
-     - 0.0145
-     - 0.0050
-     - 4 of 256
-   * - after
-     - 1,280
-     - +100 ppm
-     - 88 in every run
-     - 0.0099
-     - 0.0074
-     - 0.0042
-     - 0 of 256
-   * - after
-     - 1,280
-     - -100 ppm
-     - 88 in every run
-     - 0.0081
-     - 0.0070
-     - 0.0042
-     - 0 of 256
-   * - after
-     - 0
-     - +100 ppm
-     - 88 in every run
-     - 0.0091
-     - 0.0073
-     - 0.0041
-     - 0 of 256
-   * - after
-     - 0
-     - -100 ppm
-     - 88 in every run
-     - 0.0084
-     - 0.0072
-     - 0.0041
-     - 0 of 256
+each CE and sign of the offset. The figures of this revision and of the
+previous one (g_a = 1/2, 8 acquisition symbols on pilot 0 alone, ``MIX`` = 0)
+are in the pilot tracker verification document, section "Lock figures". Every
+run now locks at symbol 88 and stays under 0.01 sample, where the previous
+revision missed a target in 32 of the 1,024 runs.
 
 Before, the misses came from the acquisition transient described in `Gains
 and expected figures`_, and at CE = 0 from slips that landed on the first
