@@ -537,8 +537,7 @@ static int trk_update(trk_line_t *line) {
   }
 
   /* Combined error and timing */
-  if (gear == GEAR_WIDE || gear == GEAR_NARROW ||
-      (gear == GEAR_ACQUISITION && line->gear_count >= trk_acq_len(line) / 2)) {
+  if (gear == GEAR_WIDE || gear == GEAR_NARROW) {
     if (part == 3)
       error = trk_rs((int64_t)mix * line->pilot[0].error +
                          (int64_t)(MIX_ONE - mix) * line->pilot[1].error,

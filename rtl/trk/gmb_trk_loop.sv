@@ -117,7 +117,6 @@ module gmb_trk_loop
   logic                                                  work_lock_lost_q;
   timing_t                                               work_request_offset;
   logic                                                  work_capture_done_q;
-  logic                                                  work_mixed;
   logic                                                  work_capture_next;
   capture_sum_t    [      PilotsMax-1:0]                 work_average_sum_q;
   phase_t          [      PilotsMax-1:0]                 work_average_q;
@@ -232,7 +231,7 @@ module gmb_trk_loop
         mul_shift = MulShiftWidth'(ErrorShiftBase) - MulShiftWidth'(work_log2n_q);
       end
       SqMix: begin
-        mul_start = work_mixed && (&work_take_q);
+        mul_start = (work_q.gear == GearWide || work_q.gear == GearNarrow) && (&work_take_q);
         mul_a = MulAWidth'(work_cfg_q.mix);
         mul_b = MulBWidth'(signed'(work_q.error[0])) - MulBWidth'(signed'(work_q.error[1]));
         mul_shift = MulShiftWidth'(MixShift);
@@ -260,11 +259,6 @@ module gmb_trk_loop
       end
     endcase
   end
-
-  // Both pilots mix in the PI gears and in the second half of acquisition, where
-  // the drift per symbol is already far inside pilot 1's alias bound
-  assign work_mixed = (work_q.gear == GearWide) || (work_q.gear == GearNarrow) ||
-      ((work_q.gear == GearAcquire) && (work_q.count >= (work_cfg_q.acq_len >> 1)));
 
   // A request from the second to last acquisition symbol would land on the
   // first capture symbol and shift the reference by a whole sample, so that
