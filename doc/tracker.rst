@@ -351,13 +351,11 @@ slip or stuff request pending at the symbol's last kept sample.
    sums and count, so the average starts again with it.
 #. Residuals r_p = wrap32(a_p - ref_p - P(T_pred, k_p)) and errors
    e_p = clamp(rs(r_p x R_p, 52 - L), 2^27).
-#. Combined error. In the PI gears and in the second half of acquisition
-   (gear count at least floor(``ACQ_LEN`` / 2) before this symbol),
+#. Combined error. On the start symbol, in acquisition and in capture,
+   e = e_0 if pilot 0 takes part and e_1 otherwise. In the PI gears,
    e = rs(MIX x e_0 + (256 - MIX) x e_1, 8) when both pilots take part, and
-   otherwise the one that does. On the start symbol, in the first half of
-   acquisition and in capture, e = e_0 if pilot 0 takes part and e_1
-   otherwise. The RTL forms the mix as e_1 + rs(MIX x (e_0 - e_1), 8), which
-   is the same number.
+   otherwise the one that does. The RTL forms the mix as
+   e_1 + rs(MIX x (e_0 - e_1), 8), which is the same number.
 #. Timing: T = clamp(T_pred, 2^27) in capture and T = clamp(T_pred + e, 2^27)
    otherwise. On the start symbol this gives T = 0.
 #. Integrator and word, with c = clamp(T + q, 2^19) where q is +2^20 when a
@@ -521,11 +519,13 @@ Acquisition is critically damped too. The word of an update reaches the VCXO
 after the symbol, so the drift that symbol q + 1 measures still carries the
 frequency error of symbol q, and the gear behaves as
 f(q+1) = f(q) - g_a x f(q-1). With g_a = 1/4 both poles sit at 0.5, and after
-16 symbols a 100 ppm offset is down to a few VCXO LSBs. What is left then is
-the measurement noise, which is why the second half of acquisition mixes in
-pilot 1. By then the drift is a few hundredths of a sample per symbol, far
-inside pilot 1's alias bound, and with ``MIX`` = 51 the noise of e drops to
-0.45 of pilot 0's alone.
+16 symbols a 100 ppm offset is down to a few VCXO LSBs, and what is left is
+the noise of pilot 0's measurements. We tried mixing pilot 1 into the second
+half of acquisition, which halves that noise in the model. At the top level
+it failed: at the full offset the data tones next to pilot 1 leak into its
+bin (it sits 0.4 bin off at N/4 and N = 16,384), so pilot 1's reference from
+the start symbol can be a wrap away, and mixing it in pulled the VCXO word
+by 2,000 LSBs in one run.
 
 An earlier revision used g_a = 1/2 with 8 symbols on pilot 0 alone. Its poles
 sit at 0.71 with an angle of 45 degrees, so several ppm could be left when
@@ -919,8 +919,7 @@ previous text:
   Before, the RTL kept the Goertzel engine's bins of such a pilot.
 * ``KA`` follows g_a = 1/4 and resets to 181,159, and ``GEAR`` resets to
   0x2010 (``ACQ_LEN`` = 16), so that acquisition is critically damped
-  (`Gains and expected figures`_). The second half of acquisition uses the
-  mixed error of step 5, and the update of the second to last acquisition
-  symbol requests no slip or stuff (step 11).
+  (`Gains and expected figures`_). The update of the second to last
+  acquisition symbol requests no slip or stuff (step 11).
 * ``MIX`` resets to 51 in place of 0, the noise weight of pilot 0 at N/8
   against pilot 1 at N/4.
