@@ -568,16 +568,18 @@ the CE in use. Every run lasts 200 symbols, and noise seeds 1 to 256 run at
 each CE and sign of the offset. The figures of this revision and of the
 previous one (g_a = 1/2, 8 acquisition symbols on pilot 0 alone, ``MIX`` = 0)
 are in the pilot tracker verification document, section "Lock figures". Every
-run now locks at symbol 88 and stays under 0.01 sample, where the previous
-revision missed a target in 32 of the 1,024 runs.
+run now locks at symbol 88, and 2 of the 1,024 runs end above 0.01 sample
+(worst 0.0201), where the previous revision missed a target in 32 (worst
+0.37).
 
 Before, the misses came from the acquisition transient described in `Gains
 and expected figures`_, and at CE = 0 from slips that landed on the first
-capture symbol (the 0.37 sample run lost lock after it). Now every run locks
-at symbol 88. What remains of the tail is the offset of the references
-averaged over the 32 capture symbols, which the error definition counts. In
-the worst run (CE = 1,280, +100 ppm, seed 86) it is 0.0090 of the 0.0099
-sample. A 64-symbol capture, with the wide gear cut to 8 symbols to stay
+capture symbol (the 0.37 sample run lost lock after it). What remains of the
+tail is the noise of pilot 0 in the last acquisition symbols, which can still
+leave a drift of a few hundredths of a sample per symbol in capture (0.0201
+in one run), and the offset of the references averaged over the 32 capture
+symbols, which the error definition counts (0.0093 of the 0.0103 sample in
+the other run). A 64-symbol capture, with the wide gear cut to 8 symbols to stay
 inside 100 symbols, was tried on the worst seeds and made them worse (up to
 0.024 sample), because the window drifts for longer during capture and the
 PI gears are still settling at lock.
