@@ -21,6 +21,7 @@ module gmb_trk_loop
     input trk_line_cfg_t [NUM_LINES-1:0]                loop_cfg,
     input trk_coef_t     [NUM_LINES-1:0][PilotsMax-1:0] coef,
     input logic          [NUM_LINES-1:0]                pilot_write,
+    input logic          [NUM_LINES-1:0]                line_armed,
 
     input logic                             start_valid,
     input logic        [LineIndexWidth-1:0] start_line,
@@ -116,6 +117,7 @@ module gmb_trk_loop
   logic                                                  work_lock_lost_q;
   timing_t                                               work_request_offset;
   logic                                                  work_capture_done_q;
+  logic                                                  work_capture_next;
   capture_sum_t    [      PilotsMax-1:0]                 work_average_sum_q;
   phase_t          [      PilotsMax-1:0]                 work_average_q;
   phase_t          [      PilotsMax-1:0]                 work_ref_sum_q;
@@ -258,6 +260,12 @@ module gmb_trk_loop
     endcase
   end
 
+  // A request from the second to last acquisition symbol would land on the
+  // first capture symbol and shift the reference by a whole sample, so that
+  // update requests nothing
+  assign work_capture_next = (work_q.gear == GearAcquire) && !work_q.averaged &&
+      (work_q.count == work_cfg_q.acq_len - 1'b1);
+
   // A pending request counts as already done
   assign work_request_offset = work_slip_pending_q ? OneSample :
       (work_stuff_pending_q ? -OneSample : timing_t'(0));
@@ -267,7 +275,8 @@ module gmb_trk_loop
   // A restart record has no bins, and any other record waits for its own
   assign record_take = (seq_q == SqIdle) && end_valid && (!end_record.ended || bins_valid);
   assign record_work = end_record.ended && end_record.measured &&
-      (line_q[LineIndexWidth'(end_record.line)&LineMask].gear != GearIdle);
+      (line_q[LineIndexWidth'(end_record.line)&LineMask].gear != GearIdle) &&
+      !line_armed[LineIndexWidth'(end_record.line)&LineMask];
   assign end_ready = record_take;
   assign bins_ready = record_take && end_record.ended;
 
@@ -334,11 +343,13 @@ module gmb_trk_loop
         end
       end
 
-      // Phases, zero for a pilot that takes no part
+      // Phases, zero for a pilot that takes no part, and its bins as well
       SqPhase: begin
         if (!work_take_q[work_pilot_q]) begin
           work_q.phase[work_pilot_q] <= '0;
           work_q.error[work_pilot_q] <= '0;
+          work_q.sym_bins.re[work_pilot_q] <= '0;
+          work_q.sym_bins.im[work_pilot_q] <= '0;
         end
       end
       SqPhaseWait: begin
@@ -496,8 +507,8 @@ module gmb_trk_loop
       // Whole samples go to the framer, one request at a time. After a
       // refused stuff we leave T to the VCXO until it is back inside the limit.
       SqRequest: begin
-        if (!work_start_q && (work_q.gear != GearCapture) && !work_slip_pending_q &&
-            !work_stuff_pending_q) begin
+        if (!work_start_q && (work_q.gear != GearCapture) && !work_capture_next &&
+            !work_slip_pending_q && !work_stuff_pending_q) begin
           work_stuff_q   <= (work_q.timing > RequestLimit) && !stuff_held[work_line_q&LineMask];
           work_slip_q    <= (work_q.timing < -RequestLimit);
           work_release_q <= (work_q.timing <= RequestLimit);
