@@ -28,7 +28,10 @@ module gmb_vec_buffer_formal_chk
     input logic in_last,
     input logic drop,
     input logic flush_busy_q,
-    input logic head_due
+    input logic head_due,
+    input logic head_stored,
+    input logic write_head_valid,
+    input logic write_pop
 );
 
   default clocking @(posedge clk);
@@ -102,6 +105,20 @@ module gmb_vec_buffer_formal_chk
     end
   end
 
+  // Offer once stored, and the write queue behind it
+  logic offer_wait_q;
+  logic write_waited_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_wait_q   <= 1'b0;
+      write_waited_q <= 1'b0;
+    end else begin
+      offer_wait_q   <= head_due && head_stored && !flush_busy_q;
+      write_waited_q <= write_head_valid && !write_pop && !drop;
+    end
+  end
+
   // Order, fields and progress
   a_buffer_handoff_owed :
   assert property (handoff |-> record_fill_q != '0);
@@ -109,6 +126,12 @@ module gmb_vec_buffer_formal_chk
   a_buffer_handoff_order :
   assert property (handoff |-> sym_line == record_q[0].line
       && sym_user == VecUsUserWidth'(record_q[0].user) && sym_tones == record_q[0].tones);
+
+  a_buffer_head_offered :
+  assert property (offer_wait_q && !flush_busy_q |-> buf_mat_sym_valid || !head_due);
+
+  a_buffer_write_wait :
+  assert property (write_waited_q && write_head_valid && !drop |-> write_pop);
 
   a_buffer_head_bound :
   assert property (32'(head_wait_q) <= HEAD_BOUND);
@@ -138,5 +161,9 @@ bind gmb_vec_buffer gmb_vec_buffer_formal_chk #(
     .flush_busy_q(flush_busy_q),
     .head_due         (order_valid && slot_decided_q[order_head]
                        && (!slot_member_q[order_head] || !set_open[slot_set_q[order_head]])
-                       && !buf_mat_sym_valid)
+                       && !buf_mat_sym_valid),
+    .head_stored      (slot_stored_q[order_head]
+                       && (!slot_member_q[order_head] || set_stored[slot_set_q[order_head]])),
+    .write_head_valid(u_banks.write_head_valid),
+    .write_pop(u_banks.write_pop)
 );

@@ -43,18 +43,20 @@ module gmb_vec_coef_formal_chk
     return part_t'(difference);
   endfunction
 
-  function automatic row_t ref_apply(input row_t row, input gmb_vec_coef_req_t req);
+  function automatic row_t ref_apply(input row_t row, input gmb_vec_coef_op_e op,
+                                     input logic [VecTerms-1:0] term_en,
+                                     input logic [VecTerms-1:0][VecDeltaWidth*2-1:0] data);
     row_t result;
     result = row;
     for (int unsigned term = 0; term < VecTerms; term++) begin
       gmb_vec_delta_t delta;
       part_t re;
       part_t im;
-      delta = req.data[term];
+      delta = data[term];
       re = row[32*term+:16];
       im = row[32*term+16+:16];
-      if (req.term_en[term]) begin
-        case (req.op)
+      if (term_en[term]) begin
+        case (op)
           COEF_OP_WRITE: begin
             re = delta.re[15:0];
             im = delta.im[15:0];
@@ -95,8 +97,12 @@ module gmb_vec_coef_formal_chk
 
   always_ff @(posedge clk) begin
     if (accept_valid) begin
-      slot_expect_q[accept_slot] <= ref_apply(shadow_q[accept_req.row], accept_req);
-      shadow_q[accept_req.row]   <= ref_apply(shadow_q[accept_req.row], accept_req);
+      slot_expect_q[accept_slot] <= ref_apply(
+          shadow_q[accept_req.row], accept_req.op, accept_req.term_en, accept_req.data
+      );
+      shadow_q[accept_req.row] <= ref_apply(
+          shadow_q[accept_req.row], accept_req.op, accept_req.term_en, accept_req.data
+      );
     end
     if (head_write && !slot_known_q[head_slot]) begin
       shadow_q[head_row] <= head_row_data;
@@ -105,7 +111,9 @@ module gmb_vec_coef_formal_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_known_q <= '0;
+      for (int unsigned row = 0; row < VecRows; row++) begin
+        shadow_known_q[row] <= 1'b0;
+      end
     end else if (head_write && !(accept_valid && accept_req.row == head_row)) begin
       shadow_known_q[head_row] <= 1'b1;
     end

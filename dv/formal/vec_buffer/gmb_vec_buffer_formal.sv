@@ -5,7 +5,7 @@ module gmb_vec_buffer_formal
 #(
     parameter  bit          ORDER       = 1'b1,
     parameter  int unsigned TONES_MAX   = 8,
-    parameter  int unsigned HEAD_BOUND  = 3,
+    parameter  int unsigned HEAD_BOUND  = 1,
     parameter  int unsigned SET_TIMEOUT = 6,
     localparam int unsigned CountWidth  = 6,
     localparam int unsigned WaitWidth   = 8
@@ -247,14 +247,16 @@ module gmb_vec_buffer_formal
     end
   end
 
-  // Head wait once its symbol and set are decided
+  // Head wait once its symbol and set are decided and stored
   logic [WaitWidth-1:0] head_wait_q;
   logic                 head_due;
   logic [          2:0] head_set;
 
   assign head_set = u_buffer.slot_set_q[u_buffer.order_head];
   assign head_due = u_buffer.order_valid && u_buffer.slot_decided_q[u_buffer.order_head]
-      && (!u_buffer.slot_member_q[u_buffer.order_head] || !u_buffer.set_open[head_set])
+      && u_buffer.slot_stored_q[u_buffer.order_head]
+      && (!u_buffer.slot_member_q[u_buffer.order_head]
+          || (!u_buffer.set_open[head_set] && u_buffer.set_stored[head_set]))
       && !buf_mat_sym_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
