@@ -651,6 +651,33 @@ static int coef_adopt(int dir, int row_index, int alternative, long long cycle) 
   return store_adopt(&coef_cells[dir][row_index], &coef_order[dir][row_index], alternative, cycle);
 }
 
+/* A window read sees one term only: the other orders that agree on it stay possible, and
+   those that differ are dropped. With main set, the newest value itself was seen. */
+static void coef_seen_term(int dir, int row_index, int term, int alternative, int main,
+                           long long cycle) {
+  cell_t *cell = &coef_cells[dir][row_index];
+  order_t *order = &coef_order[dir][row_index];
+  int32_t seen[6];
+  int kept = 0;
+  int other;
+
+  memcpy(seen, main ? cell_newest(cell) : order->alternative[alternative], sizeof seen);
+  for (other = 0; other < order->alternatives; other++) {
+    if (!main && other == alternative) continue;
+    if (term_re(order->alternative[other], term) != term_re(seen, term) ||
+        term_im(order->alternative[other], term) != term_im(seen, term))
+      continue;
+    if (kept != other) memcpy(order->alternative[kept], order->alternative[other], sizeof seen);
+    kept++;
+  }
+  if (!main) {
+    cell_push(cell, seen, 6, cycle, cycle, 0);
+    memcpy(order->base, seen, sizeof order->base);
+    order->count = 0;
+  }
+  order->alternatives = kept;
+}
+
 static void diag_change(int line, int tone, int kind, int64_t re, int64_t im, long long low,
                         long long high, int group) {
   int row_index = tone * GMB_VEC_LINES + line;
@@ -1968,15 +1995,19 @@ static int coef_word(int dir, long long setup, long long access, int write, uint
       int other;
       int main_match = (uint32_t)prdata_seen == response->rdata ||
                        (response->alt_valid && (uint32_t)prdata_seen == response->rdata_alt);
+      int adopted = -1;
       for (other = 0; other < order->alternatives; other++) {
         uint32_t word = (uint32_t)(term_re(order->alternative[other], term) & 0xFFFF) |
                         ((uint32_t)(term_im(order->alternative[other], term) & 0xFFFF) << 16);
-        response->accept[response->accepts++] = word;
-        if (!main_match && response->dont_care == 0 && (uint32_t)prdata_seen == word) {
-          coef_adopt(dir, tone * GMB_VEC_LINES + row_line, other, access);
-          break;
-        }
+        if (response->accepts < ALTERNATIVES) response->accept[response->accepts++] = word;
+        if (adopted < 0 && !main_match && response->dont_care == 0 &&
+            (uint32_t)prdata_seen == word)
+          adopted = other;
       }
+      if (adopted >= 0)
+        coef_seen_term(dir, tone * GMB_VEC_LINES + row_line, term, adopted, 0, access);
+      else if (main_match && count == 1 && (uint32_t)prdata_seen == response->rdata)
+        coef_seen_term(dir, tone * GMB_VEC_LINES + row_line, term, -1, 1, access);
     }
   }
   return APB_OK;
