@@ -533,3 +533,309 @@ first tests, and they are now caught or proved as follows.
    * - m040
      - FEQ, reset value of the training-done event dropped
      - ``power_on`` seed 3 (``IRQ_STATUS.TRAIN_DONE`` set after reset)
+
+Vectoring block
+---------------
+
+Coverage
+~~~~~~~~
+
+The vectoring block is the third build of ``make coverage``, named ``vec``.
+Its testbench ``tb_vec`` is built in Verilator with the block's checkers
+(``dv/vec/chk.f``) and the vectoring model library, in the same way as the
+two equalizer builds, and every entry of ``TESTS_VEC`` runs once on it. The
+data of all three builds is merged into one report. Because all units of the
+block sit in ``rtl/vec``, the report splits that folder by instance: a
+counter belongs to the unit whose instance under ``gmb_vec`` holds it, so
+``u_us_buffer`` and ``u_ds_buffer`` both count for ``vec/buffer``. The sync
+tracker is placed inside the matrix and the reciprocal and direct-path store
+inside the coefficient store, so they count for those units. Shared code from
+``rtl/common`` still counts for ``common``. The report marks every unit that
+is below 90% of lines or branches, but the target is still judged on the
+total, as for the equalizer. No exclusion was added for the block.
+
+The cover points of the vectoring test plan are counted by three monitors in
+``dv/coverage``, bound to the buffer, the coefficient store and the update
+unit in the coverage build only. They watch unit ports and two internal
+signals that the designers' checkers also use (the buffer's stall closure and
+the store's clear grant). A monitor prints the first hit of each point at
+once and the remaining count when the run ends, so a test that stops on a
+failure still shows what it reached. The counts are summed over both
+directions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted when
+   * - ``vec_set_complete``
+     - the first member of a complete set goes to the matrix
+   * - ``vec_set_closed_timeout``
+     - the first member of an incomplete set goes to the matrix, with no
+       stall closure owed
+   * - ``vec_set_closed_stall``
+     - as above, taking one stall closure of the buffer
+   * - ``vec_sym_late``
+     - ``LATE`` counts a symbol whose set has closed or left
+   * - ``vec_sym_duplicate``
+     - ``LATE`` counts a symbol while another symbol of the same line and seq
+       is still stored
+   * - ``vec_sym_wrong_size``
+     - ``SIZE`` counts a symbol of at most 4,096 tones
+   * - ``vec_sym_cut``
+     - ``SIZE`` counts a symbol longer than 4,096 tones
+   * - ``vec_drop_age``, ``vec_drop_adapt``, ``vec_drop_incomplete``,
+       ``vec_drop_band``
+     - a report sample is dropped for that reason
+   * - ``vec_meet_apb_update``
+     - an APB window change and an update change of one row are requested in
+       one cycle, or accepted within 8 cycles of each other
+   * - ``vec_meet_update_clear``, ``vec_meet_apb_clear``
+     - an update or APB change of a row is accepted within 8 cycles of the
+       clear's grant on that row
+   * - ``vec_meet_two_updates``
+     - two update changes of one row are accepted within 8 cycles
+   * - ``vec_us_sync_errors``
+     - the matrix starts a run of upstream error writes
+   * - ``vec_us_sync_skipped``
+     - ``US_SYNC_SKIP`` counts a sync set
+   * - ``vec_us_sync_update_done``
+     - ``US_SYNC_DONE`` counts an upstream update
+   * - ``vec_ds_sync_errors_applied``
+     - a report sample is applied
+   * - ``vec_ds_sync_table_entry_used``
+     - a report sample finds its set in the downstream sync table (applied,
+       or dropped for any reason but age)
+
+A meeting is judged from the requests at the store's ports, so the 8-cycle
+window stands in for the time a change spends between its read and its write.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - vec/buffer
+     - 295 of 295 (100.0%)
+     - 141 of 144 (97.9%)
+   * - vec/coef
+     - 357 of 362 (98.6%)
+     - 162 of 167 (97.0%)
+   * - vec/ctl
+     - 376 of 378 (99.5%)
+     - 187 of 192 (97.4%)
+   * - vec/matrix
+     - 327 of 330 (99.1%)
+     - 149 of 151 (98.7%)
+   * - vec/update
+     - 365 of 370 (98.6%)
+     - 152 of 159 (95.6%)
+   * - common (in the block)
+     - 41 of 41 (100.0%)
+     - 23 of 23 (100.0%)
+   * - total
+     - 1,761 of 1,776 (99.2%)
+     - 814 of 836 (97.4%)
+
+These figures come from the coverage rules of ``make coverage`` run for the
+``vec`` build alone, on the branch a few commits before this section was
+written, with the report given the block's units only. The equalizer builds
+were not run for this section. Every unit is above 90% of lines and branches.
+Only 13 of the 19 runs passed, and a run that stops on a failure writes no
+coverage data, so the figures count the passing runs only. The failing runs
+are ``vec_members`` (seeds 1 and 2, watchdog), ``vec_row_meet`` (window reads
+differ from the model), ``vec_flush_reset`` seed 2 and ``vec_random`` seed 2
+(outputs valid in reset) and ``vec_random`` seed 1 (tones differ from the
+model). For the same reason ``make coverage`` fails as a whole while these
+tests fail, because each run must leave its data.
+
+The uncovered code is the following:
+
+* Saturation arms of the row change in the coefficient store, of the direct
+  path sum, and of the downstream and upstream update deltas. These are
+  function arms that end in ``return``, which Verilator never counts, so they
+  show as uncovered whether or not they ran.
+* The ``SIZE`` event and the cut of a symbol longer than 4,096 tones in the
+  buffer. Only ``vec_members`` sends such symbols, and it fails.
+* The release of a held sync set by the first member of the next set in the
+  matrix.
+* Default arms of the control decode and of the clear engine's state.
+* The staged write of ``D_RE`` in control, two window arms for a bad strobe,
+  and a counter held at its maximum.
+* The band clamp and the first-line search of the upstream update (a function
+  arm), and the upper clamp of an upstream error part in the matrix.
+
+The build of the ``vec`` coverage model took 250 s alone and 394 s with two
+other jobs running beside it. The 19 runs took 786 s one after another, and
+the longest run was ``vec_members`` at 191 s. In CI the runs share the job
+pool with the equalizer's, so the block adds about the model build and its
+longest run to the coverage chain, roughly seven to ten minutes.
+
+Every cover point was hit, but seven of them only in runs that failed:
+``vec_sym_duplicate``, ``vec_sym_wrong_size`` and ``vec_sym_cut``
+(``vec_members``), ``vec_meet_apb_update``, ``vec_meet_update_clear`` and
+``vec_meet_apb_clear`` (``vec_row_meet``), and ``vec_us_sync_skipped``
+(``vec_random`` seed 1). No passing test reaches them yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hits, all runs
+     - Hits, passing runs
+   * - ``vec_set_complete``
+     - 495
+     - 483
+   * - ``vec_set_closed_timeout``
+     - 11
+     - 3
+   * - ``vec_set_closed_stall``
+     - 6
+     - 2
+   * - ``vec_sym_late``
+     - 32
+     - 26
+   * - ``vec_sym_duplicate``
+     - 4
+     - 0
+   * - ``vec_sym_wrong_size``
+     - 4
+     - 0
+   * - ``vec_sym_cut``
+     - 4
+     - 0
+   * - ``vec_drop_age``
+     - 46
+     - 44
+   * - ``vec_drop_adapt``
+     - 24
+     - 22
+   * - ``vec_drop_incomplete``
+     - 742
+     - 742
+   * - ``vec_drop_band``
+     - 34
+     - 32
+   * - ``vec_meet_apb_update``
+     - 1
+     - 0
+   * - ``vec_meet_update_clear``
+     - 2
+     - 0
+   * - ``vec_meet_apb_clear``
+     - 1
+     - 0
+   * - ``vec_meet_two_updates``
+     - 1,780
+     - 1,779
+   * - ``vec_us_sync_errors``
+     - 156,195
+     - 156,192
+   * - ``vec_us_sync_skipped``
+     - 1
+     - 0
+   * - ``vec_us_sync_update_done``
+     - 122
+     - 119
+   * - ``vec_ds_sync_errors_applied``
+     - 68,834
+     - 68,832
+   * - ``vec_ds_sync_table_entry_used``
+     - 69,631
+     - 69,628
+
+A run that fails only prints the first hit of each point, so the counts of
+all runs are lower bounds.
+
+Mutants
+~~~~~~~
+
+Ten rows, m042 to m051, cover the block, two from each of the buffer, matrix,
+coefficient store, update unit and control. ``draw.sh`` takes a unit of the
+block as ``vec/NAME``, which draws from the files ``rtl/vec/gmb_vec_NAME*.sv``
+only, so the sync tracker, reciprocal and direct-path store files were not in
+the draw. Each unit had one draw with ``--class control`` and one without,
+on seeds 101 to 110 in the order buffer, matrix, coef, update, ctl. The
+draws without a class fell back to control faults where a line had no data
+fault, so seven rows are control faults and three are data faults.
+
+The seven tests that the rows first named all failed in the simulator on the
+unchanged tree, six of them at the first clock edge, where ``m_us_tvalid``,
+``m_ds_tvalid`` and ``irq`` are high in reset, and ``vec_members`` by its
+watchdog. The test plan reports the same first-edge failure for every
+vectoring test. ``make mutants`` therefore reports all ten rows as not run,
+and they cannot count as caught until the vectoring tests pass there. We ran each row in Verilator instead, from random initial
+values, with the same test and seed, on a copy of the tree with the row
+applied. The test was first run without the mutant in the coverage build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Test
+     - Verilator
+   * - m042
+     - buffer sets, flush drop condition inverted
+     - ``vec_flush_reset:1``
+     - caught (an upstream symbol leaves while its set is open)
+   * - m043
+     - buffer, arms of the SIZE event swapped
+     - ``vec_steady_us:1``
+     - caught (``SIZE`` reads 0xFFFF where the model gives 0)
+   * - m044
+     - matrix path, error valid ``&&`` made ``||``
+     - ``vec_converge_us:1``
+     - caught by the update checker (``a_err_write_spacing``)
+   * - m045
+     - matrix, condition of the sync set hold inverted
+     - ``vec_converge_us:1``
+     - survived ``vec_smoke:1``, which has no sync set, so the row now
+       names ``vec_converge_us:1``, which catches it
+   * - m046
+     - coefficient store, row stage loaded on every cycle
+     - ``vec_row_meet:1``
+     - not judged, because the test fails without the mutant; it survived
+       ``vec_converge_ds``, ``vec_converge_us``, ``vec_regs``,
+       ``vec_err_queue`` and ``vec_sync_drop``
+   * - m047
+     - coefficient store pending list, compare off by one
+     - ``vec_converge_ds:1``
+     - caught by the control checker (``a_ready_within_bound``)
+   * - m048
+     - upstream update, work take inverted
+     - ``vec_converge_us:1``
+     - caught (watchdog, six errors)
+   * - m049
+     - downstream update, age drop inverted
+     - ``vec_err_queue:1``
+     - caught (3,748 errors, first an unexpected interrupt)
+   * - m050
+     - control, reset value of a step register dropped
+     - ``vec_regs:1``
+     - caught (a step register reads 0x405 where the model gives 0x404)
+   * - m051
+     - control window, reset value of the request flag inverted
+     - ``vec_regs:1``
+     - caught by the control checker (``a_ready_within_bound``)
+
+Rows m043 and m047 first named ``vec_members:1`` and ``vec_row_meet:1``,
+which fail on the unchanged tree, so they now name tests that pass there.
+
+m046 survives. The row stage of the store takes the read data and the
+request on every cycle instead of only behind a valid read, and the row change
+uses them only in the cycle after a valid read, so we expect it to be
+equivalent. An eqy job on ``gmb_vec_coef_store`` alone, with the RAM wrapper
+as a box and the two stage registers left unmatched, still failed to prove
+six partitions of the changed row, so no proof is committed and the row keeps
+its test. The proof needs the changed row left unmatched as well, or a
+strategy that follows the valid bit. No waiver was used, so the project's two
+waivers stay as they were.
+
+Not run for this section: ``make mutants`` on the ten rows beyond its
+baselines, the equalizer's coverage builds, and any vectoring test in the
+simulator beyond the mutant baselines.
