@@ -58,6 +58,9 @@ module gmb_vec_cover_buffer
   int unsigned stall_closures_owed;
   bit stall_close_seen;
 
+  int unsigned out_key;
+  assign out_key = symbol_key(buf_mat_sym.line, buf_mat_sym.user[VecSeqWidth-1:0]);
+
   function automatic int unsigned symbol_key(input logic [VecLineWidth-1:0] line,
                                              input logic [VecSeqWidth-1:0] seq);
     return int'({line, seq});
@@ -89,9 +92,7 @@ module gmb_vec_cover_buffer
       end
 
       if (buf_mat_sym_valid && mat_buf_sym_ready) begin
-        automatic int unsigned key = symbol_key(buf_mat_sym.line,
-                                                buf_mat_sym.user[VecSeqWidth-1:0]);
-        if (stored.exists(key) && stored[key] > 0) stored[key]--;
+        if (stored.exists(out_key) && stored[out_key] > 0) stored[out_key]--;
         if (buf_mat_sym.in_set && buf_mat_sym.set_first) begin
           if (buf_mat_sym.complete) begin
             hit("vec_set_complete");

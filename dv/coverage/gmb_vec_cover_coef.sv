@@ -51,17 +51,16 @@ module gmb_vec_cover_coef
   longint update_at[row_t];
   longint clear_at[row_t];
 
-  function automatic bit near(ref longint at[row_t], input row_t row,
-                              input longint now);
+  function automatic bit near(ref longint at[row_t], input row_t row, input longint now);
     return at.exists(row) && now - at[row] <= longint'(MEET_WINDOW);
   endfunction
 
   logic apb_change;
   logic update_change;
   logic clear_access;
-  assign apb_change    = ctl_coef_req_valid && coef_ctl_req_ready && ctl_coef_req.op != COEF_OP_READ;
+  assign apb_change = ctl_coef_req_valid && coef_ctl_req_ready && ctl_coef_req.op != COEF_OP_READ;
   assign update_change = upd_coef_req_valid && coef_upd_req_ready && upd_coef_req.op != COEF_OP_READ;
-  assign clear_access  = coef_clear_grant && coef_ram_en;
+  assign clear_access = coef_clear_grant && coef_ram_en;
 
   // A meeting is a second change of a row within MEET_WINDOW cycles of the
   // first, while the first is still between its read and its write. Requests

@@ -61,7 +61,7 @@ module gmb_vec_cover_update
       hit("vec_ds_sync_table_entry_used", $countones(
           upd_ctl_events.applied | upd_ctl_events.drop_adapt
           | upd_ctl_events.drop_incomplete | upd_ctl_events.drop_band
-      ));
+          ));
     end
   end
 
