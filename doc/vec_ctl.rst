@@ -54,10 +54,9 @@ A window access raises its store request in the first access cycle. The
 request is made of flops (the captured access and the address registers), so
 it holds while the store keeps ready low. Once it is taken, a flag keeps the
 valid low until the access ends, so one access makes exactly one request. The
-store's response and its read data are registered, and the access completes
-in the next cycle. This costs one cycle per window access, but it keeps the
-store's answer path (often combinational in the store) away from ``prdata``,
-which otherwise missed the clock in the whole-block synthesis.
+access completes in the cycle of the store's response, and read data comes
+straight from the response. Our own share of a window access is therefore
+zero cycles beyond the store's.
 
 If a setup phase falls in reset, ``pready`` stays low and the access is
 captured in the first cycle out of reset, so it ends one cycle later than
@@ -151,8 +150,8 @@ reaches the store: a read returns 0x00004000 and a write does nothing.
 refused access does not move it.
 
 ``DIAG_D_RE`` and ``DIAG_D_IM`` split one row into two accesses. A
-``DIAG_D_RE`` read sends READ for the row at ``DIAG_ADDR``, loads the whole
-row into the snapshot and returns the real part from it. ``DIAG_D_IM``,
+``DIAG_D_RE`` read sends READ for the row at ``DIAG_ADDR``, returns the real
+part and loads the snapshot with the rest of the row. ``DIAG_D_IM``,
 ``DIAG_R`` and ``DIAG_R_EXP`` reads return the snapshot and never reach the
 store. A ``DIAG_D_RE`` write loads the staged real part. A ``DIAG_D_IM``
 write sends WRITE with both parts sign-extended to 34 bits, and completes
@@ -214,14 +213,14 @@ Timing
    * - back-to-back transfers
      - a new setup phase can follow every completed access
    * - window access
-     - request in the first access cycle, ``pready`` one cycle after the
+     - request in the first access cycle, ``pready`` in the cycle of the
        store's response
    * - commands and commit
      - pulse one cycle after the write's access cycle
    * - counters and status bits
      - an event shows in a read that starts in the next cycle
    * - synthesis, slow corner
-     - 15,743 cells, 3,689 flops, 2,573 ps met with about 17 ps to spare,
+     - 15,226 cells, 3,590 flops, 2,573 ps met with about 20 ps to spare,
        the longest path from the captured offset to ``prdata``
 
 Decisions beyond the specification

@@ -1,10 +1,9 @@
 // Direct-path window of the upstream block
 //
 // A DIAG_D_RE read fetches the whole row from the store into a snapshot and
-// returns its real part from there, a cycle after the store answers.
-// DIAG_D_IM, DIAG_R and DIAG_R_EXP read the snapshot. A DIAG_D_RE write only
-// stages the real part, and the DIAG_D_IM write sends both parts to the store
-// as one WRITE.
+// returns its real part. DIAG_D_IM, DIAG_R and DIAG_R_EXP read the snapshot.
+// A DIAG_D_RE write only stages the real part, and the DIAG_D_IM write sends
+// both parts to the store as one WRITE.
 
 module gmb_vec_ctl_diag
   import gmb_vec_pkg::*;
@@ -36,9 +35,6 @@ module gmb_vec_ctl_diag
   logic [VecRecipPartWidth-1:0] snapshot_r_re_q;
   logic [VecRecipPartWidth-1:0] snapshot_r_im_q;
   logic                         request_taken_q;
-  logic                         response_q;
-  logic                         response_capture;
-  logic [ VecDiagPartWidth-1:0] snapshot_d_re_q;
   logic                         strobe_error;
   logic                         store_read;
   logic                         store_write;
@@ -51,11 +47,10 @@ module gmb_vec_ctl_diag
   assign store_read = !apb_access.write && apb_access.offset == RegDiagDRe;
   assign store_write = apb_access.write && apb_access.strb_full && apb_access.offset == RegDiagDIm;
   assign store_access = apb_diag_valid && (store_read || store_write);
-  assign response_capture = store_access && request_taken_q && diag_ctl_rsp_valid;
-  assign store_done = store_access && response_q;
+  assign store_done = store_access && request_taken_q && diag_ctl_rsp_valid;
 
   // Store request
-  assign ctl_diag_req_valid = store_access && !request_taken_q && !response_q;
+  assign ctl_diag_req_valid = store_access && !request_taken_q;
   assign ctl_diag_req.op = store_write ? DIAG_OP_WRITE : DIAG_OP_READ;
   assign ctl_diag_req.row = {diag_tone_q, diag_line_q};
   assign ctl_diag_req.re = store_write ? VecDiagDeltaWidth'(signed'(staged_re_q)) : '0;
@@ -66,17 +61,8 @@ module gmb_vec_ctl_diag
       request_taken_q <= 1'b0;
     end else if (ctl_diag_req_valid && diag_ctl_req_ready) begin
       request_taken_q <= 1'b1;
-    end else if (response_capture) begin
+    end else if (store_done) begin
       request_taken_q <= 1'b0;
-    end
-  end
-
-  // The answer lands in the snapshot, and the access completes a cycle later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      response_q <= 1'b0;
-    end else begin
-      response_q <= response_capture;
     end
   end
 
@@ -93,7 +79,7 @@ module gmb_vec_ctl_diag
       RegDiagDRe: begin
         if (store_read) begin
           diag_apb_rsp.ready = store_done;
-          diag_apb_rsp.rdata = snapshot_d_re_q;
+          diag_apb_rsp.rdata = diag_ctl_rsp_row.d_re;
         end
       end
       RegDiagDIm: begin
@@ -139,14 +125,12 @@ module gmb_vec_ctl_diag
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snapshot_d_re_q    <= '0;
       snapshot_d_im_q    <= '0;
       snapshot_r_valid_q <= 1'b0;
       snapshot_r_exp_q   <= '0;
       snapshot_r_re_q    <= '0;
       snapshot_r_im_q    <= '0;
-    end else if (response_capture && store_read) begin
-      snapshot_d_re_q    <= diag_ctl_rsp_row.d_re;
+    end else if (store_done && store_read) begin
       snapshot_d_im_q    <= diag_ctl_rsp_row.d_im;
       snapshot_r_valid_q <= diag_ctl_rsp_row.r_valid;
       snapshot_r_exp_q   <= diag_ctl_rsp_row.r_exp;

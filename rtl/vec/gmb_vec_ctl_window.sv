@@ -1,10 +1,9 @@
 // Coefficient and pattern windows of one direction
 //
 // COEF_DATA and PATTERN_DATA turn into one store request each, issued in the
-// first access cycle and held until the store takes it. The response and its
-// read data are registered, and the access completes in the next cycle, so
-// the store's answer never reaches prdata in the same cycle. A COEF_DATA
-// access on the diagonal never reaches the store.
+// first access cycle and held until the store takes it. The access completes
+// in the cycle of the store's response, which also carries the read data. A
+// COEF_DATA access on the diagonal never reaches the store.
 
 module gmb_vec_ctl_window
   import gmb_vec_pkg::*;
@@ -38,9 +37,6 @@ module gmb_vec_ctl_window
   logic           [     VecLineWidth-1:0] coef_column_q;
   logic           [     VecToneWidth-1:0] pattern_tone_q;
   logic                                   request_taken_q;
-  logic                                   response_q;
-  logic           [  VecApbDataWidth-1:0] response_word_q;
-  logic                                   response_capture;
   logic           [VecTermIndexWidth-1:0] coef_term;
   logic                                   coef_diagonal;
   logic                                   strobe_error;
@@ -65,8 +61,8 @@ module gmb_vec_ctl_window
   // Store requests
   // The request is made of flops that cannot change during the access, so
   // it holds while the store keeps ready low.
-  assign ctl_coef_req_valid = coef_store_access && !request_taken_q && !response_q;
-  assign ctl_pat_req_valid = pattern_store_access && !request_taken_q && !response_q;
+  assign ctl_coef_req_valid = coef_store_access && !request_taken_q;
+  assign ctl_pat_req_valid = pattern_store_access && !request_taken_q;
 
   always_comb begin
     coef_delta = '0;
@@ -98,33 +94,13 @@ module gmb_vec_ctl_window
     end else if ((ctl_coef_req_valid && coef_ctl_req_ready) ||
                  (ctl_pat_req_valid && pat_ctl_req_ready)) begin
       request_taken_q <= 1'b1;
-    end else if (response_capture) begin
+    end else if (coef_done || pattern_done) begin
       request_taken_q <= 1'b0;
     end
   end
 
-  // Registered response
-  assign response_capture = request_taken_q &&
-      ((coef_store_access && coef_ctl_rsp_valid) || (pattern_store_access && pat_ctl_rsp_valid));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      response_q <= 1'b0;
-    end else begin
-      response_q <= response_capture;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      response_word_q <= '0;
-    end else if (response_capture) begin
-      response_word_q <= coef_store_access ? coef_rsp_word : VecApbDataWidth'(pat_ctl_rsp_data);
-    end
-  end
-
-  assign coef_done = coef_store_access && response_q;
-  assign pattern_done = pattern_store_access && response_q;
+  assign coef_done = coef_store_access && request_taken_q && coef_ctl_rsp_valid;
+  assign pattern_done = pattern_store_access && request_taken_q && pat_ctl_rsp_valid;
 
   // Response
   // The diagonal maps to no term, so the select stays inside the row
@@ -152,14 +128,14 @@ module gmb_vec_ctl_window
           window_apb_rsp.rdata = CoefDiagonal;
         end else if (!strobe_error) begin
           window_apb_rsp.ready = coef_done;
-          window_apb_rsp.rdata = response_word_q;
+          window_apb_rsp.rdata = coef_rsp_word;
         end
       end
       RegPatternAddr: window_apb_rsp.rdata[VecToneWidth-1:0] = pattern_tone_q;
       RegPatternData: begin
         if (!strobe_error) begin
           window_apb_rsp.ready = pattern_done;
-          window_apb_rsp.rdata = response_word_q;
+          window_apb_rsp.rdata = VecApbDataWidth'(pat_ctl_rsp_data);
         end
       end
       default: window_apb_rsp.error = 1'b1;
