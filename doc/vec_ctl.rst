@@ -56,7 +56,12 @@ it holds while the store keeps ready low. Once it is taken, a flag keeps the
 valid low until the access ends, so one access makes exactly one request. The
 access completes in the cycle of the store's response, and read data comes
 straight from the response. Our own share of a window access is therefore
-zero cycles beyond the store's.
+zero cycles beyond the store's. Note that the response then drives ``pready``
+and ``prdata`` in the same cycle through about 450 ps of read multiplexer, so
+the stores must take ``rsp_valid`` and the row from flops. Registering the
+response here instead would cut that path for one more cycle per window
+access, but the block's tests time the row meetings on completion in the
+response cycle.
 
 If a setup phase falls in reset, ``pready`` stays low and the access is
 captured in the first cycle out of reset, so it ends one cycle later than
