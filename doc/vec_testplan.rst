@@ -165,7 +165,10 @@ Symbols are 256 tones (N = 512) except where a test needs N = 8,192.
        the model in acceptance order. Without a clear, we also form the
        three values that the written term can end with (the write followed
        by no sample, the second or both) from our own delta of each sample,
-       and the term must read as one of them.
+       and the term must read as one of them. After each upstream meeting
+       every D of the band is read back, because the next update is formed
+       from whichever order the clear or the D write took against the
+       update's own change of D.
    * - ``vec_err_queue``
      - Every set a sync set, one closed incomplete. A burst of reports that
        fills the queue (``s_err_tready`` must fall), then, once the queue has
@@ -200,12 +203,169 @@ Symbols are 256 tones (N = 512) except where a test needs N = 8,192.
      - Six phases of random masks, N, band, offsets, time-out, sync period,
        steps, decimation, pattern, pilots and coefficients, each with random
        traffic, missing members, random report samples and register writes in
-       flight.
+       flight. The pattern is loaded over its first 512 tones in the first
+       phase, because the pattern RAM is not reset and every tone of a band
+       must hold a known byte.
 
 Figures
 -------
 
 The tests print each figure as ``GMB-VEC-FIGURE name value unit``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Test
+     - Meaning
+   * - ``residual_us``, ``residual_ds``
+     - ``vec_converge_*``
+     - residual crosstalk of the design's coefficients after 40 sync sets (dB)
+   * - ``residual_model_*``, ``residual_double_*``
+     - ``vec_converge_*``
+     - the same for the model's coefficients and the double-precision adaptation
+   * - ``residual_first_order_*``, ``residual_full_zf_*``, ``residual_raw_*``
+     - ``vec_converge_*``
+     - first-order solution, full zero forcing and no canceller
+   * - ``residual_vs_first_order_*``
+     - ``vec_converge_*``
+     - design against the first-order solution (dB)
+   * - ``sync_to_converge_us``, ``sync_to_converge_ds``
+     - ``vec_converge_*``
+     - sync sets until the residual stays within 1 dB of its final value
+   * - ``sync_to_20db_us``, ``sync_to_20db_ds``
+     - ``vec_converge_*``
+     - sync sets until the residual stays 20 dB below the raw crosstalk
+   * - ``residual_join_us``, ``sync_to_converge_join_us``
+     - ``vec_join_leave``
+     - the same after line 3 joins the adapt mask
+   * - ``residual_after_drop_*``
+     - ``vec_sync_drop``
+     - residual four sync sets after the incomplete one
+   * - ``rate_us``, ``rate_ds``
+     - ``vec_rate``
+     - tones per cycle over the output symbols, from first to last tone
+   * - ``rate_worst_symbol_*``
+     - ``vec_rate``
+     - the slowest symbol
+   * - ``set_latency_us``, ``set_latency_ds``
+     - ``vec_rate``
+     - worst cycles from the last member's last tone to the set's first tone
+   * - ``apb_window_worst``
+     - ``vec_rate``
+     - worst window access during the run, from setup to completion (cycles)
+
+Cover points
+------------
+
+Every test prints its cover points as ``GMB-COVER name count``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reached by
+   * - ``us_member``, ``ds_member``, ``*_pass``, ``*_late``, ``*_size``
+     - ``vec_members``, ``vec_steady_*``, ``vec_random``
+   * - ``*_flushed``
+     - ``vec_flush_reset``
+   * - ``us_input_stall``, ``ds_input_stall``, ``*_stall_closure``
+     - ``vec_members`` and every test with backpressure
+   * - ``us_sync_set``, ``ds_sync_set``, ``us_update_done``
+     - the binder tests
+   * - ``sync_before_wrap``, ``sync_after_wrap``
+     - ``vec_seq_wrap``
+   * - ``err_verdict_0`` to ``err_verdict_4`` (applied and each drop reason)
+     - ``vec_err_queue``, ``vec_random``
+   * - ``err_queue_full``
+     - ``vec_err_queue``
+   * - ``apb_window_wait``, ``apb_during_us_update``
+     - ``vec_row_meet``, ``vec_rate``
+   * - ``apb_started_in_reset``, ``apb_setup_first_cycle``,
+       ``us_transfer_first_cycle``, ``ds_transfer_first_cycle``,
+       ``reset_in_traffic``
+     - ``vec_flush_reset``
+   * - ``irq_high``
+     - ``vec_members``, ``vec_regs``, ``vec_random``
+
+Results
+-------
+
+The last runs were made in the simulator from a random two-state start with
+the bound checkers, as ``make test`` runs it, and in Verilator from random
+initial values. Outputs in reset are judged from the second edge of a reset,
+because from a random start the synchronized reset can be low from time 0 and
+the flops then clear only at the first edge. Note that the two simulators get
+different stimulus for one seed. The simulator passes its ``--seed`` to the
+testbench, while Verilator gets ``+SEED``, and the RAMs start with other
+contents in each.
+
+The table gives the results on the RTL as it stood before the control
+window's store responses were registered, with the testbench and model of
+this commit. On the RTL with that change, ``vec_row_meet`` reads
+``COEF_DATA`` as 0 where the model allows only nonzero values, and
+``vec_flush_reset`` seed 1 sends a downstream symbol early, while the other
+tests we ran on it (``vec_smoke``, ``vec_steady_us``, ``vec_converge_us``,
+``vec_seq_wrap``, ``vec_sync_drop``) pass. Tests marked "earlier" were not
+rerun after the model changes of this commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Simulator
+     - Verilator
+     - Cause of a failure
+   * - ``vec_smoke``, ``vec_steady_us``, ``vec_steady_ds``,
+       ``vec_converge_us``, ``vec_err_queue``, ``vec_seq_wrap``
+     - pass
+     - pass
+     -
+   * - ``vec_converge_ds``
+     - pass
+     - pass (earlier)
+     -
+   * - ``vec_members`` seeds 1 and 2, ``vec_join_leave``, ``vec_row_meet``,
+       ``vec_random`` seed 1, ``vec_flush_reset`` seed 1
+     - pass
+     - pass
+     -
+   * - ``vec_random`` seed 2
+     - pass
+     - fails
+     - the input stalls at the first tone of a symbol of an open set while
+       only two sets are open, and the head's set closes before its time-out,
+       as if complete sets still held set-table entries
+   * - ``vec_flush_reset`` seed 2
+     - pass (earlier)
+     - fails
+     - line 0 of a stored set starts to leave 82 cycles after ``FLUSH``,
+       when the symbol being sent has finished, where the specification
+       drops every stored symbol
+   * - ``vec_regs``, ``vec_mixed_n``, ``vec_rate``, ``vec_sync_drop``
+     - pass (earlier)
+     - pass (earlier)
+     -
+
+These were the causes of the failures seen before this commit:
+
+* ``vec_join_leave``. After ``VEC_MASK`` drops line 1, the design takes line
+  1's symbols as members of the sets that were already open, as the
+  membership rule asks (the set's vectored mask). The model used the live
+  mask, and now uses the set's own.
+* ``vec_members``. A symbol that is both late and cut at 4,096 tones counts in
+  both ``LATE`` and ``SIZE``. The model already counted both.
+* ``vec_row_meet``. A clear or a D write that overtakes the update's walk
+  leaves D at the update's change alone, and the next update is formed from
+  that D. The test now reads every D back after each meeting, so the model
+  takes the design's order before the next sync set. A window read of one
+  term also keeps every other order that agrees on that term.
+* ``vec_random``. The test wrote only 64 pattern bytes while its bands reached
+  tone 300, so the design read power-up RAM contents where the model read 0.
+  The signs of the sync points then differed, and with them the sign of every
+  large update, which drove coefficients to the opposite rail. The test now
+  loads 512 pattern bytes in its first phase, and the model no longer checks
+  rows updated from pattern bytes or D that were never written.
 
 .. list-table::
    :header-rows: 1
