@@ -35,38 +35,40 @@ Results
        indexes between sets, full 16-bit set index
      - k-induction, k = 10
      - proved
-     - 30 s
+     - 36 s
    * - ``vec_update``
      - ``gmb_vec_update_ds``, report queue of 2 samples
      - PDR
      - proved
-     - 10 s
+     - 9 s
    * - ``vec_coef``
      - ``gmb_vec_coef_store`` with ``gmb_vec_coef_pend``, 2 pending slots,
        2 rows, all three sources and the matrix reads
      - k-induction, k = 4
      - proved
-     - 61 s
+     - 91 s
    * - ``vec_buffer`` (``order``)
      - ``gmb_vec_buffer`` with its banks and sets, symbols of 1 to 8 tones,
        set sizes of 2, 4 and 8 tones, set time-out of 6 cycles
      - bounded, 12 cycles
      - no failure within 12 cycles of reset
-     - 70 s
+     - 110 s
    * - ``vec_buffer`` (``progress``)
      - as above
      - bounded, 12 cycles
      - no failure within 12 cycles of reset
-     - 26 s
+     - 67 s
    * - ``vec_buffer`` (``queue``)
      - ``gmb_vec_buffer_banks``, write queue of 16 entries
      - PDR
      - proved
-     - 8 s
+     - 68 s
 
-Run times are the wall-clock times of ``make formal`` on the shared machine,
-so they vary with its load (the ``order`` task has taken up to 3.5 minutes).
-Every set stays well inside the 900 s limit of the target.
+Run times are the wall-clock times of one ``make -j2`` run of the four sets
+on the shared machine, so they vary with its load. The three tasks of
+``vec_buffer`` run at once, so the set takes as long as its ``order`` task
+(between 70 s and 3.5 minutes in our runs, and ``queue`` alone takes 8 s on
+an idle core). Every set stays well inside the 900 s limit of the target.
 
 Each set was also run once against a copy of its RTL with one fault put in,
 to make sure that its properties can fail. Every copy failed.
@@ -150,7 +152,8 @@ The buffer has no size parameter. Its 16 slots, 8 sets and 8,192-tone line
 areas are fixed, so the harness keeps the symbols short (at most 8 tones,
 set sizes from ``log2n`` of 2 to 4), zeroes the set offsets, fixes the
 time-out at 6 cycles and ties the tone data off. Even so, the unrolling grows
-quickly, and 12 cycles is the depth that stays within a few minutes. Within
+quickly, and 12 cycles is the depth that stays within a few minutes. The
+``order`` task was also run once to 14 cycles, which passed in 6 minutes. Within
 12 cycles only the first few symbols after reset reach the matrix, so the
 order property is exercised on a few symbols and sets only. No flush is
 issued in the buffer set.
