@@ -70,3 +70,10 @@ endif
 ifeq ($(GMB_BUILD)-$(GMB_UNIT),vec-ctl)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
+
+# The vectoring update unit missed hold at the fast corner by 2 ps after
+# routing, between two stages of a tag shift register, so its hold repairs
+# aim 20 ps past zero as the FEQ's do
+ifeq ($(GMB_BUILD)-$(GMB_UNIT),vec-update)
+export HOLD_SLACK_MARGIN = 20
+endif
