@@ -300,14 +300,13 @@ different stimulus for one seed. The simulator passes its ``--seed`` to the
 testbench, while Verilator gets ``+SEED``, and the RAMs start with other
 contents in each.
 
-The table gives the results on the RTL as it stood before the control
-window's store responses were registered, with the testbench and model of
-this commit. On the RTL with that change, ``vec_row_meet`` reads
-``COEF_DATA`` as 0 where the model allows only nonzero values, and
-``vec_flush_reset`` seed 1 sends a downstream symbol early, while the other
-tests we ran on it (``vec_smoke``, ``vec_steady_us``, ``vec_converge_us``,
-``vec_seq_wrap``, ``vec_sync_drop``) pass. Tests marked "earlier" were not
-rerun after the model changes of this commit.
+The table gives the results with the testbench and model of this commit, on
+the RTL from before the control window briefly registered the store
+responses. While that change was in, ``vec_row_meet`` read ``COEF_DATA`` as 0
+where the model allows only nonzero values and ``vec_flush_reset`` seed 1 sent
+a downstream symbol early. Both pass again in the simulator on the RTL with
+the change reverted. Results marked "earlier" were last run before the model
+changes of this commit.
 
 .. list-table::
    :header-rows: 1
