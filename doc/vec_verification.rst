@@ -169,7 +169,9 @@ another group) can have been accepted ahead of it. The model applies the
 changes in the order it learns of them, and beside that row keeps up to four
 other outcomes, one for each place the later change could take among those
 still landing, never ahead of a change of its own group. A window read or an
-output tone that matches only one of them makes the model adopt it. The
+output tone that matches only one of them makes the model adopt it. A window
+read shows one term only, so the other outcomes that agree on that term stay
+possible and those that differ are dropped. The
 direct-path store is handled the same way, through ``DIAG_D_RE`` reads. An
 upstream update is still computed from the model's own order of the direct
 path and the sync errors use the newest estimate, so a test that lets a D
