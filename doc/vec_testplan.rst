@@ -305,7 +305,9 @@ the RTL from before the control window briefly registered the store
 responses. While that change was in, ``vec_row_meet`` read ``COEF_DATA`` as 0
 where the model allows only nonzero values and ``vec_flush_reset`` seed 1 sent
 a downstream symbol early. Both pass again in the simulator on the RTL with
-the change reverted. Results marked "earlier" were last run before the model
+the change reverted, as do ``vec_regs``, ``vec_mixed_n``, ``vec_rate``,
+``vec_sync_drop``, ``vec_converge_ds`` and ``vec_flush_reset`` seed 2, which
+were run on it. Results marked "earlier" were last run before the model
 changes of this commit.
 
 .. list-table::
@@ -336,13 +338,13 @@ changes of this commit.
        only two sets are open, and the head's set closes before its time-out,
        as if complete sets still held set-table entries
    * - ``vec_flush_reset`` seed 2
-     - pass (earlier)
+     - pass
      - fails
      - line 0 of a stored set starts to leave 82 cycles after ``FLUSH``,
        when the symbol being sent has finished, where the specification
        drops every stored symbol
    * - ``vec_regs``, ``vec_mixed_n``, ``vec_rate``, ``vec_sync_drop``
-     - pass (earlier)
+     - pass
      - pass (earlier)
      -
 
