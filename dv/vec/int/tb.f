@@ -2,12 +2,7 @@
 -F ../../../rtl/gmb_eq_lc.f
 -F ../../../rtl/vec/vec.f
 -F ../../chk/chk.f
-../../chk/gmb_vec_buffer_chk.sv
-../../chk/gmb_vec_matrix_chk.sv
-../../chk/gmb_vec_coef_chk.sv
-../../chk/gmb_vec_update_chk.sv
-../../chk/gmb_vec_ctl_counter_chk.sv
-../../chk/gmb_vec_ctl_chk.sv
+-F ../unit_chk.f
 ../../tb/gmb_tb_if.sv
 ../../tb/gmb_tb_model_pkg.sv
 ../../tb/gmb_tb_util_pkg.sv
