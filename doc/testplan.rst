@@ -834,26 +834,27 @@ critically damped acquisition and ``MIX`` = 51:
      - Result
    * - ``track`` CPE, +100 ppm and -100 ppm
      - 88, 88
-     - 0.0023, 0.0027
+     - 0.0039, 0.0028
      - passes
    * - ``track`` line card, +100 ppm and -100 ppm
      - 88, 88
-     - 0.0023, 0.0028
+     - 0.0039, 0.0028
      - passes
    * - ``track_lines``, lines 0 to 3
      - 88 on every line
-     - 0.0045, 0.0018, 0.0040, 0.0036
+     - 0.0053, 0.0024, 0.0041, 0.0035
      - passes
-   * - ``track_arm``, both builds, +100 ppm and -100 ppm
-     - 88, 88
-     - 0.0035, 0.0051
+   * - ``track_arm`` CPE and line card, +100 ppm and -100 ppm
+     - 88 in each
+     - 0.0033, 0.0036 and 0.0032, 0.0037
      - passes
-   * - ``track_top_tone``, both builds, +100 ppm and -100 ppm
-     - 88, 88
-     - 0.0016, 0.0027
+   * - ``track_top_tone`` CPE and line card, +100 ppm and -100 ppm
+     - 88 in each
+     - 0.0021, 0.0018 and 0.0020, 0.0018
      - passes
    * - ``track_pilot_off``, ``track_empty_tone``, ``track_gears``,
-       ``track_limits``, ``track_expiry``, ``track_drops``, both builds
+       ``track_limits``, ``track_expiry``, ``track_drops``, ``tseq_lock``,
+       ``tseq_full``, ``tseq_soft_reset``, both builds
      -
      -
      - pass
