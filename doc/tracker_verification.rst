@@ -173,6 +173,8 @@ These checks run on every symbol of every line:
      - 12
 
 Symbols are counted from 0 at the first symbol after the lines are enabled.
+The loop is armed until the period start of symbol 1, so symbol 0 is never
+measured and symbol 1 is the start symbol.
 With the loop gains at zero the framer alone follows the drift, so the slip
 and stuff cases produce a request every two to three symbols. At CE = 0 the
 first stuff is refused and the stuff hold then keeps the tracker from asking
@@ -229,6 +231,30 @@ the model does not see.
      - +100 ppm, 30 dB, reset gears, starts from idle with ``VCXO_START`` =
        0x7FFF and 0x8000 for 12 symbols each, then 0
      - the loop locks again after the last start
+   * - ``track_arm``
+     - N = 512, CE = 16
+     - +-100 ppm, 30 dB, reset gears. ``PILOT0``, ``PILOT1`` and then
+       ``CTRL`` with TRACK in the first cycle after the second pilot write,
+       a beat or two before a period start
+     - lock target, with the start symbol two period starts later
+   * - ``track_pilot_off``
+     - N = 512, CE = 40
+     - -100 ppm, 30 dB, reset gears to lock, then pilot 0 switched off
+     - ``BIN0_RE`` and ``BIN0_IM`` read 0 once the loop restarted, and the
+       loop locks on pilot 1 alone
+   * - ``track_top_tone``
+     - N = 512, CE = 40 (``track_top_tone_n16k`` and ``track_top_tone_n8k``
+       in ``make track-full`` at N = 16,384 and 8,192)
+     - +-100 ppm, pilot 1 on the highest tone (k = N/2 - 1) at 7/8 of full
+       scale at the Goertzel input, the data tones divided by 8 so that
+       nothing clips, pilot 0 at N/8 at 30 dB
+     - lock target, from acquisition through lock
+   * - ``track_empty_tone``
+     - N = 512, CE = 40
+     - +100 ppm, ``MIX`` = 96, lock, then pilot 1 moved to the highest tone
+       (k = 255, no signal there) for 8 symbols, moved back, and a start from
+       idle at ``VCXO_START`` = -200
+     - the loop locks again
 
 ``track_expiry`` watches the requests through the registers. It reads
 ``SYMBOLS``, the tracker's ``STATUS``, the line's ``STATUS`` and
@@ -295,52 +321,121 @@ quiescent point after each group, where the model compares them:
    line.
 
 The pilot registers are written with the line held quiet for 2,000 cycles.
-A pilot write restarts the loop at once, and a symbol that ended within
-about four updates before it may or may not become the start symbol, which
-the model cannot tell. While a pilot takes no part the test does not read the
-bins, because the specification does not say what they show then (see the
-results below).
+A pilot write drops the update in work and the records still queued, so a
+symbol that ended within about four updates before it would lose its update
+in the block while the model, which has no cycle time, has already made it.
+The snapshots read the bins of a pilot that takes no part too, and the model
+predicts 0 for them.
+
+``track_arm`` places the pilot writes with the model's framer position, which
+the testbench reads over DPI (``gmb_m_period_left``). It waits until the next
+period start is at most two beats away, holds the line for the command quiet
+time, writes both pilot registers and then ``CTRL`` with no idle cycle, and
+starts the line again in the next cycle. The first kept sample after that
+reaches the tracker while both coefficient jobs still run. On the previous
+RTL and model, which took the first symbol after TRACK as the start symbol,
+the same test fails at the first VCXO word (0xF007 from the block, 0xF6EE
+from the model) and then on every demapper beat.
 
 Lock figures
 ------------
 
 ``make lock`` runs the closed loop on the model alone, at N = 16,384 and
-30 dB, for 200 symbols on noise seeds 1 to 16 per case, in about 30 seconds.
+30 dB, for 200 symbols on noise seeds 1 to 256 for each CE and sign, 1,024
+runs on two processes in about ten minutes. It prints a ``GMB-TRK`` line per
+run and then the worst, 99th percentile (nearest rank) and median RMS error
+of each condition, with the seed of the worst run. It stops starting runs
+after an hour (``--budget``) and then says how many it ran. The figures of
+the previous design come from the same script on that revision's model.
 
 .. list-table::
    :header-rows: 1
 
-   * - CE
+   * - Design
+     - CE
      - Offset
-     - Lock symbol
-     - RMS error after lock (sample)
-     - Runs over 0.01
-   * - 1,280
+     - Lock after (symbols)
+     - Worst RMS error (sample)
+     - 99th percentile
+     - Median
+     - Runs missing a target
+   * - before
+     - 1,280
      - +100 ppm
-     - 80 in every run
-     - 0.0045 to 0.0078
-     - 0 of 16
-   * - 1,280
+     - 80 to 103
+     - 0.0239
+     - 0.0207
+     - 0.0048
+     - 9 of 256
+   * - before
+     - 1,280
      - -100 ppm
-     - 80 in every run
-     - 0.0038 to 0.0071
-     - 0 of 16
-   * - 0
+     - 80 to 99
+     - 0.0204
+     - 0.0184
+     - 0.0048
+     - 6 of 256
+   * - before
+     - 0
      - +100 ppm
-     - 80 in every run
-     - 0.0041 to 0.0081
-     - 0 of 16
-   * - 0
+     - 80 to 99
+     - 0.3697
+     - 0.0201
+     - 0.0049
+     - 13 of 256
+   * - before
+     - 0
      - -100 ppm
-     - 80 in every run
-     - 0.0034 to 0.0087
-     - 0 of 16
+     - 80 to 88
+     - 0.0203
+     - 0.0145
+     - 0.0050
+     - 4 of 256
+   * - after
+     - 1,280
+     - +100 ppm
+     - 88 in every run
+     - 0.0103
+     - 0.0073
+     - 0.0042
+     - 1 of 256
+   * - after
+     - 1,280
+     - -100 ppm
+     - 88 in every run
+     - 0.0078
+     - 0.0073
+     - 0.0043
+     - 0 of 256
+   * - after
+     - 0
+     - +100 ppm
+     - 88 in every run
+     - 0.0201
+     - 0.0081
+     - 0.0041
+     - 1 of 256
+   * - after
+     - 0
+     - -100 ppm
+     - 88 in every run
+     - 0.0082
+     - 0.0074
+     - 0.0042
+     - 0 of 256
 
-Both targets are met in every run. Most of the error is the fixed offset of
-the reference averaged over the 32 capture symbols, so the runs near the limit
-are the ones whose capture symbols happened to be noisy. The unit testbench
-measures the same way on the RTL's own words (``cpe_plus_100ppm`` 0.0028 and
-``cpe_minus_100ppm`` 0.0067 sample, over the 30 symbols after lock).
+Lock comes at symbol 88 in every run, and 1,022 of the 1,024 runs stay under
+0.01 sample. The two that do not are CE = 0 at +100 ppm with seed 23
+(0.0201), where the noise of pilot 0's last acquisition symbols leaves about
+200 VCXO LSBs of frequency error and the window drifts by a sample during
+capture, and CE = 1,280 at +100 ppm with seed 86 (0.0103), where the offset
+of the references averaged over the capture symbols alone is 0.0093. With
+pilot 1 mixed into the second half of acquisition both stayed under the
+target (0.0041 and 0.0099, and all 1,024 runs met it), but that revision
+failed on the RTL at the top level (see `Results against the RTL`_). The
+unit testbench measures the same way on the RTL's own words
+(``cpe_plus_100ppm`` 0.0022 and ``cpe_minus_100ppm`` 0.0077 sample, over the
+21 symbols after lock).
 
 On the RTL at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -348,7 +443,8 @@ On the RTL at the top level
 ``make track-full`` runs the ``track`` test's procedure on the RTL at the
 sizes below, outside CI, and collects the ``GMB-TRK`` lines in
 ``build/test/track-full.txt``. Every line starts at +100 or -100 ppm (line 0
-takes the sign of the seed and the sign alternates from line to line), with
+takes the sign of the seed, or of ``+TRACK_SIGN``, and the sign alternates
+from line to line), with
 the reset gears, the gains of the tracker document for the line's N and CE,
 and 30 dB pilot SNR. A run fails if lock comes after symbol 100, if the RMS
 error over the 40 symbols after lock is 0.01 sample or more, or if any check
@@ -362,85 +458,74 @@ decisions are checked, because the held window then overlaps the next symbol
 by a few samples. Each run at N = 16,384 or 8,192 takes about 16 million
 cycles.
 
-These figures are from the RTL with the 32-symbol capture:
+These figures are from the RTL of this revision:
 
 .. list-table::
    :header-rows: 1
 
-   * - Build
+   * - Test and seed
+     - Build
      - N, CE
      - Offset of each line (ppm)
      - Lock symbol
      - RMS error after lock (sample)
      - Result
-   * - CPE
-     - 16,384, 1,280
-     - +100
-     - 80
-     - 0.0090
-     - passes
-   * - CPE
+   * - ``track_n16k_ce1280`` 2
+     - CPE
      - 16,384, 1,280
      - -100
-     - 80
-     - 0.0124
-     - misses the phase target
-   * - CPE
-     - 16,384, 0
+     - 88
+     - 0.0027
+     - passes
+   * - ``track_n16k_worst`` 1
+     - CPE
+     - 16,384, 1,280
      - +100
-     - 80
-     - 0.0068
+     - 88
+     - 0.0048
      - passes
-   * - CPE
-     - 16,384, 0
-     - -100
-     - 80
-     - 0.0050
-     - passes
-   * - line card
-     - 8,192, 640
-     - +100, -100, +100, -100
-     - 80 on every line
-     - 0.0047, 0.0022, 0.0042, 0.0052
-     - passes
-   * - line card
-     - 8,192, 640
-     - -100, +100, -100, +100
-     - 80 on every line
-     - 0.0032, 0.0035, 0.0045, 0.0077
-     - passes
-   * - CPE
-     - 512, 40
+   * - ``track_n16k_worst`` 2
+     - CPE
+     - 16,384, 1,280
      - +100
-     - 80
-     - 0.0042
+     - 88
+     - 0.0054
      - passes
-   * - CPE
-     - 512, 40
-     - -100
-     - 80
-     - 0.0044
+   * - ``track_n16k_worst`` 3
+     - CPE
+     - 16,384, 1,280
+     - +100
+     - 88
+     - 0.0055
      - passes
-   * - line card
-     - 512, 40
-     - +100, -100, +100, -100
-     - 80 on every line
-     - 0.0042, 0.0067, 0.0033, 0.0061
+   * - ``track_top_tone_n16k`` 1
+     - CPE
+     - 16,384, 1,280
+     - +100
+     - 88
+     - 0.0018
      - passes
-   * - line card
-     - 512, 40
-     - -100, +100, -100, +100
-     - 80 on every line
-     - 0.0045, 0.0055, 0.0073, 0.0044
+   * - ``track_top_tone_n8k`` 1
+     - line card
+     - 8,192, 640
+     - +100
+     - 88
+     - 0.0010
      - passes
 
-The lock target is met in every run. The miss at CE = 1,280 and -100 ppm is
-almost all a fixed offset (mean error -0.0116 sample), the same kind of error
-as the model runs near the limit, on a noise seed that ``make lock`` does not
-run. At CE = 0 the tests first let the pilots' coefficient jobs finish before
-they set TRACK, as the pilot tracker document asks of firmware (see the
-results below). Before the 32-symbol capture was merged the same runs gave
-0.0070 and 0.0116 sample at CE = 1,280.
+Lock came at symbol 88 in every run, and every check against the model
+passed. ``track_n16k_ce1280`` seed 2 at -100 ppm, which ended at 0.0124
+sample on the previous RTL, now ends at 0.0027. ``track_n16k_worst`` runs
+CE = 1,280 at +100 ppm, the condition with the largest 99th percentile in
+``make lock`` before the acquisition change, on eight seeds. The full-scale
+pilot on the highest tone runs as ``track_top_tone_n16k`` (CPE) and
+``track_top_tone_n8k`` (line card). Runs that are missing from the table were
+not run on this revision for lack of time: ``track_n16k_worst`` seeds 4 to 8,
+the second seeds of the highest tone, and the older entries
+(``track_n16k_ce1280`` seed 1, ``track_n16k_ce0``, ``track_n8k`` and
+``track_n512``). On the previous RTL those older entries locked at symbol 80
+with 0.0021 to 0.0090 sample in 23 of 24 line runs, the 24th being the
+0.0124 above.
 
 Readings of the specification
 -----------------------------
@@ -463,9 +548,10 @@ Results against the RTL
 -----------------------
 
 Every coefficient, reciprocal, register access, bin, phase, VCXO word, request
-and slope matches bit for bit. ``make unit-trk`` passes all 11,189 checks in
-the simulator and in Verilator. Its lock figures for ``cpe_plus_100ppm`` and
-``cpe_minus_100ppm`` are quoted in `Lock figures`_.
+and slope matches bit for bit. ``make unit-trk`` passes all 10,955 checks in
+the simulator and in Verilator (11,189 before the armed start, which leaves
+the first symbol of every case unmeasured). Its lock figures for
+``cpe_plus_100ppm`` and ``cpe_minus_100ppm`` are quoted in `Lock figures`_.
 
 At the top level the tracker's CI tests pass in the simulator. These cases
 were handed back from the top-level tests and have been resolved:
@@ -488,46 +574,47 @@ were handed back from the top-level tests and have been resolved:
   open symbol.
 
 A test that set TRACK within about 60 cycles of its two pilot writes made
-the block and the model part at CE = 0 and N = 16,384. At CE = 0 the first
-symbol's first kept sample came before the coefficient jobs ended, so the
-block rightly took no pilot in symbol 0 and started on symbol 1, while the
-model, which has no cycle time, runs the jobs at once. The tracking tests now
-wait 2,000 cycles after the pilot writes, and both runs pass.
+the block and the model part at CE = 0 and N = 16,384. The first symbol's
+first kept sample came before the coefficient jobs ended, so the block took
+no pilot in symbol 0 and started on symbol 1, while the model, which has no
+cycle time, runs the jobs at once. The tests used to wait 2,000 cycles after
+the pilot writes. The loop is now armed by the start and waits two period
+starts, which the model counts in the tags as well, and ``track_arm`` sets
+TRACK in the first cycle after the second pilot write with the next symbol
+starting during the jobs.
 
-These cases are open:
+The probe that moved pilot 1 to k = 255 at N = 512, where the source sends
+nothing, for eight symbols in ``track_gears`` had the same cause. We rebuilt
+it as ``track_empty_tone``, which runs the steps of ``track_gears`` up to the
+probe. On the previous RTL and model it fails already at the pilot write
+before the probe (pilot 1 switched off with the line resumed right after the
+write): the block sends 0xD8ED where the model expects 0xE525, and every
+demapper beat of that symbol differs. The line resumes as soon as the write
+is made, so the next symbol's first kept sample reaches the tracker while the
+coefficient job runs, and the block takes no pilot in it while the model
+does. The Goertzel, phase and error arithmetic of the highest tone were not
+at fault. On the present RTL the whole test passes, and so does
+``track_top_tone``, with pilot 1 at full scale on the highest tone, from
+acquisition through lock.
 
-.. list-table::
-   :header-rows: 1
+An intermediate revision mixed pilot 1 into the second half of acquisition.
+It met the target in all 1,024 model runs, but on the RTL
+``track_n16k_worst`` seed 2 (CE = 1,280, +100 ppm) locked at symbol 102 with
+0.0212 sample, bit for bit with the model. The top-level source carries data
+on every tone at the pilots' level, and at the full offset pilot 1 sits 0.4
+bin off its tone, so the data next to it leaks into its bin. Its reference
+from the start symbol was a wrap away, and the first mixed update pulled the
+VCXO word from -9,304 to -7,158. The model's own lock run sends the pilots
+alone, which is why it did not show there. That revision was taken out
+again. Its other RTL runs were ``track_n16k_worst`` seeds 1, 3 and 4 (0.0072,
+0.0042 and 0.0057 sample), ``track_n16k_ce1280`` seed 2 (0.0029),
+``track_top_tone_n16k`` seed 1 (0.0008) and ``track_top_tone_n8k`` seed 1
+(0.0010), all locked at symbol 88.
 
-   * - Case
-     - Stimulus
-     - Expected
-     - Seen
-   * - Phase error at CE = 1,280
-     - ``track_n16k_ce1280`` seed 2, CPE: N = 16,384, -100 ppm
-     - RMS error after lock under 0.01 sample
-     - 0.0124 sample. The block does not depart from the model here. Every
-       one of the run's 1,041,693 checks against the model passes, so the
-       model gives the same figure for this stimulus. Most of the error is
-       the offset of the reference held from the 32 capture symbols. The 64
-       model runs of ``make lock`` (at most 0.0087) do not include this
-       noise draw.
-   * - Bins of a pilot that takes no part
-     - ``track_gears`` with pilot 0 switched off while tracking
-     - bins of 0 (the model's reading above)
-     - ``BIN0`` keeps a value (0xFFFF1A1B, 0xFFFFFFFF). The specification does
-       not say what the bins of such a pilot show, so the test leaves them
-       out.
-   * - Pilot on the highest tone
-     - a probe of ``track_gears`` with pilot 1 moved to k = 255 at N = 512
-       (a tone without signal) for 8 symbols, then back and a start from
-       idle
-     - every VCXO word as the model makes it
-     - a word differs from the model (0xE548 against 0xB963) about ten
-       symbols later, after the pilot was moved back and the loop started
-       again from idle. The step was taken out of the test, and the cause is
-       not known. It may be the coefficient-job race above, which was not
-       checked.
+Bins of a pilot that takes no part read 0 now, in the RTL as in the model.
+The RTL used to keep the Goertzel engine's last bins of such a pilot
+(``BIN0`` = 0xFFFF1A1B, 0xFFFFFFFF in ``track_gears``), and the specification
+did not say which was right. ``track_pilot_off`` reads them.
 
 Coverage
 --------
@@ -559,3 +646,6 @@ On the tracker before the merge the figures were 93.2% and 88.7% for all CPE
 tests, and 97.6% and 94.5% with an earlier ``track_gears`` that still held
 the starts now in ``track_limits``. No exclusion was added. The line card is
 still to be measured with ``make coverage``.
+
+These figures are from before the armed start, the acquisition change and
+the new tests, and coverage was not measured again after them.
