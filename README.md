@@ -37,7 +37,7 @@ that were not run are in the known issues below.
 | TEQ filter: 32 taps, two banks per line switched only at a period start, 8 or 16 pipelined multipliers, staged solver taps committed in one cycle, bank writes held while a disabled line drains | built, tested at the top level, bank change proved |
 | Correlator: ryy, cross-correlation and rxx over 40 lags per pass, 48-bit saturating sums, hold on slips and stuffs during a pass | built, tested at the top level |
 | Eigen-solver: binary32 with four multiply and four add lanes, divider and square root, Cholesky with the pivot test on the unloaded Ryy, shifted inverse iteration with bounded retry, best delay, 18-bit taps, four-entry job queue | built, bit for bit against the model in its own testbench (24 accuracy loops on the RTL) and at the top level, queue order and loop bounds proved |
-| Pilot tracker: Goertzel bins, phase detector, acquisition, capture over 32 symbols, wide and narrow PI gears, VCXO word, slip and stuff requests with expiry and a hold after a refused stuff, rotor slope, lock tagged with its symbol | built, bit for bit in its own testbench and tested at the top level |
+| Pilot tracker: Goertzel bins, phase detector, a start armed until the coefficient jobs end, critically damped acquisition, capture over 32 symbols, wide and narrow PI gears, VCXO word, slip and stuff requests with expiry and a hold after a refused stuff, rotor slope, lock tagged with its symbol | built, bit for bit in its own testbench and tested at the top level |
 | FEQ data path: one tone every two cycles, coefficient with per-tone shift, per-loading gain, rotor, slicer for 0 to 15 bits, descriptor matching with recovery from return-stream faults, timing records | built, tested at the top level, framing proved |
 | FEQ adaptation and training: decision-directed LMS, error power over 2^E symbols, training average over 2^A symbols of a named TEQ epoch, initial coefficients through a pipelined reciprocal | built, tested at the top level |
 | Training sequencer per line: lock, correlation with restart on loss of lock, solver job, bank switch with the offset of the chosen delay, FEQ averaging, reference symbol (failing after 16 periods if it is lost), data mode with cyclic extension, loading swap and LMS; any range of steps, done and failed interrupts per step | built, tested at the top level on both builds |
@@ -60,7 +60,7 @@ their tests, and `syn/README.rst` synthesis and layout.
 | `make gate` | synthesis, then the smoke test on each build's netlist and the reset check from unknown values |
 | `make noise` | implementation noise per FFT size |
 | `make accuracy`, `make accuracy-rtl` | the solver model against SciPy on 200 synthesized loops, and 24 of them through the RTL solver |
-| `make lock`, `make track-full` | lock time and phase error of the pilot loop on the tracker model (64 runs), and on the RTL at the largest sizes |
+| `make lock`, `make track-full` | lock time and phase error of the pilot loop on the tracker model (1,024 runs, with worst, 99th percentile and median per condition), and on the RTL at the largest sizes |
 | `make bringup` | power-up training of the four line-card lines at the largest job |
 | `make unit-NAME` | one unit testbench (`common`, `fpu`, `slv`, `goertzel`, `trk`, `ctl`, `reset_x`) |
 
@@ -79,10 +79,11 @@ each step, and their versions, are listed in `tools/README.rst`.
 | Shortening SNR of the solver against SciPy's double-precision solution, 200 loops at 8, 16 and 32 taps and windows of 16 to 128 | within 0.5 dB | 199 of 200 within, worst 0.512 dB (loop 126) | `make accuracy` |
 | Same, 24 of the loops (loop 126 among them) through the RTL solver | bit for bit with the model | 24 of 24 bit for bit in MSE, delay, residual and taps, unit norm and residual bound checked on every job | `make accuracy-rtl` |
 | Solver cycles per delay candidate, 32 taps, window 128, 24 iterations, on the RTL | at most 2,000,000 | 677,722 | `make unit-slv` |
-| Lock at ±100 ppm, 30 dB pilot SNR, N = 16,384, CE 0 and 1,280, 64 runs of the tracker model | within 100 symbols | 80 symbols in every run | `make lock` |
-| RMS sampling-phase error after lock, same runs | under 0.01 sample | 0.0034 to 0.0087, none above | `make lock` |
-| Lock and RMS phase error on the RTL, ±100 ppm, 30 dB pilot SNR: N = 16,384 (CPE, CE 0 and 1,280), N = 8,192 (line card, four lines), N = 512 (both builds) | within 100 symbols, under 0.01 sample | lock at 80 symbols in every run; 0.0021 to 0.0090 sample in 23 of 24 line runs, 0.0124 at N = 16,384, CE = 1,280, -100 ppm | `make track-full` |
-| Lock and phase error in the block, ±100 ppm, N = 4,096, both builds, and four lines | within 100 symbols, under 0.01 sample | 80 symbols, 0.0030 to 0.0055 sample | `make test` (`track`, `track_lines`) |
+| Lock at ±100 ppm, 30 dB pilot SNR, N = 16,384, CE 0 and 1,280, 1,024 runs of the tracker model (256 per CE and sign) | within 100 symbols | 88 symbols in every run | `make lock` |
+| RMS sampling-phase error after lock, same runs | under 0.01 sample | 1,022 of 1,024 runs under; worst 0.0201 and 0.0103 (the two misses), 99th percentile 0.0073 to 0.0081, median 0.0041 to 0.0043 per condition (before the acquisition change 32 runs above, worst 0.37) | `make lock` |
+| Lock and RMS phase error on the RTL, 30 dB pilot SNR, N = 16,384, CE = 1,280: `track_n16k_ce1280` seed 2 (-100 ppm), `track_n16k_worst` (+100 ppm) seeds 1 to 3, and the full-scale pilot on the highest tone at N = 16,384 (CPE) and 8,192 (line card) | within 100 symbols, under 0.01 sample | lock at 88 in every run; 0.0027 (0.0124 on the previous RTL), 0.0048 to 0.0055, and 0.0018 and 0.0010; the other track-full entries were not run on this revision | `make track-full` |
+| Lock and phase error in the block, ±100 ppm, N = 4,096, both builds, and four lines | within 100 symbols, under 0.01 sample | 88 symbols, 0.0024 to 0.0053 sample | `make test` (`track`, `track_lines`) |
+| TRACK set in the first cycle after the pilot writes, N = 512, both builds; full-scale pilot on the highest tone, N = 512, both builds | bit for bit with the model, lock target | every word, request and beat as the model, lock at 88, 0.0018 to 0.0037 sample | `make test` (`track_arm`, `track_top_tone`) |
 | Bring-up of the four line-card lines from reset, N = 8,192, 32 taps, window 128, 32 delays | | last bank switch after 275.4 ms, last line in data mode after 276.9 ms | `make bringup` |
 | Clock, whole build, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | misses by 16 ps (CPE) and 97 ps (line card), on the FEQ adaptation's 44-bit subtract (see known issues) | `make synth` |
 | Layout of each unit, every net routed, no router DRC violation, setup (WC) and hold (BC and WC) | no negative slack | 17 of 18 units met; line-card framer buffer hold at the fast corner -3.8 ps | `make pnr` |
@@ -103,7 +104,7 @@ are far past 40,000 cells, so `make pnr` lays them out unit by unit from one
 
 | Item | State |
 |---|---|
-| Tracking on the RTL at N = 16,384, CE = 1,280, -100 ppm | RMS sampling-phase error after lock 0.0124 sample, above the 0.01 target (`make track-full`, `track_n16k_ce1280` seed 2). The block is bit for bit with the tracker model in this run, and the error is mostly the offset of the reference averaged over the 32 capture symbols at this noise draw. The 64 model runs of `make lock` stay at or below 0.0087. Two design passes on the reference averaging were made; the miss is listed with its best figure |
+| Tracking tail on the model | 2 of the 1,024 runs of `make lock` end above 0.01 sample: CE = 0, +100 ppm, seed 23 (0.0201), where pilot 0's noise in the last acquisition symbols leaves a drift through capture, and CE = 1,280, +100 ppm, seed 86 (0.0103), the offset of the averaged references. Mixing pilot 1 into the second half of acquisition removed both in the model but failed on the RTL at the top level (`track_n16k_worst` seed 2, 0.0212, pilot 1's start reference spoiled by data-tone leakage), so it was taken out. A fresh reference at the middle of acquisition before the mix is the next step and was not done |
 | Solver accuracy | 1 of 200 loops misses the 0.5 dB target by 0.012 dB (loop 126, where the solver picks another delay than SciPy), so `make accuracy` reports a failure. 18 of 2,022 eigenpairs end over 0.5 dB above the smallest eigenvalue, in the double-precision path too, because 24 iterations do not separate close eigenvalue clusters. 3 delays that were not chosen (loops 111 and 177) report residuals up to 0.028, above the 2^-6 bound that the specification states for the chosen delay |
 | Solver job bound | the cycle bound of a whole job is derived by hand. The proofs cover the queue's bound with an abstract engine and every loop counter of the sequencer, not the whole job |
 | Clock, whole-build estimate | the synthesis estimate misses 2,573 ps by 16 ps (CPE) and 97 ps (line card) on the FEQ adaptation's 44-bit subtract between two product registers, with the estimate's long wires across the whole build. The netlist before buffering is worst at -369 ps (CPE) and -436 ps (line card) on paths between units (control's command register and the AFE FIFO into the framer timing stage). Each unit's layout meets setup at the slow corner |
@@ -111,7 +112,5 @@ are far past 40,000 cells, so `make pnr` lays them out unit by unit from one
 | Tables in flops | in the line card the TEQ coefficient banks (4,608 bits, every tap of a group read in every cycle) and the correlator's accumulators (7,680 bits, a read-modify-write for every item) stay in flops, because a one-port macro behind the RAM wrapper cannot serve them without a redesign |
 | Formal bounds | the line-card TEQ bank-done latency is proved for 32 cycles only, the bound of a held TEQ bank write for one line only, and the FEQ's progress while it waits for a timing record is not proved. A framer region room check one word short is caught by the proof but by no simulation test |
 | Untested at the top level | a stale lock event meeting the lock floor (DR-20), the training sequence at 100 ppm, DATA with ADAPT but without SWAP, a wrap of SEQ during the REFERENCE wait. The model cannot time a REFERENCE time-out when a period starts within 8 samples of the request, so the tests avoid that case |
-| Tracker probes | with pilot 0 switched off while tracking, `BIN0` keeps a nonzero value where the model reads 0, and the specification does not say which is right, so no test reads it. A probe with pilot 1 on the highest tone (k = 255 at N = 512) departed from the model at a later VCXO word, cause not found; the full-scale pilot on the highest tone is covered in the tracker's unit testbench only |
 | Drop test | `track_drops` accepts one more dropped beat than the unmeasured symbols account for, because the symbol open at the read may hold the burst's last dropped beat. The checker's assertions judge every record |
-| Pilot coefficient jobs | two pilot writes take two coefficient jobs, about 330 cycles, and a symbol that starts before they end takes no pilot. Firmware should let them finish before it sets TRACK, and the tracker model does not model that race, so the tests wait 2,000 cycles |
 | Mutant table | two rows stay waived with their reasons (m013, m014) |
