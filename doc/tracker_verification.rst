@@ -512,6 +512,20 @@ These figures are from the RTL of this revision:
      - 88
      - 0.0054
      - passes
+   * - ``track_n16k_worst`` 6
+     - CPE
+     - 16,384, 1,280
+     - +100
+     - 88
+     - 0.0013
+     - passes
+   * - ``track_n16k_worst`` 7
+     - CPE
+     - 16,384, 1,280
+     - +100
+     - 88
+     - 0.0055
+     - passes
    * - ``track_top_tone_n16k`` 1
      - CPE
      - 16,384, 1,280
@@ -534,7 +548,7 @@ CE = 1,280 at +100 ppm, the condition with the largest 99th percentile in
 ``make lock`` before the acquisition change, on eight seeds. The full-scale
 pilot on the highest tone runs as ``track_top_tone_n16k`` (CPE) and
 ``track_top_tone_n8k`` (line card). Runs that are missing from the table were
-not run on this revision for lack of time: ``track_n16k_worst`` seeds 6 to 8,
+not run on this revision for lack of time: ``track_n16k_worst`` seed 8,
 the second seeds of the highest tone, and the older entries
 (``track_n16k_ce1280`` seed 1, ``track_n16k_ce0``, ``track_n8k`` and
 ``track_n512``). On the previous RTL those older entries locked at symbol 80

@@ -81,7 +81,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 | Solver cycles per delay candidate, 32 taps, window 128, 24 iterations, on the RTL | at most 2,000,000 | 677,722 | `make unit-slv` |
 | Lock at ±100 ppm, 30 dB pilot SNR, N = 16,384, CE 0 and 1,280, 1,024 runs of the tracker model (256 per CE and sign) | within 100 symbols | 88 symbols in every run | `make lock` |
 | RMS sampling-phase error after lock, same runs | under 0.01 sample | 1,022 of 1,024 runs under; worst 0.0201 and 0.0103 (the two misses), 99th percentile 0.0073 to 0.0081, median 0.0041 to 0.0043 per condition (before the acquisition change 32 runs above, worst 0.37) | `make lock` |
-| Lock and RMS phase error on the RTL, 30 dB pilot SNR, N = 16,384, CE = 1,280: `track_n16k_ce1280` seed 2 (-100 ppm), `track_n16k_worst` (+100 ppm) seeds 1 to 5, and the full-scale pilot on the highest tone at N = 16,384 (CPE) and 8,192 (line card) | within 100 symbols, under 0.01 sample | lock at 88 in every run; 0.0027 (0.0124 on the previous RTL), 0.0031 to 0.0055, and 0.0018 and 0.0010; the other track-full entries were not run on this revision | `make track-full` |
+| Lock and RMS phase error on the RTL, 30 dB pilot SNR, N = 16,384, CE = 1,280: `track_n16k_ce1280` seed 2 (-100 ppm), `track_n16k_worst` (+100 ppm) seeds 1 to 7, and the full-scale pilot on the highest tone at N = 16,384 (CPE) and 8,192 (line card) | within 100 symbols, under 0.01 sample | lock at 88 in every run; 0.0027 (0.0124 on the previous RTL), 0.0013 to 0.0055, and 0.0018 and 0.0010; the other track-full entries were not run on this revision | `make track-full` |
 | Lock and phase error in the block, ±100 ppm, N = 4,096, both builds, and four lines | within 100 symbols, under 0.01 sample | 88 symbols, 0.0024 to 0.0053 sample | `make test` (`track`, `track_lines`) |
 | TRACK set in the first cycle after the pilot writes, N = 512, both builds; full-scale pilot on the highest tone, N = 512, both builds | bit for bit with the model, lock target | every word, request and beat as the model, lock at 88, 0.0018 to 0.0037 sample | `make test` (`track_arm`, `track_top_tone`) |
 | Bring-up of the four line-card lines from reset, N = 8,192, 32 taps, window 128, 32 delays | | last bank switch after 275.4 ms, last line in data mode after 276.9 ms | `make bringup` |
