@@ -300,15 +300,14 @@ different stimulus for one seed. The simulator passes its ``--seed`` to the
 testbench, while Verilator gets ``+SEED``, and the RAMs start with other
 contents in each.
 
-The table gives the results with the testbench and model of this commit, on
-the RTL from before the control window briefly registered the store
-responses. While that change was in, ``vec_row_meet`` read ``COEF_DATA`` as 0
-where the model allows only nonzero values and ``vec_flush_reset`` seed 1 sent
-a downstream symbol early. Both pass again in the simulator on the RTL with
-the change reverted, as do ``vec_regs``, ``vec_mixed_n``, ``vec_rate``,
-``vec_sync_drop``, ``vec_converge_ds`` and ``vec_flush_reset`` seed 2, which
-were run on it. Results marked "earlier" were last run before the model
-changes of this commit.
+The table gives the results with the testbench and model of this commit.
+Every simulator run was made on the RTL of the branch at this commit. The
+Verilator runs were made on the RTL from shortly before, which differs only in
+the control window, where a change that registered the store responses was
+made and then reverted. While that change was in, ``vec_row_meet`` read
+``COEF_DATA`` as 0 where the model allows only nonzero values and
+``vec_flush_reset`` seed 1 sent a downstream symbol early. Results marked
+"earlier" were last run before the model changes of this commit.
 
 .. list-table::
    :header-rows: 1
