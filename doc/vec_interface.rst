@@ -166,6 +166,33 @@ When the head symbol's set becomes complete, or it is not a member and its
 last tone arrives, its first tone is sent within 64 cycles, if the output is
 ready and no flush runs.
 
+Figures
+~~~~~~~
+
+The tests measure these figures. The rate and the latency bound above are
+requirements of the block. The residual target was set when the convergence
+tests were first written, before any measurement. No target was set for the
+sync sets to converge or the SNR gain before they were measured, so they are
+reported as measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - Output rate of each direction, four vectored lines at N = 8,192, CE = 0
+     - one tone every two cycles
+   * - First tone of a set after its last member's last tone
+     - within 64 cycles
+   * - APB window access during a sync set
+     - within 64 cycles of its setup phase
+   * - Residual crosstalk after convergence from cleared tables
+     - within 3 dB of the double-precision first-order solution
+   * - Sync sets to converge from cleared tables
+     - measured
+   * - SNR gain per line in the line card with the canceller
+     - measured
+
 Matrix
 ------
 
