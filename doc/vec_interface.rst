@@ -167,7 +167,7 @@ last tone arrives, its first tone is sent within 64 cycles, if the output is
 ready and no flush runs.
 
 Figures
-~~~~~~~
+-------
 
 The tests measure these figures. The rate and the latency bound above are
 requirements of the block. The residual target was set when the convergence
