@@ -149,6 +149,10 @@ set closes as incomplete when either of these happens first:
   be stored (the line's area is full, or the symbol queue or the set table
   is full).
 
+When the first tone of a symbol that would open a set finds four sets open
+and none of them holds the head, the oldest open set without a member closes,
+so that sets that never get a member cannot stall the input for ever.
+
 At its closure every line of the vectored mask without a member is counted in
 MISSING of that line, and contributes zero. A set whose first symbol failed
 the size check and that never got a member closes the same way and leaves
