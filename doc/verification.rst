@@ -764,13 +764,12 @@ draws without a class fell back to control faults where a line had no data
 fault, so seven rows are control faults and three are data faults.
 
 The seven tests that the rows first named all failed in the simulator on the
-unchanged tree, six of them at the first clock edge, where ``m_us_tvalid``,
-``m_ds_tvalid`` and ``irq`` are high in reset, and ``vec_members`` by its
-watchdog. The test plan reports the same first-edge failure for every
-vectoring test. ``make mutants`` therefore reports all ten rows as not run,
-and they cannot count as caught until the vectoring tests pass there. We ran each row in Verilator instead, from random initial
-values, with the same test and seed, on a copy of the tree with the row
-applied. The test was first run without the mutant in the coverage build.
+unchanged tree at the time of the draw, six of them at the first clock edge,
+where ``m_us_tvalid``, ``m_ds_tvalid`` and ``irq`` were high in reset, and
+``vec_members`` by its watchdog. We therefore ran each row in Verilator first,
+from random initial values, with the same test and seed, on a copy of the
+tree with the row applied. The test was first run without the mutant in the
+coverage build.
 
 .. list-table::
    :header-rows: 1
@@ -799,9 +798,9 @@ applied. The test was first run without the mutant in the coverage build.
    * - m046
      - coefficient store, row stage loaded on every cycle
      - ``vec_row_meet:1``
-     - not judged, because the test fails without the mutant; it survived
-       ``vec_converge_ds``, ``vec_converge_us``, ``vec_regs``,
-       ``vec_err_queue`` and ``vec_sync_drop``
+     - survived ``vec_converge_ds``, ``vec_converge_us``, ``vec_regs``,
+       ``vec_err_queue`` and ``vec_sync_drop``, and is proved equivalent
+       (see below)
    * - m047
      - coefficient store pending list, compare off by one
      - ``vec_converge_ds:1``
@@ -824,18 +823,67 @@ applied. The test was first run without the mutant in the coverage build.
      - caught by the control checker (``a_ready_within_bound``)
 
 Rows m043 and m047 first named ``vec_members:1`` and ``vec_row_meet:1``,
-which fail on the unchanged tree, so they now name tests that pass there.
+which failed on the unchanged tree then, so they now name tests that pass there.
 
-m046 survives. The row stage of the store takes the read data and the
-request on every cycle instead of only behind a valid read, and the row change
-uses them only in the cycle after a valid read, so we expect it to be
-equivalent. An eqy job on ``gmb_vec_coef_store`` alone, with the RAM wrapper
-as a box and the two stage registers left unmatched, still failed to prove
-six partitions of the changed row, so no proof is committed and the row keeps
-its test. The proof needs the changed row left unmatched as well, or a
-strategy that follows the valid bit. No waiver was used, so the project's two
-waivers stay as they were.
+The seven tests that the rows name now pass in the simulator on the unchanged
+tree, through ``make`` and again as the baselines of ``run.sh``. We then ran
+the ten rows through ``scripts/mutants/run.sh`` with ``MUTANT_JOBS=2``, as
+``make mutants`` runs them in CI. Every row is caught or proved, none survived
+and none was left not run.
 
-Not run for this section: ``make mutants`` on the ten rows beyond its
-baselines, the equalizer's coverage builds, and any vectoring test in the
-simulator beyond the mutant baselines.
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Test
+     - Simulator
+   * - m042
+     - ``vec_flush_reset:1``
+     - caught
+   * - m043
+     - ``vec_steady_us:1``
+     - caught
+   * - m044
+     - ``vec_converge_us:1``
+     - caught
+   * - m045
+     - ``vec_converge_us:1``
+     - caught
+   * - m046
+     - ``eqy:dv/mutants/equiv/m046.eqy``
+     - proved equivalent
+   * - m047
+     - ``vec_converge_ds:1``
+     - caught
+   * - m048
+     - ``vec_converge_us:1``
+     - caught
+   * - m049
+     - ``vec_err_queue:1``
+     - caught
+   * - m050
+     - ``vec_regs:1``
+     - caught
+   * - m051
+     - ``vec_regs:1``
+     - caught
+
+m046 cannot be seen at any output. The row stage of the store takes the read
+data and the request on every cycle instead of only behind a valid read, but
+the changed row is written to its pending slot only in the cycle after a
+valid read, when both versions of the stage hold the same row. The eqy job
+``dv/mutants/equiv/m046.eqy`` proves this on ``gmb_vec_coef_store`` alone at
+its default pending depth of four, with the fakeram macros behind the RAM
+wrapper as boxes. It took 83 s in the ``run.sh`` run and up to four and a
+half minutes on a loaded machine. The stage registers, the
+changed row and the valid bit that writes it are left unmatched. Note that the
+valid bit must also be unmatched where it enters the pending list as
+``ready_mark``, because a matched port there cuts it off from the read and
+leaves the four slot rows unproved. A test could never catch this row, so its
+test column was changed from ``vec_row_meet:1`` to the eqy job. That is the one
+change to an existing row that the table allows, and no waiver was used, so
+the project's two waivers stay as they were.
+
+Not run for this section: ``make mutants`` on the whole table, the
+equalizer's coverage builds, and any vectoring test in the simulator beyond
+the seven that the rows name.
