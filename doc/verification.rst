@@ -491,6 +491,13 @@ Results
 The outcomes below are those of ``make mutants`` in CI, where no row
 survived and none failed to run.
 
+Row m006 (``beat_next = '0;`` in the framer timing stage) has left the table,
+because its line is gone: the stage now tags each beat with and without a soft
+reset and selects one at the end. Rows m004 and m034 follow their lines, which
+moved when the input FIFO gained its head register and the timing stage was
+rearranged. The figures in the table below are those of the release, before
+m006 left.
+
 .. list-table::
    :header-rows: 1
 
