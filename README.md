@@ -1,4 +1,4 @@
-# Gambrel-EQ
+# Gambrel-EQ and Gambrel-VX
 
 Gambrel-EQ is a VDSL2 receive equalizer written in SystemVerilog. It takes
 16-bit AFE samples, shortens the channel with a time-domain equalizer (TEQ),
@@ -9,9 +9,19 @@ eigen-solver, and a Goertzel pilot tracker keeps the sampling clock locked. It
 comes in a one-line CPE build and a four-line line-card build, both at
 388.608 MHz on ASAP7.
 
-This is release 1.0. Every feature of the requirements is built and tested at
-the top level. The targets that are still missed, the waivers and the checks
-that were not run are in the known issues below.
+Gambrel-VX (`gmb_vec`) is its first companion, the line card's vectoring
+block, a top of its own that can be used alone. Upstream it cancels the
+far-end crosstalk between the four lines between the FFT engine and the
+equalizer's FEQ, and downstream it precodes the mappers' tones before the
+IFFT engine. Both directions adapt on chip from errors on sync symbols. It
+shares the equalizer's common wrappers, flow and CI, and none of its units.
+
+Release 1.0 of the equalizer is out, and main now carries the equalizer's
+fixes since then and the vectoring block. The next release, 2.0, is to carry both blocks.
+It is not cut yet: the vectoring block's sign-off still misses the clock in
+the whole-block synthesis estimate and has its other open points in the known
+issues below, which also list the targets that are still missed, the waivers
+and the checks that were not run.
 
 ```
               +------------------------------ gmb_eq_core --------------------------------+
@@ -27,7 +37,20 @@ that were not run are in the known issues below.
               +---------------------------------------------------------------------------+
 ```
 
+```
+              +------------------------------- gmb_vec --------------------------------+
+  FFT engine->| us buffer (sets, order) -> us matrix (canceller, sync errors) ---------|--> equalizer FEQ
+              |                               |        ^                               |
+  CPE reports>| update unit (reports, sync-error walk, reciprocal) -> C, D/R and P stores|
+              |                               v        |                               |
+  mappers --->| ds buffer (sets, order) -> ds matrix (precoder, sync table) -----------|--> IFFT engine
+  APB ------->| control: registers, pilots, pattern and store windows, counters       |--> irq
+              +-------------------------------------------------------------------------+
+```
+
 ## Features
+
+### Gambrel-EQ
 
 | Feature | State |
 |---|---|
@@ -43,17 +66,33 @@ that were not run are in the known issues below.
 | Training sequencer per line: lock, correlation with restart on loss of lock, solver job, bank switch with the offset of the chosen delay, FEQ averaging, reference symbol (failing after 16 periods if it is lost), data mode with cyclic extension, loading swap and LMS; any range of steps, done and failed interrupts per step | built, tested at the top level on both builds |
 | Control: APB4 registers, table windows with bounded wait, two-word snapshot and staging, per-line soft reset, interrupts with status, enable and write-one-to-clear, C register header | built, tested at the top level, refusals proved |
 
+### Gambrel-VX
+
+| Feature | State |
+|---|---|
+| Buffers, both directions: per-line areas of 8,192 tones, global arrival order, sets by set index with the configuration captured at opening, completion, closure by time-out and by a stalled input, missing members as zero, late, duplicate, wrong-size and cut symbols passed and counted, flush | built, tested at the top level, arrival order and head offer proved for 12 cycles from reset |
+| Matrices, both directions: unit diagonal and 12 off-diagonal Q2.14 terms per tone, band, one tone every two cycles with two complex lanes, rounding and saturation with SAT, pass-through of everything else; upstream sync errors e = z - D x without a multiplier | built, bit for bit against the model at the top level |
+| Sync: reference of set index, superframe phase and sync count moved by the step in set index, pilot sequences up to 256 per line, sync pattern, sync scale, downstream sync table | built, tested across the seq wrap and a lost sync set, phase and count proved against a step-by-step count |
+| Coefficient stores: one row per word, read-modify-writes behind a pending list so that APB writes, updates and clears that meet on a row all land in acceptance order, APB windows with a bounded wait, clears per direction and per line, refusal of a vectored-mask change that meets a clear; upstream direct-path store with a pipelined reciprocal | built, tested at the top level and in its own testbench, row order proved |
+| Update unit: downstream reports with a 64-sample queue and backpressure, decimation, age, adapt, incomplete-set and band drops, all counted; upstream walk after each complete sync set with Newton-scaled steps, diagonal-only adaptation of a joining line, columns held until R is valid | built, bit for bit at the top level, every report sample's fate proved |
+| Control: APB4, every register of the block, pilot tables, pattern, coefficient and direct-path windows with a two-word snapshot, per-line counters, interrupts with status, enable and write-one-to-clear, C header `sw/gmb_vec_regs.h` | built, tested at the top level and in its own testbench |
+| Integration with the equalizer: the line card with the canceller between its FFT engine model and its FEQ, four lines with FEXT at N = 8,192, and a line retraining at N = 512 beside three vectored lines | built, tested (`make vec-int`) |
+
 The interface, registers and numerics are specified in `doc/interface.rst`.
 The unit documents in `doc/` explain the design, `doc/testplan.rst` lists the
 tests, `doc/verification.rst` the coverage, checkers and mutant table,
 `doc/formal.rst` the proofs, `doc/design_review.rst` the review findings with
-their tests, and `syn/README.rst` synthesis and layout.
+their tests, and `syn/README.rst` synthesis and layout. The vectoring block is
+specified in `doc/vec_interface.rst`, explained in `doc/vec.rst` and its unit
+documents (`doc/vec_*.rst`), and verified as `doc/vec_testplan.rst`,
+`doc/vec_verification.rst`, `doc/vec_formal.rst` and `doc/vec_integration.rst`
+describe.
 
 ## Using it
 
 | Command | What it does |
 |---|---|
-| `make lint elab test coverage formal` | the test command: lint of both builds, elaboration by synthesis, the model's selftests, unit and top-level tests, line and branch coverage in Verilator with its floors and cover points, and the formal proofs |
+| `make lint elab test coverage formal` | the test command: lint of both equalizer builds and the vectoring block, elaboration by synthesis, the models' selftests, unit and top-level tests of both blocks and the integration bench, line and branch coverage in Verilator with its floors and cover points, and the formal proofs |
 | `make mutants` | deliberate RTL faults from `dv/mutants/table.tsv`, each run on a copy against its test |
 | `make synth` | full-size synthesis of both builds at the slow corner, cells and area per unit |
 | `make pnr` | synthesis, layout of every unit of both builds, the sign-off table, and equivalence of each routed unit with its RTL |
@@ -62,7 +101,9 @@ their tests, and `syn/README.rst` synthesis and layout.
 | `make accuracy`, `make accuracy-rtl` | the solver model against SciPy on 200 synthesized loops, and 24 of them through the RTL solver |
 | `make lock`, `make track-full` | lock time and phase error of the pilot loop on the tracker model (1,024 runs, with worst, 99th percentile and median per condition), and on the RTL at the largest sizes |
 | `make bringup` | power-up training of the four line-card lines at the largest job |
-| `make unit-NAME` | one unit testbench (`common`, `fpu`, `slv`, `goertzel`, `trk`, `ctl`, `reset_x`) |
+| `make unit-NAME` | one unit testbench (`common`, `fpu`, `slv`, `goertzel`, `trk`, `ctl`, `reset_x`, `vec_buffer`, `vec_matrix`, `vec_coef`, `vec_update`, `vec_ctl`, `reset_x_vec`) |
+| `make vec-int` | the integration bench of the line card and the canceller, with the SNR gain per line |
+| `make synth-vec`, `make pnr-vec`, `make gate-vec` | synthesis, layout with equivalence, and gate level of the vectoring block |
 
 `.ci/run` installs what the machine lacks, runs the test command (building
 the coverage models first, because they start the longest chain), then the
@@ -70,6 +111,8 @@ mutant table, and ends with one count of the whole run. The tools that run
 each step, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
+
+### Gambrel-EQ
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -91,7 +134,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 | Gate level: each build's synthesized netlist | passes a top-level test and leaves reset from X with every control output known | smoke test passes on both netlists, every control output known from the second cycle of reset | `make gate` |
 | Line and branch coverage of the RTL over the top-level tests | 90% of lines and branches, every cover point | 98.8% of lines and 98.0% of branches over both builds, every unit above 95% of branches (tracker 98.0% and 95.8%), 57 of 57 cover points | `make coverage` |
 | Formal proofs | every set proved, bounded depths stated | 9 sets proved, unbounded except the line-card TEQ bank-done latency (32 cycles) | `make formal` |
-| Mutant table (deliberate test bugs) | every row killed or proved equivalent, at most two waived, half in control logic | 38 rows, 20 in control logic: 34 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Mutant table (deliberate test bugs), both blocks | every row killed or proved equivalent, at most two waived, half in control logic | 47 rows (m006 left with its line), 27 in control logic: 42 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Whole CI run, 8 cores | within half an hour | 24 min 21 s, with the machine also running equivalence jobs for part of it | `.ci/run` |
 
 Cells, area and macros per unit of each build are in `syn/README.rst`
@@ -99,6 +142,28 @@ Cells, area and macros per unit of each build are in `syn/README.rst`
 481,888 cells and 361,481 um2 with 87 macros in the line card. Both builds
 are far past 40,000 cells, so `make pnr` lays them out unit by unit from one
 `syn/config.mk` and one SDC.
+
+### Gambrel-VX
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Output rate, four vectored lines at N = 8,192 and CE = 0, sync sets every few symbols, each direction | one tone every two cycles | 0.500 tones per cycle upstream and downstream | `make test` (`vec_rate`) |
+| First tone of a set after its last member's last tone | within 64 cycles | 24 cycles upstream, 18 downstream, worst | `make test` (`vec_rate`) |
+| APB window access during sync sets | within 64 cycles | 13 to 15 cycles | `make test` (`vec_rate`) |
+| Residual crosstalk after 40 sync sets from cleared tables, binder channel with FEXT at about -50 dB | within 3 dB of the double-precision first-order solution | -81.3 dB upstream and -78.1 dB downstream, against -98.0 and -99.6 dB for the first-order solution (missed, see known issues); the model's own coefficients give -81.6 and -77.8 dB | `make test` (`vec_converge_us`, `vec_converge_ds`) |
+| Sync sets to converge from cleared tables | measured | 28 upstream and 7 downstream to 20 dB below the raw crosstalk, 39 and 10 to within 1 dB of the final residual | `make test` (`vec_converge_us`, `vec_converge_ds`) |
+| SNR gain per line, line card with the canceller, four lines with FEXT at N = 8,192 (two seeds) | measured | 10.0 to 17.3 dB, each within 0.1 dB of the gain that the double-precision zero-forcing tables predict | `make vec-int` |
+| Integration: every data symbol reaches the demapper, no descriptor skipped, framer never waits for a descriptor slot in steady state | as stated | met at N = 8,192 with four lines (4 of 8 descriptors in flight at peak), and with a line retraining at N = 512 and CE = 64 (7 of 8); a retraining line at CE = 0 fills all 8 (see known issues) | `make vec-int` |
+| Line and branch coverage of every vectoring unit | 90% of lines and branches, every cover point | COVERAGE_VEC | `make coverage` |
+| Formal proofs of the vectoring block | every set proved, bounded depths stated | sync tracker (k-induction), every report sample's fate (PDR), coefficient row order (k-induction) and the bank write queue (PDR) proved; buffer arrival order and head offer bounded at 12 cycles from reset | `make formal` |
+| Mutant rows of the vectoring block (deliberate test bugs) | every row killed or proved equivalent, half in control logic, no new waiver | 10 rows m042 to m051, 7 in control logic: 9 killed by their tests, m046 proved equivalent by eqy, none waived | `make mutants` |
+| Clock, whole block, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | missed by 110 ps on the upstream matrix's 49-bit complex sum; -881 ps before buffering, from the upstream store's pending-list decode through its answer into the control's `prdata` (see known issues) | `make synth-vec` |
+| Layout of each vectoring unit (8 parameter sets), every net routed, no router DRC violation, setup (WC) and hold (BC and WC) | no negative slack | 8 of 8 met, on the RTL as it stood before the units' last fixes (see known issues) | `make pnr-vec` |
+| Equivalence of each routed vectoring unit with its RTL | proved | 8 of 8 proved, on the same RTL | `make pnr-vec` (`eq-vec-UNIT`) |
+| Gate level of the vectoring block | passes a top-level test and leaves reset from X with every control output known | `vec_smoke` passes on the netlist, every control output known from the second cycle of reset | `make gate-vec` |
+
+`make synth-vec` gives 169,961 cells and 494,581 um2 with 140 macros for the
+whole vectoring block, per unit in `syn/README.rst`.
 
 ## Known issues
 
@@ -113,3 +178,10 @@ are far past 40,000 cells, so `make pnr` lays them out unit by unit from one
 | Untested at the top level | a wrap of SEQ during the REFERENCE wait, because SEQ cannot be set and 65,536 periods take over 100 million cycles. The model cannot time a REFERENCE time-out when a period starts within 8 samples of the request, because it has no cycle count to place the block's request 36 cycles after its own, so the tests avoid that case |
 | Drop test | `track_drops` accepts one more dropped beat than the unmeasured symbols account for, because the symbol open at the read may hold the burst's last dropped beat. The checker's assertions judge every record |
 | Mutant table | two rows stay waived with their reasons (m013, m014) |
+| Vectoring residual crosstalk | after 40 sync sets the residual is -81.3 dB upstream and -78.1 dB downstream, where the target is within 3 dB of the double-precision first-order solution (-98.0 and -99.6 dB). Each update is rounded to the Q2.14 coefficient, so a coefficient stops moving within about 2^(STEP-1) of its last bit (2^-14, -84 dB) from its target. Reaching the target needs guard bits below the stored coefficient, which the 96-bit row does not have. The convergence tests check 20 dB below the raw crosstalk and agreement with the model's own coefficients within 1 dB |
+| Vectoring clock, whole-block estimate | `make synth-vec` misses 2,573 ps by 110 ps on the upstream matrix's 49-bit complex sum, and by 881 ps before buffering on the upstream store's pending-list decode, through its answer to the APB window, into the control's `prdata`. Registering the answer in the control moved every window access one cycle later, which the model times from the answer, and it was taken out. Each unit's own layout meets its port budgets |
+| Vectoring layouts | the 8 layouts and equivalence proofs ran on the RTL as it stood before the last fixes of the buffer, control, update unit and matrix, and were not run again. The downstream buffer holds at the fast corner with 1 ps to spare |
+| Vectoring descriptor budget | a line card line retraining at N = 512 and CE = 0 beside three vectored lines at 8,192 fills all 8 of the FEQ's descriptors, because its short symbols wait in the canceller behind each set of 24,576 cycles, so the framer finds no free slot (`vec_int_retrain_512_ce0`, a known failure; nothing is dropped or skipped). At CE = 64 the peak is 7. The vectoring plan makes the line card's descriptor FIFO deeper in that case, which was not done |
+| Vectoring proofs | the buffer has no size parameter, so its arrival order and head offer are bounded at 12 cycles from reset with symbols of up to 8 tones, and its head bound of 36 cycles is checked in simulation only. The update unit's proof covers the downstream reports only, and a sample's eventual exit, which waits on the store, is not proved |
+| Vectoring model | the model keeps every outcome the specification allows when changes meet on a row, and adopts the one a read or an output shows, but it does not combine the direct-path outcomes of two lines in the updates that follow, so a test that lets a D write or a clear meet an update reads D back first. The model does not close an open set without members when four sets fill the table and none holds the head, which the buffer does to avoid a hang; no test reaches it. The update unit raises UPDATE_BUSY also for a sync set that then closes incomplete, where the model does not; no test reads it then |
+| Vectoring header | `sw/gmb_vec_regs.h` and the model's DPI header both define `GMB_VEC_LINES` and the names of the report counters, so one C file cannot include both |
