@@ -57,13 +57,14 @@ Input
 
 A tone cannot be stored when its line's area holds 8,192 tones, when it is the
 first tone of a symbol and all 16 slots are taken, or when it is the first
-tone of a symbol that would open a set while the set table is full (see
-`Sets`_). Tones past the 4,096th of a symbol are not stored and never stall for room.
+tone of a symbol that would open a set while four sets are open (see
+`Sets`_). A plain symbol, or one that joins a set that is already open, never
+waits for the set table. Tones past the 4,096th of a symbol are not stored and never stall for room.
 Only these three reasons count as a stall for the closure of the head's set,
 never a full write queue or a flush.
 
 ``s_tready`` depends on ``s_tid`` and ``s_tuser`` of the first tone, through
-the set lookup. The path is a 16-bit subtraction of ``SET_OFFSET``, eight
+the set lookup. The path is a 16-bit subtraction of ``SET_OFFSET``, 20
 16-bit compares and the stall terms.
 
 Classification at the first tone
@@ -128,14 +129,27 @@ cut counts SIZE once. The set of a candidate with the wrong count stays open.
 Sets
 ----
 
-The set table has eight entries, and at most four of them are open sets. An
+The set table has 20 entries, and at most four of them are open sets. An
 entry holds the index, the captured configuration, the open flag, the mask of
 lines with a member, each member's area base, the count of members not yet
 handed to the matrix, a flag for the first member handed, and the age of the
-set in cycles. A closed set keeps its entry until its members have been read,
-so the four extra entries let four open sets coexist with closed sets that
-are still being sent. A symbol that would open a set stalls when four sets are
-open or all eight entries are taken.
+set in cycles. A closed set keeps its entry until its members have been read.
+Complete and closed sets do not count against the four, so a symbol that
+would open a set stalls only when four sets are open.
+
+We size the table so that it cannot run out while a slot is free. Every entry
+is either open, closed with at least one member that still holds a slot, or
+closed without a member (given back in the next cycle). With a slot free at
+most 15 slots are held, so at most 15 closed sets have members, and the open
+sets together with the memberless sets that closed in the cycle before are at
+most four. The first tone of a late candidate whose set timed out while it
+arrived keeps one more entry, but that candidate holds a slot of its own
+without being a member. Twenty entries therefore always leave one free. For
+example, one vectored line of one sends sixteen symbols behind a slow matrix.
+Each symbol completes its own set, and a table of eight entries would stall
+the ninth symbol although no set is open. A full table (all 20 entries
+taken) still stalls a new set and closes the oldest memberless set, but it
+needs all 16 slots held, so the slot stall comes first.
 
 An open set closes in the cycle where one of these holds:
 
@@ -146,8 +160,8 @@ An open set closes in the cycle where one of these holds:
 * the input stalls for storage (see `Input`_), the matrix is reading no
   symbol, and the head (the oldest symbol not handed to the matrix) is a
   member of this set;
-* the first tone of a symbol that would open a set stalls on a full set
-  table, the matrix is reading no symbol, no set holds the head, and this is
+* the first tone of a symbol that would open a set stalls on four open
+  sets, the matrix is reading no symbol, no set holds the head, and this is
   the oldest open set and it has no member.
 
 The stall rule waits for the matrix to finish its reads because the
@@ -262,10 +276,12 @@ Flush
 -----
 
 ``ctl_buf_flush`` sets ``buf_ctl_flush_busy`` from the next cycle, and the
-input stalls. A symbol that the matrix takes in the cycle of the command is
-sent. A symbol offered but not taken is withdrawn (``buf_mat_sym_valid``
-falls in the next cycle), because it is still stored and is dropped with the
-rest. The symbol being read finishes. In the first cycle after that, with no
+input stalls. ``buf_mat_sym_valid`` falls in the cycle of the command and
+stays low until the drop, so no symbol is handed from the command on. A symbol
+offered but not taken is withdrawn, because it is still stored and is dropped
+with the rest. Note that the matrix takes the next symbol at the last read of
+the current one. Without the low offer in the command cycle, a command that
+meets that read would let one more stored symbol out after the flush. The symbol being read finishes. In the first cycle after that, with no
 symbol offered, none read and no free pending, the drop happens. Every slot,
 area, set, queue and the last closed index are cleared, and
 ``buf_ctl_flush_done`` pulses.
@@ -327,7 +343,9 @@ project's constraints (a quarter of the period on every port). It has 22,675
 cells, 4,780 of them flops, besides the 32 bank macros, and meets the
 2,573 ps period by an estimated 48 ps. The latest path runs from ``s_tid``
 through the set lookup and the size check of a one-tone symbol to the SIZE
-event flop.
+event flop. These figures are for the table of eight entries. The table of
+20 adds twelve entries and widens the lookup on this path, and it has not
+been synthesized yet.
 
 Checker
 -------
@@ -370,6 +388,9 @@ release timing given in `Timing`_, so it predicts stall closures exactly.
      - a member waits while short plain symbols fill the slots
    * - set table full
      - one line runs five sets ahead of the other, so four sets are open
+   * - closed sets
+     - fourteen complete sets of one member each and a few short plain
+       symbols wait behind a matrix that is ready 2% of the time
    * - one line
      - only one of four vectored lines sends, twelve sets
    * - area full
@@ -381,6 +402,9 @@ release timing given in `Timing`_, so it predicts stall closures exactly.
        open
    * - flush
      - four flushes in mid-traffic, each with a second command during it
+   * - flush at last read
+     - a command in the cycle of a member's last read while the next member is
+       offered and the matrix is ready
    * - rate
      - four lines at N = 8,192, one tone every two cycles in, one read every
        two cycles
@@ -390,7 +414,8 @@ release timing given in `Timing`_, so it predicts stall closures exactly.
      - reset in mid-traffic, then traffic from the first cycle after it
 
 ``make unit-vec_buffer`` runs the testbench in the simulator and in Verilator
-with seed 1. ``+SEED=n`` moves both harnesses to other random streams. The
+with seed 1. With the eight-entry table and no low offer in the flush command
+cycle, the closed sets phase and the flush at last read phase both fail. ``+SEED=n`` moves both harnesses to other random streams. The
 last runs gave:
 
 .. list-table::
@@ -399,16 +424,14 @@ last runs gave:
    * - Run
      - Result
    * - simulator, seed 1
-     - pass, 4,338,792 checks
-   * - Verilator, seeds 1, 2 and 3
-     - pass, 4,323,323 to 4,367,417 checks
-   * - symbols handed, per harness
-     - 342 upstream, 359 downstream
-   * - stall closures, per harness
-     - 14 and 13, and 3 each for a full set table
-   * - heads withdrawn by a flush, per harness
-     - 3 and 3
+     - pass, 6,118,519 checks
+   * - Verilator, seed 1
+     - pass, 6,054,626 checks
+   * - symbols handed, per harness (simulator)
+     - 389 upstream, 380 downstream
+   * - stall closures, per harness (simulator)
+     - 12 and 11, and 3 each for four open sets
+   * - heads withdrawn by a flush, per harness (simulator)
+     - 2 and 4
    * - rate phase
-     - 49,152 tones taken in 98,316 cycles, no refusal for a full write queue
-   * - longest wait of a head that may leave, matrix idle
-     - 4 cycles from the last tone
+     - 49,152 tones taken in 98,312 and 98,314 cycles

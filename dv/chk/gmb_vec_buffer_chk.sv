@@ -8,6 +8,8 @@ module gmb_vec_buffer_chk
     localparam int unsigned Slots      = 16,
     localparam int unsigned SlotWidth  = $clog2(Slots),
     localparam int unsigned FillWidth  = $clog2(Slots + 1),
+    localparam int unsigned Sets       = Slots + 4,
+    localparam int unsigned SetWidth   = $clog2(Sets),
     localparam int unsigned UsedWidth  = VecAreaAddrWidth + 1
 ) (
     input logic clk,
@@ -58,8 +60,8 @@ module gmb_vec_buffer_chk
     input logic                                        cur_member_q,
     input logic                                        flush_busy_q,
     input logic                                        drop,
-    input logic [          7:0]                        set_open,
-    input logic [          2:0]                        head_set
+    input logic [     Sets-1:0]                        set_open,
+    input logic [ SetWidth-1:0]                        head_set
 );
 
   localparam int unsigned HeadBound = 40;
@@ -94,10 +96,14 @@ module gmb_vec_buffer_chk
 
   // A flush command withdraws a symbol that was not taken
   a_symbol_held :
-  assert property (rst_n && buf_mat_sym_valid && !mat_buf_sym_ready && !ctl_buf_flush |=>
-                   buf_mat_sym_valid && $stable(
+  assert property (rst_n && buf_mat_sym_valid && !mat_buf_sym_ready |=> ctl_buf_flush
+                   || (buf_mat_sym_valid && $stable(
       buf_mat_sym
-  ));
+  )));
+
+  // Nothing handed from a flush command until its drop
+  a_no_offer_in_flush :
+  assert property (rst_n && (ctl_buf_flush || buf_ctl_flush_busy) |-> !buf_mat_sym_valid);
 
   a_symbol_known :
   assert property (buf_mat_sym_valid |-> !$isunknown(buf_mat_sym));

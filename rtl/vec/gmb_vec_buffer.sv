@@ -49,7 +49,9 @@ module gmb_vec_buffer
 
   localparam int unsigned Slots = 16;
   localparam int unsigned SlotWidth = $clog2(Slots);
-  localparam int unsigned Sets = 8;
+  // Room for a set per stored symbol and four open sets besides, so only the
+  // open-set limit can stall a new set
+  localparam int unsigned Sets = Slots + 4;
   localparam int unsigned SetWidth = $clog2(Sets);
   localparam int unsigned CountWidth = VecToneCountWidth + 1;
   localparam int unsigned UsedWidth = VecAreaAddrWidth + 1;
@@ -539,7 +541,7 @@ module gmb_vec_buffer
     end
   end
 
-  assign handoff = sym_valid_q && mat_buf_sym_ready;
+  assign handoff = buf_mat_sym_valid && mat_buf_sym_ready;
 
   // A flush command withdraws a head that the matrix has not taken, because
   // only the symbol already taken is sent.
@@ -560,7 +562,10 @@ module gmb_vec_buffer
     end
   end
 
-  assign buf_mat_sym_valid = sym_valid_q;
+  // The offer falls in the cycle of a flush command itself, because the
+  // matrix may be at its last read and would otherwise take a stored symbol
+  // that the flush must drop.
+  assign buf_mat_sym_valid = sym_valid_q && !ctl_buf_flush;
   assign buf_mat_sym = sym_q;
 
   // Current symbol of the matrix reads

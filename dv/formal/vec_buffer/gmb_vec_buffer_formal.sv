@@ -8,7 +8,8 @@ module gmb_vec_buffer_formal
     parameter  int unsigned HEAD_BOUND  = 1,
     parameter  int unsigned SET_TIMEOUT = 6,
     localparam int unsigned CountWidth  = 6,
-    localparam int unsigned WaitWidth   = 8
+    localparam int unsigned WaitWidth   = 8,
+    localparam int unsigned SetWidth    = $clog2(16 + 4)
 ) (
     input logic clk,
     input logic rst_n,
@@ -250,7 +251,7 @@ module gmb_vec_buffer_formal
   // Head wait once its symbol and set are decided and stored
   logic [WaitWidth-1:0] head_wait_q;
   logic                 head_due;
-  logic [          2:0] head_set;
+  logic [ SetWidth-1:0] head_set;
 
   assign head_set = u_buffer.slot_set_q[u_buffer.order_head];
   assign head_due = u_buffer.order_valid && u_buffer.slot_decided_q[u_buffer.order_head]

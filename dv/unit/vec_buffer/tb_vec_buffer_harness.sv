@@ -16,7 +16,7 @@ module tb_vec_buffer_harness
 
   localparam int unsigned WordWidth = 2 * PART_WIDTH;
   localparam int unsigned QueueSlots = 16;
-  localparam int unsigned SetEntries = 8;
+  localparam int unsigned SetEntries = 20;
   localparam int unsigned OpenMax = 4;
   localparam int unsigned HeadLatencyMax = 40;
   localparam int unsigned FlushDropMax = 4;
@@ -274,6 +274,11 @@ module tb_vec_buffer_harness
         kind  = CLASS_CAND;
         opens = 1'b1;
       end
+    end
+
+    // The entries must outlast the slots and the open sets
+    if (first && live_symbols() < QueueSlots) begin
+      check(live_sets() < SetEntries, "set entries ran out while a slot was free");
     end
 
     // Storage stall
@@ -589,14 +594,15 @@ module tb_vec_buffer_harness
       sym_valid_last = 1'b0;
     end else begin
       if (sym_valid_last && !$isunknown(sym_valid)) begin
-        if (!sym_ready_last && flush_last && !sym_valid) withdrawals++;
-        if (!sym_ready_last && !flush_last) begin
+        if (!sym_ready_last && (flush_last || flush) && !sym_valid) withdrawals++;
+        if (!sym_ready_last && !flush_last && !flush) begin
           check(sym_valid && sym == sym_last, "offered symbol changed before it was taken");
         end
       end
       if (sym_valid && !sym_valid_last) begin
         check(!flush_busy_ref, "symbol offered during a flush");
       end
+      check(!(flush && sym_valid), "symbol offered in the cycle of a flush command");
       latency_step();
       reference_step();
       matrix_step();
@@ -891,6 +897,25 @@ module tb_vec_buffer_harness
     wait_idle("set table full");
     compare_events("set table full");
 
+    // Complete sets of one member pile up behind a slow matrix and must not
+    // stall the first tone of a plain symbol or of a new set
+    cfg = random_cfg(4'b0001, 9);
+    ready_percent = 0;
+    for (int unsigned i = 0; i < 12; i++) begin
+      push_job(0, 80 + i, 256, 1'b0);
+      if (i % 4 == 3) push_job(2, 90 + i, 3, 1'b0);
+    end
+    begin
+      longint limit;
+      limit = step + 20000;
+      while ((jobs.size() != 0 || driving != null) && step < limit) edge_after();
+      check(jobs.size() == 0 && driving == null,
+            "closed sets: the input stalled with slots free and no set open");
+    end
+    ready_percent = 80;
+    wait_idle("closed sets");
+    compare_events("closed sets");
+
     // Only one line of four sends, so each set leaves when a later first
     // tone finds four sets open
     cfg = random_cfg(4'hF, 9);
@@ -951,6 +976,24 @@ module tb_vec_buffer_harness
     end
     compare_events("flush");
     check(expect_flush != 0, "no symbol dropped by the flushes");
+
+    // Flush command at the last read of a set member while the next member
+    // is offered and the matrix is ready, so it must not be taken
+    ready_percent = 100;
+    for (int unsigned round = 0; round < 2; round++) begin
+      longint limit;
+      random_sets(300 + 10 * round, 4, 4'b0111, 9, 0, 0);
+      limit = step + 200000;
+      while (!(rd_valid && rd_last && sym_valid) && step < limit) edge_after();
+      check(step < limit, "no last read with a symbol offered");
+      flush = 1'b1;
+      edge_after();
+      flush = 1'b0;
+      wait_jobs();
+      wait_idle("flush at last read");
+    end
+    compare_events("flush at last read");
+    ready_percent = 80;
 
     // Sustained rate at N = 8,192: one tone every two cycles in, one read
     // every two cycles, and no refusal other than for area
