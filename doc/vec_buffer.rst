@@ -435,3 +435,31 @@ last runs gave:
      - 2 and 4
    * - rate phase
      - 49,152 tones taken in 98,312 and 98,314 cycles
+
+Known issues
+------------
+
+Two top-level runs in Verilator still fail, and neither is caused by the set
+table or by the flush command cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cause
+   * - ``vec_random``, seed 2
+     - At cycle 347,148 all 16 slots are held while only two sets are open
+       and five entries are used. Slots stay held by symbols that the matrix
+       has already read, because a line gives its storage back oldest first
+       and an older member of the same line (line 2, set 0x19) still waits.
+       The stall then closes set 0x19 at 348,131, which the model does not
+       expect from its count of stored symbols. A slot should be freed at the
+       last read, with the line's area kept by a separate release queue.
+   * - ``vec_flush_reset``, seed 2
+     - The matrix takes line 0 of set 0x64 at the last read of line 2, at
+       cycle 124,137, and the flush command reaches the buffer at 124,155.
+       Line 2 is still leaving the output because the matrix reads ahead of
+       it, so line 0 starts at the output after the command. The buffer
+       cannot see this, so the matrix must drop a symbol it has taken but not
+       begun when a flush arrives, or take the next symbol only once the
+       current one has left.
