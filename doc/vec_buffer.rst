@@ -449,9 +449,10 @@ table or by the flush command cycle.
      - Cause
    * - ``vec_random``, seed 2
      - At cycle 347,148 all 16 slots are held while only two sets are open
-       and five entries are used. Slots stay held by symbols that the matrix
-       has already read, because a line gives its storage back oldest first
-       and an older member of the same line (line 2, set 0x19) still waits.
+       and five entries are used. The likely cause, not yet traced slot by
+       slot, is that slots stay held by symbols that the matrix has already
+       read, because a line gives its storage back oldest first and an older
+       member of the same line (line 2, set 0x19) still waits.
        The stall then closes set 0x19 at 348,131, which the model does not
        expect from its count of stored symbols. A slot should be freed at the
        last read, with the line's area kept by a separate release queue.
