@@ -591,18 +591,27 @@ COV_LOGS := $(COV_RESULTS:.result=.log)
 coverage-models: $(foreach build,$(COV_BUILDS),$(COV_DIR)/$(build)/obj/Vtb_top)
 
 # A run without its data or log fails the whole report, so no test drops out
-# unseen. A failed run that left its data still counts in the figures.
+# unseen, unless the run is a listed known failure, which the report names.
+# A failed run that left its data still counts in the figures.
 coverage: $(COV_RESULTS)
 	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/report.txt
 	@status=0; missing=0; \
 	$(MAKE) --no-print-directory test-summary RESULTS="$(COV_RESULTS)" \
 		REQUIRED="$(foreach build,$(COV_BUILDS),$(if $(TESTS_$(build)),,$(build)))" \
 		SUMMARY=$(COV_DIR)/summary.txt || status=1; \
-	for file in $(COV_DATA) $(COV_LOGS); do \
+	data=(); \
+	for file in $(COV_DATA); do \
+		name=$${file#$(BUILD)/}; name=$${name%.dat}; \
+		if [[ -s $$file ]]; then data+=("$$file"); \
+		elif awk -v name="$$name" '$$1 == name { found = 1 } END { exit !found }' $(KNOWN_FAILURES); then \
+			echo "coverage input missing for a known failure, left out of the figures: $$name"; \
+		else echo "coverage input missing: $${file#$(ROOT)/}"; missing=1; fi; \
+	done; \
+	for file in $(COV_LOGS); do \
 		[[ -s $$file ]] || { echo "coverage input missing: $${file#$(ROOT)/}"; missing=1; }; \
 	done; \
 	if [[ $$missing == 0 ]]; then \
-		verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA) || missing=1; \
+		verilator_coverage --write $(COV_DIR)/merged.dat "$${data[@]}" || missing=1; \
 	fi; \
 	if [[ $$missing == 0 ]]; then \
 		python3 $(ROOT)/scripts/coverage/gmb_coverage_report.py $(COV_DIR)/merged.dat --root $(ROOT) \
