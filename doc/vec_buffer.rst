@@ -448,14 +448,16 @@ table or by the flush command cycle.
    * - Run
      - Cause
    * - ``vec_random``, seed 2
-     - At cycle 347,148 all 16 slots are held while only two sets are open
-       and five entries are used. The likely cause, not yet traced slot by
-       slot, is that slots stay held by symbols that the matrix has already
-       read, because a line gives its storage back oldest first and an older
-       member of the same line (line 2, set 0x19) still waits.
-       The stall then closes set 0x19 at 348,131, which the model does not
-       expect from its count of stored symbols. A slot should be freed at the
-       last read, with the line's area kept by a separate release queue.
+     - From cycle 345,985 all 16 slots are held while only two sets are open
+       and five entries are used, so the input stalls on the slots and not on
+       the set table. No slot has been read and freed. Four hold plain
+       symbols of line 0 and twelve hold members. Members keep their storage
+       until the last member of their set is read, because every member's
+       output needs the others' tones, so a member that has been read still
+       counts until its set is done. The stall closes set 0x19 at 348,131, once the matrix
+       has finished its read, and the model does not expect that closure. The specification must say whether such
+       members count in the 16 symbols. If they do not, the buffer needs
+       more slots than 16 and a count of the symbols that have not begun.
    * - ``vec_flush_reset``, seed 2
      - The matrix takes line 0 of set 0x64 at the last read of line 2, at
        cycle 124,137, and the flush command reaches the buffer at 124,155.
