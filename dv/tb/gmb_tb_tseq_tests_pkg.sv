@@ -495,7 +495,7 @@ package gmb_tb_tseq_tests_pkg;
                                    line, line_ppm, gmb_vcxo_ppm(line)));
         // The loop is still settling here, so we only ask that it pulled the VCXO toward the far
         // end. Its phase accuracy after lock is judged by the tracking tests.
-        expect_field("clock pulled in after lock", $abs(gmb_vcxo_ppm(line)) < $abs(line_ppm) / 2, 1);
+        expect_field("clock pulled in after lock", gmb_vcxo_ppm(line) ** 2 < (line_ppm / 2) ** 2, 1);
       end
       env.hold_line(line, 0);
       wait_job(line, "sequencer job", status, cycles);
