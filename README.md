@@ -135,7 +135,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 | Line and branch coverage of the RTL over the top-level tests | 90% of lines and branches, every cover point | 98.9% of lines and 98.0% of branches over both equalizer builds and the vectoring block, every equalizer unit above 95% of branches (tracker 98.2% and 96.1%), 77 of 77 cover points; the known failure `tseq_lock` in Verilator leaves its run out | `make coverage` |
 | Formal proofs | every set proved, bounded depths stated | 9 sets proved, unbounded except the line-card TEQ bank-done latency (32 cycles) | `make formal` |
 | Mutant table (deliberate test bugs), both blocks | every row killed or proved equivalent, at most two waived, half in control logic | 47 rows (m006 left with its line), 27 in control logic: 42 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Whole CI run, 8 cores | within half an hour | 24 min 21 s, with the machine also running equivalence jobs for part of it | `.ci/run` |
+| Whole CI run, 8 cores, both blocks | within half an hour | 32 min 31 s in a clean clone, missed by 2.5 min; that run still lacked the known-failure entry of `tseq_lock` in Verilator and one mutant row's moved line, which were then mended | `.ci/run` |
 
 Cells, area and macros per unit of each build are in `syn/README.rst`
 (`make synth`): 343,286 cells and 203,705 um2 with 50 macros in the CPE,
