@@ -186,4 +186,5 @@ whole vectoring block, per unit in `syn/README.rst`.
 | Vectoring model | the model keeps every outcome the specification allows when changes meet on a row, and adopts the one a read or an output shows, but it does not combine the direct-path outcomes of two lines in the updates that follow, so a test that lets a D write or a clear meet an update reads D back first. The model does not close an open set without members when four sets fill the table and none holds the head, which the buffer does to avoid a hang; no test reaches it. The update unit raises UPDATE_BUSY also for a sync set that then closes incomplete, where the model does not; no test reads it then |
 | Sequencer lock test in Verilator | `tseq_lock` on the CPE build fails in the coverage run, whose stimulus for a seed differs from the simulator's: a STATUS read 1.65 ms into the run shows SLIP_PENDING set where the model has it clear. It passed in Verilator before the tracker's arming and acquisition changes, and passes in the simulator. The cause was not found, and the run is listed as a known failure |
 | Vectoring buffer in Verilator's stimulus | two coverage runs fail in Verilator, whose stimulus for a seed differs from the simulator's, and both are known failures (`vec_random` seed 2, `vec_flush_reset` seed 2; both pass in the simulator). In the first, all 16 symbol slots are held while only two sets are open, because members keep their storage until the last member of their set has been read, and the input stall then closes a set that the model keeps open; the specification does not yet say whether members of a partly sent set count in the 16 symbols. In the second, the matrix takes the next stored symbol at the last read of the one before, while that one is still leaving the output, so a FLUSH in those cycles finds it begun and it leaves, where the model drops it. The coverage figures leave these two runs out |
+| CI time | the whole CI run with both blocks takes about 32.5 minutes on 8 cores, past the half hour it aims at; the coverage chain (models, then the longest Verilator runs) sets it |
 | Vectoring header | `sw/gmb_vec_regs.h` and the model's DPI header both define `GMB_VEC_LINES` and the names of the report counters, so one C file cannot include both |
