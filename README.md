@@ -10,15 +10,15 @@ comes in a one-line CPE build and a four-line line-card build, both at
 388.608 MHz on ASAP7.
 
 Gambrel-VX (`gmb_vec`) is its first companion, the line card's vectoring
-block, a top of its own that can be used alone. Upstream it cancels the
-far-end crosstalk between the four lines between the FFT engine and the
-equalizer's FEQ, and downstream it precodes the mappers' tones before the
-IFFT engine. Both directions adapt on chip from errors on sync symbols. It
-shares the equalizer's common wrappers, flow and CI, and none of its units.
+block, a top of its own that can be used alone. Upstream, placed between the
+FFT engine and the equalizer's FEQ, it cancels the far-end crosstalk among the
+four lines. Downstream it precodes the mappers' tones before the IFFT engine.
+Both directions adapt on chip from errors on sync symbols. It shares the
+equalizer's common wrappers, flow and CI, and none of its units.
 
 Release 1.0 of the equalizer is out, and main now carries the equalizer's
-fixes since then and the vectoring block. The next release, 2.0, is to carry both blocks.
-It is not cut yet: the vectoring block's sign-off still misses the clock in
+fixes since then and the vectoring block. The next release, 2.0, is to carry
+both blocks. It is not cut yet: the vectoring block's sign-off still misses the clock in
 the whole-block synthesis estimate and has its other open points in the known
 issues below, which also list the targets that are still missed, the waivers
 and the checks that were not run.
