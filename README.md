@@ -135,7 +135,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 | Line and branch coverage of the RTL over the top-level tests | 90% of lines and branches, every cover point | 98.9% of lines and 98.0% of branches over both equalizer builds and the vectoring block, every equalizer unit above 95% of branches (tracker 98.2% and 96.1%), 77 of 77 cover points; the known failure `tseq_lock` in Verilator leaves its run out | `make coverage` |
 | Formal proofs | every set proved, bounded depths stated | 9 sets proved, unbounded except the line-card TEQ bank-done latency (32 cycles) | `make formal` |
 | Mutant table (deliberate test bugs), both blocks | every row killed or proved equivalent, at most two waived, half in control logic | 47 rows (m006 left with its line), 27 in control logic: 42 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Whole CI run, 8 cores, both blocks | within half an hour | 32 min 31 s in a clean clone, missed by 2.5 min; that run still lacked the known-failure entry of `tseq_lock` in Verilator and one mutant row's moved line, which were then mended | `.ci/run` |
+| Whole CI run, 8 cores, both blocks | within half an hour | about 31.5 min in a clean clone with an empty HOME, closing with 449 passed, 0 failed; missed by about 1.5 min | `.ci/run` |
 
 Cells, area and macros per unit of each build are in `syn/README.rst`
 (`make synth`): 343,286 cells and 203,705 um2 with 50 macros in the CPE,
@@ -186,5 +186,5 @@ whole vectoring block, per unit in `syn/README.rst`.
 | Vectoring model | the model keeps every outcome the specification allows when changes meet on a row, and adopts the one a read or an output shows, but it does not combine the direct-path outcomes of two lines in the updates that follow, so a test that lets a D write or a clear meet an update reads D back first. The model does not close an open set without members when four sets fill the table and none holds the head, which the buffer does to avoid a hang; no test reaches it. The update unit raises UPDATE_BUSY also for a sync set that then closes incomplete, where the model does not; no test reads it then |
 | Sequencer lock test in Verilator | `tseq_lock` on the CPE build fails in the coverage run, whose stimulus for a seed differs from the simulator's: a STATUS read 1.65 ms into the run shows SLIP_PENDING set where the model has it clear. It passed in Verilator before the tracker's arming and acquisition changes, and passes in the simulator. The cause was not found, and the run is listed as a known failure |
 | Vectoring buffer in Verilator's stimulus | two coverage runs fail in Verilator, whose stimulus for a seed differs from the simulator's, and both are known failures (`vec_random` seed 2, `vec_flush_reset` seed 2; both pass in the simulator). In the first, all 16 symbol slots are held while only two sets are open, because members keep their storage until the last member of their set has been read, and the input stall then closes a set that the model keeps open; the specification does not yet say whether members of a partly sent set count in the 16 symbols. In the second, the matrix takes the next stored symbol at the last read of the one before, while that one is still leaving the output, so a FLUSH in those cycles finds it begun and it leaves, where the model drops it. The coverage figures leave these two runs out |
-| CI time | the whole CI run with both blocks takes about 32.5 minutes on 8 cores, past the half hour it aims at; the coverage chain (models, then the longest Verilator runs) sets it |
+| CI time | the whole CI run with both blocks takes about 31.5 minutes on 8 cores, past the half hour it aims at; the coverage chain (models, then the longest Verilator runs) sets it |
 | Vectoring header | `sw/gmb_vec_regs.h` and the model's DPI header both define `GMB_VEC_LINES` and the names of the report counters, so one C file cannot include both |
