@@ -218,9 +218,10 @@ For an output tone k of a member of line i whose k lies in the set's band
 where y_j is tone k of line j's member, or zero for a missing member, W is 32
 upstream and 16 downstream, the sums are exact, ``>>>`` is an arithmetic shift
 and sat_W clamps to the W-bit two's complement range. A tone where either part
-clamps counts once in SAT of line i. Tones outside the band, symbols that are
-not members, and members of a line outside the vectored mask pass unchanged.
-Coefficients of lines outside the set's vectored mask are ignored.
+clamps counts once in SAT of line i when it is sent. Tones outside the band,
+symbols that are not members, and members of a line outside the vectored mask
+pass unchanged. Coefficients of lines outside the set's vectored mask are
+ignored.
 
 The row of line i at tone k holds three terms, for the other lines in
 increasing order: term t is line t for t < i and line t + 1 otherwise. Each
@@ -230,9 +231,10 @@ Sync symbols
 ------------
 
 Each direction keeps a sync reference: a set index, a superframe phase in
-0 to ``SYNC_PERIOD`` - 1, and a 16-bit sync count. When a set leaves (its
-first member starts to be sent), with step d = (its index - reference index)
-mod 2^16:
+0 to ``SYNC_PERIOD`` - 1, and a 16-bit sync count. A set leaves when the
+matrix takes its first member, 14 cycles before that member's first tone is
+shown while the output is ready, and earlier while it stalls. When a set
+leaves, with step d = (its index - reference index) mod 2^16:
 
 .. code-block:: none
 
@@ -406,6 +408,21 @@ that was arriving is taken and dropped up to its TLAST (counted once). The
 next symbol starts a new set. ``STATUS.FLUSH_BUSY`` is set from the command
 until the drop, which raises ``FLUSH_DONE``. The sync reference, the tables
 and the update unit are not changed.
+
+The symbol being sent is the one whose first tone was shown on ``m_tvalid``
+(accepted or not) in or before the cycle in which the write completes, and
+whose last tone has not yet been sent. Every other symbol counts as stored,
+even one that the block has begun to compute, and none of its tones is shown
+after the write. For example, when the write completes while the last tones
+of symbol A leave and the first tone of the next symbol B has not been shown,
+A finishes, B is dropped and counted, and nothing more is sent until new
+input arrives after the drop.
+
+A set has left once the matrix took its first member (see `Sync symbols`_),
+and it stays so when a flush then drops that member. The reference keeps the
+set's step, and downstream the sync table keeps its entry. Upstream such a set
+forms no update, holds back no later sync set, and counts in neither
+``US_SYNC_DONE`` nor ``US_SYNC_SKIP``.
 
 Registers
 ---------
