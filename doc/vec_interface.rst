@@ -232,9 +232,10 @@ Sync symbols
 
 Each direction keeps a sync reference: a set index, a superframe phase in
 0 to ``SYNC_PERIOD`` - 1, and a 16-bit sync count. A set leaves when the
-matrix takes its first member, 14 cycles before that member's first tone is
-shown while the output is ready, and earlier while it stalls. When a set
-leaves, with step d = (its index - reference index) mod 2^16:
+matrix takes its first member. That is 14 cycles before the member's first
+tone is shown on ``m_tvalid`` when ``m_tready`` stays high in between, and
+more while the output stalls. When a set leaves, with step
+d = (its index - reference index) mod 2^16:
 
 .. code-block:: none
 
@@ -751,9 +752,23 @@ Meeting requests
    * - a W1C write and its event
      - the bit stays set
    * - ``SYNC_COUNT`` commit and a set leaving
-     - the commit wins, and the leaving set is judged against the committed
-       reference
+     - The commit wins when its write completes before the cycle in which the
+       set leaves. The set is then judged against the committed reference,
+       and it leaves 9 or more cycles after the write completes (3 or more
+       with ``SYNC_PERIOD`` = 0), because the commit restarts its sync
+       division. A commit that completes in or after the cycle in which the
+       set leaves replaces the reference after the set has moved it. For
+       example, with the output ready, a set whose first tone would be shown
+       20 cycles after the write completes leaves 9 cycles after it, is shown
+       23 cycles after it and is judged against the committed reference. A
+       set whose first tone is shown 14 or fewer cycles after the write
+       completes has already left and is judged against the old reference.
    * - a report sample and the sync set it names leaving
-     - the sample is judged after the set's entry is written
+     - A sample taken on ``s_err`` in cycle t is judged against the sync table
+       and the reference as they stand at the end of cycle t + 1, or of a
+       later cycle while earlier samples hold it back. A sample taken in the
+       cycle before the set leaves or later, which is 15 or fewer cycles
+       before the set's first tone is shown with the output ready, is
+       therefore judged after the set's entry is written.
    * - the time-out and the last member's last tone in one cycle
      - the set is complete
