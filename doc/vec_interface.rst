@@ -127,18 +127,22 @@ takes part in a set (it is a member) only if all of these hold:
 * its tone count is N/2 for the set's N.
 
 Every other symbol passes unchanged. A symbol of a vectored line passes
-unchanged and is counted in LATE of its line when its set has closed or left
-(the set index is not newer than that of the last set that closed, in the
-half-range order of 16-bit numbers), or when the set already has a member of
-its line. A symbol of a vectored line with the wrong tone count passes
-unchanged and is counted in SIZE of its line. Membership is decided at the
-symbol's last tone.
+unchanged and is counted in LATE of its line when its set already has a
+member of its line, when its set closes before its last tone, or when at its
+first tone its set index is not newer than that of the last set that became
+complete or closed (in the half-range order of 16-bit numbers). The last
+rule covers every set that has left, because a set leaves only once it is
+complete or closed. It also covers an open set older than one that became
+complete or closed, which therefore takes no further member. A symbol of a
+vectored line with the wrong tone count passes unchanged and is counted in
+SIZE of its line. Membership is decided at the symbol's last tone.
 
 A set opens with the first tone of its first symbol that could be a member,
 and takes the direction's configuration as it stands in that cycle: the
 vectored mask, the adapt mask, N, the band, the steps and the decimation. A
-later configuration write never applies to part of a set. A set opened by a
-symbol that then fails the size check stays open.
+later write of these never applies to part of a set. ``SET_TIMEOUT`` is not
+captured, and an open set times out against its current value. A set opened
+by a symbol that then fails the size check stays open.
 
 A set is complete when every line of its vectored mask has a member. An open
 set closes as incomplete when either of these happens first:
