@@ -239,8 +239,6 @@ Decisions beyond the specification
    * - ``STEP[l]`` downstream
      - DSTEP is kept and read back in both blocks, so both read 0x404 after
        reset. Downstream it reaches ``ctl_ds_cfg.dstep`` and is not used.
-   * - reads of ``SYNC_INDEX``, ``SYNC_PHASE``, ``SYNC_COUNT``
-     - the live reference of the matrix, never the staged values
    * - ``SYNC_COUNT`` with ``SYNC_PERIOD`` = 0
      - refused, because no phase is below 0
    * - ``CTRL`` write with a refused clear and ``FLUSH``

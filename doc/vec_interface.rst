@@ -560,17 +560,20 @@ DS exist in that block only and return PSLVERR in the other.
      - ``SYNC_INDEX``
      - RW
      - 0
-     - [15:0] reference set index; a write is staged
+     - [15:0] reference set index. A write is staged, and a read returns the
+       reference in use.
    * - 0x024
      - ``SYNC_PHASE``
      - RW
      - 0
-     - [8:0] reference phase; a write is staged, and must be below the period
+     - [8:0] reference phase. A write is staged, and a read returns the
+       reference in use.
    * - 0x028
      - ``SYNC_COUNT``
      - RW
      - 0
-     - [15:0] reference sync count; a write commits it with the staged index and phase
+     - [15:0] reference sync count. A write commits it with the staged index
+       and phase, and a read returns the reference in use.
    * - 0x02C
      - ``PILOT_LOG2``
      - RW
