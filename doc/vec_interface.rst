@@ -438,10 +438,12 @@ access completes in its first access cycle. A window access (``COEF_DATA``,
 ``PATTERN_DATA``, ``DIAG_*``) waits for the store and completes within 64
 cycles of its setup phase. ``pslverr`` is raised, and a write has no effect,
 for an unmapped or unaligned address, a write with ``pstrb`` other than
-4'b1111, a write to a read-only register, a value out of range and a refused
-write. Reserved bits are ignored on writes and read as 0. ``pprot`` is
-ignored. Counters are 16 bits, stop at 0xFFFF, and any write clears them. A
-clear and an event in one cycle leave the counter at 0.
+4'b1111, a write to a read-only register, a read of a write-only register
+(``CTRL``, which returns 0), a value out of range and a refused write.
+Reserved bits are ignored on writes and read as 0. ``pprot`` is ignored.
+
+Counters are 16 bits, stop at 0xFFFF, and any write clears them. A clear
+and an event in one cycle leave the counter at 0.
 
 Global
 ~~~~~~
