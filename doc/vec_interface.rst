@@ -442,8 +442,12 @@ for an unmapped or unaligned address, a write with ``pstrb`` other than
 (``CTRL``, which returns 0), a value out of range and a refused write.
 Reserved bits are ignored on writes and read as 0. ``pprot`` is ignored.
 
-Counters are 16 bits, stop at 0xFFFF, and any write clears them. A clear
-and an event in one cycle leave the counter at 0.
+Counters are 16 bits, stop at 0xFFFF, and any write clears them. An event is
+counted on the clock edge that sets its status bit (see `Interrupts`_).
+``ERR_APPLIED``, which has no status bit, counts a sample on the edge at which
+a dropped sample would set its bit. ``FLUSH_DROP`` counts the symbols of a
+flush one per cycle, the last within 32 cycles after the drop sets
+``FLUSH_DONE``.
 
 Global
 ~~~~~~
@@ -757,7 +761,8 @@ Meeting requests
    * - ``FLUSH`` while a flush runs
      - taken, no further effect
    * - a counter write and its event
-     - the counter reads 0
+     - the counter reads 0 when the event is counted on the edge that ends
+       the write's access cycle
    * - a W1C write and its event
      - the bit stays set
    * - ``SYNC_COUNT`` commit and a set leaving
