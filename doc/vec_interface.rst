@@ -163,9 +163,22 @@ the size check and that never got a member closes the same way and leaves
 nothing.
 
 The buffer of each direction holds 8,192 tones per line, up to 16 symbols in
-all and up to 4 open sets. A symbol at the head leaves when it is not a member
-or when its set is complete or closed. The members of one set may be
-separated by other symbols in the order, and each keeps its place.
+all and up to 4 open sets. A symbol counts in the 16 from its first tone, and
+each tone it stores (at most 4,096) counts in its line's 8,192. A member
+counts until the matrix has read the last tone of the last member of its set,
+because every member's output needs the others' tones, and any other symbol
+until the matrix has read its own last tone. A symbol stops counting 3 cycles
+after that read, but a line gives its symbols back oldest first, at most one
+per cycle, so a symbol also waits for the older symbols of its line. At the
+ports, the matrix reads a tone at least 12 cycles before the tone is shown on
+``m_tvalid``, and at least 2 cycles after the tone 12 places earlier in the
+output was sent. For example, with ``m_tready`` high throughout, a plain
+symbol with nothing older of its line stored stops counting 9 cycles before
+its last tone is shown.
+
+A symbol at the head leaves when it is not a member or when its set is
+complete or closed. The members of one set may be separated by other symbols
+in the order, and each keeps its place.
 
 Latency
 ~~~~~~~
