@@ -127,18 +127,22 @@ takes part in a set (it is a member) only if all of these hold:
 * its tone count is N/2 for the set's N.
 
 Every other symbol passes unchanged. A symbol of a vectored line passes
-unchanged and is counted in LATE of its line when its set has closed or left
-(the set index is not newer than that of the last set that closed, in the
-half-range order of 16-bit numbers), or when the set already has a member of
-its line. A symbol of a vectored line with the wrong tone count passes
-unchanged and is counted in SIZE of its line. Membership is decided at the
-symbol's last tone.
+unchanged and is counted in LATE of its line when its set already has a
+member of its line, when its set closes before its last tone, or when at its
+first tone its set index is not newer than that of the last set that became
+complete or closed (in the half-range order of 16-bit numbers). The last
+rule covers every set that has left, because a set leaves only once it is
+complete or closed. It also covers an open set older than one that became
+complete or closed, which therefore takes no further member. A symbol of a
+vectored line with the wrong tone count passes unchanged and is counted in
+SIZE of its line. Membership is decided at the symbol's last tone.
 
 A set opens with the first tone of its first symbol that could be a member,
 and takes the direction's configuration as it stands in that cycle: the
 vectored mask, the adapt mask, N, the band, the steps and the decimation. A
-later configuration write never applies to part of a set. A set opened by a
-symbol that then fails the size check stays open.
+later write of these never applies to part of a set. ``SET_TIMEOUT`` is not
+captured, and an open set times out against its current value. A set opened
+by a symbol that then fails the size check stays open.
 
 A set is complete when every line of its vectored mask has a member. An open
 set closes as incomplete when either of these happens first:
@@ -159,9 +163,22 @@ the size check and that never got a member closes the same way and leaves
 nothing.
 
 The buffer of each direction holds 8,192 tones per line, up to 16 symbols in
-all and up to 4 open sets. A symbol at the head leaves when it is not a member
-or when its set is complete or closed. The members of one set may be
-separated by other symbols in the order, and each keeps its place.
+all and up to 4 open sets. A symbol counts in the 16 from its first tone, and
+each tone it stores (at most 4,096) counts in its line's 8,192. A member
+counts until the matrix has read the last tone of the last member of its set,
+because every member's output needs the others' tones, and any other symbol
+until the matrix has read its own last tone. A symbol stops counting 3 cycles
+after that read, but a line gives its symbols back oldest first, at most one
+per cycle, so a symbol also waits for the older symbols of its line. At the
+ports, the matrix reads a tone at least 12 cycles before the tone is shown on
+``m_tvalid``, and at least 2 cycles after the tone 12 places earlier in the
+output was sent. For example, with ``m_tready`` high throughout, a plain
+symbol with nothing older of its line stored stops counting 9 cycles before
+its last tone is shown.
+
+A symbol at the head leaves when it is not a member or when its set is
+complete or closed. The members of one set may be separated by other symbols
+in the order, and each keeps its place.
 
 Latency
 ~~~~~~~
@@ -232,9 +249,10 @@ Sync symbols
 
 Each direction keeps a sync reference: a set index, a superframe phase in
 0 to ``SYNC_PERIOD`` - 1, and a 16-bit sync count. A set leaves when the
-matrix takes its first member, 14 cycles before that member's first tone is
-shown while the output is ready, and earlier while it stalls. When a set
-leaves, with step d = (its index - reference index) mod 2^16:
+matrix takes its first member. That is 14 cycles before the member's first
+tone is shown on ``m_tvalid`` when ``m_tready`` stays high in between, and
+more while the output stalls. When a set leaves, with step
+d = (its index - reference index) mod 2^16:
 
 .. code-block:: none
 
@@ -433,10 +451,16 @@ access completes in its first access cycle. A window access (``COEF_DATA``,
 ``PATTERN_DATA``, ``DIAG_*``) waits for the store and completes within 64
 cycles of its setup phase. ``pslverr`` is raised, and a write has no effect,
 for an unmapped or unaligned address, a write with ``pstrb`` other than
-4'b1111, a write to a read-only register, a value out of range and a refused
-write. Reserved bits are ignored on writes and read as 0. ``pprot`` is
-ignored. Counters are 16 bits, stop at 0xFFFF, and any write clears them. A
-clear and an event in one cycle leave the counter at 0.
+4'b1111, a write to a read-only register, a read of a write-only register
+(``CTRL``, which returns 0), a value out of range and a refused write.
+Reserved bits are ignored on writes and read as 0. ``pprot`` is ignored.
+
+Counters are 16 bits, stop at 0xFFFF, and any write clears them. An event is
+counted on the clock edge that sets its status bit (see `Interrupts`_).
+``ERR_APPLIED``, which has no status bit, counts a sample on the edge at which
+a dropped sample would set its bit. ``FLUSH_DROP`` counts the symbols of a
+flush one per cycle, the last within 32 cycles after the drop sets
+``FLUSH_DONE``.
 
 Global
 ~~~~~~
@@ -555,17 +579,20 @@ DS exist in that block only and return PSLVERR in the other.
      - ``SYNC_INDEX``
      - RW
      - 0
-     - [15:0] reference set index; a write is staged
+     - [15:0] reference set index. A write is staged, and a read returns the
+       reference in use.
    * - 0x024
      - ``SYNC_PHASE``
      - RW
      - 0
-     - [8:0] reference phase; a write is staged, and must be below the period
+     - [8:0] reference phase. A write is staged, and a read returns the
+       reference in use.
    * - 0x028
      - ``SYNC_COUNT``
      - RW
      - 0
-     - [15:0] reference sync count; a write commits it with the staged index and phase
+     - [15:0] reference sync count. A write commits it with the staged index
+       and phase, and a read returns the reference in use.
    * - 0x02C
      - ``PILOT_LOG2``
      - RW
@@ -747,13 +774,28 @@ Meeting requests
    * - ``FLUSH`` while a flush runs
      - taken, no further effect
    * - a counter write and its event
-     - the counter reads 0
+     - the counter reads 0 when the event is counted on the edge that ends
+       the write's access cycle
    * - a W1C write and its event
      - the bit stays set
    * - ``SYNC_COUNT`` commit and a set leaving
-     - the commit wins, and the leaving set is judged against the committed
-       reference
+     - The commit wins when its write completes before the cycle in which the
+       set leaves. The set is then judged against the committed reference,
+       and it leaves 9 or more cycles after the write completes (3 or more
+       with ``SYNC_PERIOD`` = 0), because the commit restarts its sync
+       division. A commit that completes in or after the cycle in which the
+       set leaves replaces the reference after the set has moved it. For
+       example, with the output ready, a set whose first tone would be shown
+       20 cycles after the write completes leaves 9 cycles after it, is shown
+       23 cycles after it and is judged against the committed reference. A
+       set whose first tone is shown 14 or fewer cycles after the write
+       completes has already left and is judged against the old reference.
    * - a report sample and the sync set it names leaving
-     - the sample is judged after the set's entry is written
+     - A sample taken on ``s_err`` in cycle t is judged against the sync table
+       and the reference as they stand at the end of cycle t + 1, or of a
+       later cycle while earlier samples hold it back. A sample taken in the
+       cycle before the set leaves or later, which is 15 or fewer cycles
+       before the set's first tone is shown with the output ready, is
+       therefore judged after the set's entry is written.
    * - the time-out and the last member's last tone in one cycle
      - the set is complete
