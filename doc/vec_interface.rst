@@ -438,9 +438,11 @@ input arrives after the drop.
 
 A set has left once the matrix took its first member (see `Sync symbols`_),
 and it stays so when a flush then drops that member. The reference keeps the
-set's step, and downstream the sync table keeps its entry. Upstream such a set
-forms no update, holds back no later sync set, and counts in neither
-``US_SYNC_DONE`` nor ``US_SYNC_SKIP``.
+set's step, and downstream the sync table keeps its entry. Upstream, a sync
+set that a flush cuts short (any of its members dropped) forms no update and
+holds back no later sync set. It counts in ``US_SYNC_SKIP`` if it was skipped
+and its first member was sent, and otherwise in neither ``US_SYNC_DONE`` nor
+``US_SYNC_SKIP``.
 
 Registers
 ---------
