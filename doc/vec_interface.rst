@@ -774,7 +774,8 @@ Meeting requests
    * - a clear command and a running clear of the direction
      - the command is refused with PSLVERR
    * - ``FLUSH`` while a flush runs
-     - taken, no further effect
+     - taken, no further effect, when the write completes before the cycle of
+       the drop; a write that completes in that cycle starts a new flush
    * - a counter write and its event
      - the counter reads 0 when the event is counted on the edge that ends
        the write's access cycle
