@@ -226,8 +226,8 @@ refusals and the COR_DONE interrupt (line ``IRQ_STATUS`` bit 9) are specified
 in the interface specification (sections "Line registers", "Two-word
 entries", "Interrupts" and "Meeting requests"). DONE in ``COR_STATUS`` is set
 by the done pulse and cleared by the next start. Table reads are allowed
-during a job and return the last value written, which is zero or a whole pass
-sum.
+during a job. A word that the start's clear has not reached yet still reads
+its value from before the start.
 
 Ports
 -----

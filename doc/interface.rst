@@ -1151,8 +1151,9 @@ registers. Word 0 holds bits [31:0] of the 48-bit value, and word 1 holds bits
 ryy(m) at entry m, rxx(m) at entry 32 + m and c(m) at entry 160 + m. For
 example, ryy(0) of line 1 is read at 0x41000 and then 0x41004, and c(0) at
 0x41500 and then 0x41504. Entries 350 and up return PSLVERR. Reads are
-allowed during a job and return the last value written, which is zero or a
-whole pass sum.
+allowed during a job. Until the start's clear reaches a word, which happens
+before the first pass ends, the word reads its value from before the start,
+and after that zero or a whole pass sum.
 
 Line registers
 ~~~~~~~~~~~~~~
@@ -1719,7 +1720,7 @@ follows.
        sequence runs
      - refused with PSLVERR, staging register unchanged
    * - Correlation table read during a job
-     - returns the last value written, zero or a whole pass sum
+     - allowed, and the word reads as given under `Two-word entries`_
    * - ``CMD.BANK_SWITCH`` while BANK_PENDING
      - refused with PSLVERR
    * - ``OFFSET`` write while OFFSET_PENDING

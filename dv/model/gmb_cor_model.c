@@ -220,7 +220,15 @@ void gmb_cor_write(int line, int entry, int64_t value) {
 /* End of a pass: its sums are added into memory */
 static void end_pass(int line) {
   cor_line_t *job = &cor[line];
+  int entry;
   int j;
+
+  /* the start's clear has reached every word before the first pass ends */
+  if (job->pass == 0)
+    for (entry = 0; entry < GMB_COR_WORDS; entry++) {
+      job->prev[entry] = job->word[entry];
+      job->prev_known[entry] = job->known[entry];
+    }
 
   for (j = 0; j < GMB_COR_LANES; j++) {
     int index = pass_word(job, job->pass, j);
