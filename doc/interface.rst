@@ -507,7 +507,10 @@ FEQ framing
 
 Each symbol that the framer starts pushes a descriptor (line, symbol tag, log2
 N, TEQ epoch) into an 8-entry descriptor FIFO in the FEQ. At its first tone a
-returned symbol is matched by line and tag against the FIFO.
+returned symbol is matched by line and tag against the FIFO. The match and the
+retiring below take place while that tone waits at the port (``s_fft_tvalid``
+high), before it is accepted. The read side can therefore start a ninth symbol
+toward the FFT engine while the first tone of the oldest one still waits.
 
 * If it matches the oldest descriptor, that descriptor is retired and the
   symbol is processed.
@@ -519,8 +522,8 @@ returned symbol is matched by line and tag against the FIFO.
   its last tone carries ``m_dmp_tlast`` and the error flag, and ``SYM_SHORT``
   is raised.
 * A symbol still without TLAST at its tone N/2 - 1 is closed there, with
-  ``m_dmp_tlast`` on that tone, and its further tones are discarded up to and
-  including its TLAST. ``SYM_LONG`` is raised.
+  ``m_dmp_tlast`` and without the error flag on that tone, and its further
+  tones are discarded up to and including its TLAST. ``SYM_LONG`` is raised.
 * A matched symbol whose generation is older than its line's current one is
   discarded without a status bit.
 

@@ -189,8 +189,6 @@ leaves a choice open.
      - one increment
    * - ``FRAME_APPLIED``
      - raised only when the applied frame differs from the one in use
-   * - Error flag on a symbol cut at N/2
-     - not set, only ``m_dmp_tlast``
    * - Framing events on reference symbols
      - raised as for data symbols, with no demapper output
    * - Committed symbols flushed by a soft reset

@@ -47,6 +47,7 @@ static struct {
   desc_t desc[DESC_RING];
   int desc_head;
   int desc_count;
+  int waiting_retire;
 
   int mode;
   int line;
@@ -234,7 +235,8 @@ static void desc_pop(void) {
 void gmb_feq_push_desc(int line, int tag, int log2n, int epoch, const gmb_sym_t *sym) {
   desc_t *desc;
 
-  if (feq.desc_count >= GMB_DESC_DEPTH) {
+  /* the FEQ retires descriptors while the first tone of their symbol waits */
+  if (feq.desc_count - feq.waiting_retire >= GMB_DESC_DEPTH) {
     gmb_model_error("FFT out: a ninth symbol started with %d descriptors outstanding",
                     feq.desc_count);
     if (feq.desc_count == DESC_RING) desc_pop();
@@ -315,6 +317,7 @@ void gmb_feq_reset(void) {
 
   while (feq.desc_count > 0) desc_pop();
   feq.desc_head = 0;
+  feq.waiting_retire = 0;
   feq.mode = RET_IDLE;
   feq.beat_head = 0;
   feq.beat_count = 0;
@@ -639,10 +642,25 @@ static void tone_of_symbol(int re, int im, int flag, int last) {
     train_tone(re, im);
 }
 
+/* A first tone waiting at the return port, before it is accepted */
+void gmb_m_fft_ret_wait(int line, int tuser) {
+  int tag = tuser & GMB_TAG_MASK;
+  int index;
+
+  if (feq.mode != RET_IDLE) return;
+  feq.waiting_retire = 0;
+  for (index = 0; index < feq.desc_count; index++)
+    if (desc_at(index)->line == line && desc_at(index)->tag == tag) {
+      feq.waiting_retire = index + 1;
+      break;
+    }
+}
+
 void gmb_m_fft_ret_beat(int line, int tuser, int re, int im, int last) {
   int half;
 
   if (feq.mode == RET_IDLE) {
+    feq.waiting_retire = 0;
     if (!gmb_line_valid(line)) {
       /* a line the build lacks has no descriptor, so the symbol is unmatched */
       line = -1;

@@ -36,6 +36,7 @@ int gmb_m_apb(int write, int addr, int wdata, int strb, int prdata_seen, int psl
 void gmb_m_afe_beat(int line, int s0, int s1);
 int gmb_m_period_left(int line);
 int gmb_m_fft_out_beat(int line, int tuser, int d0, int d1, int last);
+void gmb_m_fft_ret_wait(int line, int tuser);
 void gmb_m_fft_ret_beat(int line, int tuser, int re, int im, int last);
 int gmb_m_dmp_beat(int line, int tuser, int zr, int zi, int er, int ei, int last);
 

@@ -792,6 +792,7 @@ package gmb_tb_agents_pkg;
     function void sample_fft_return();
       if (vif.s_fft_tvalid === 1'b1 && vif.s_fft_tready !== 1'b1)
         gmb_tb_cover::hit("s_fft_backpressure");
+      if (vif.s_fft_tvalid === 1'b1) gmb_m_fft_ret_wait(int'(vif.s_fft_tid), int'(vif.s_fft_tuser));
       if (vif.s_fft_tvalid !== 1'b1 || vif.s_fft_tready !== 1'b1) return;
       gmb_m_fft_ret_beat(int'(vif.s_fft_tid), int'(vif.s_fft_tuser), int'(vif.s_fft_tdata[31:0]),
                          int'(vif.s_fft_tdata[63:32]), int'(vif.s_fft_tlast));

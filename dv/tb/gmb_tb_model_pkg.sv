@@ -37,6 +37,10 @@ package gmb_tb_model_pkg;
     input int d1,
     input int last
   );
+  import "DPI-C" function void gmb_m_fft_ret_wait(
+    input int line,
+    input int tuser
+  );
   import "DPI-C" function void gmb_m_fft_ret_beat(
     input int line,
     input int tuser,
