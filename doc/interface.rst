@@ -316,8 +316,8 @@ Kept TEQ outputs are written into the line's region of the framer buffer,
 admitted at its first kept sample only if its line's region has room for all N
 samples and the line has fewer than four committed symbols waiting to be sent,
 counting reference symbols that have not started toward the FFT engine. A
-symbol counts as waiting from its commit until its first beat is sent.
-Otherwise the whole symbol is dropped, nothing of
+symbol counts as waiting from its commit until it starts toward the FFT
+engine. Otherwise the whole symbol is dropped, nothing of
 it is written, and the line's ``SYM_DROP`` event fires. A symbol is committed
 at its last kept sample, and committing puts it at the end of the commit order
 shared by all lines. If a line's open symbol is abandoned (the line is disabled
@@ -329,14 +329,22 @@ only when the FEQ's descriptor FIFO has a free slot, so a stalled FFT engine
 fills the buffer, and later symbols are dropped whole. When the stall ends, the
 stream resumes at a symbol boundary.
 
+A symbol starts toward the FFT engine when the read side takes it from the
+commit order. While ``m_fft_tready`` is high, its first beat is shown on
+``m_fft`` 4 or 5 cycles later for a data symbol and 4 to 7 cycles later for
+a reference symbol, whose reads yield the reference RAM to the correlator and
+to table accesses. From the take on, the symbol no longer counts as waiting
+and a soft reset no longer cancels it.
+
 Reference symbol
 ~~~~~~~~~~~~~~~~
 
 ``CMD.REF_SEND`` puts the line's reference symbol into the commit order as if
 committed at that moment (waiting, if the line has four committed symbols,
-until one has been sent). It consists of the first N samples of the line's
-reference window, where N is the line's current frame size, each 16-bit value
-placed in bits [23:8] of the 24-bit sample with bits [7:0] zero. Its tag has
+until one has started toward the FFT engine). It consists of the first N
+samples of the line's reference window, where N is the line's current frame
+size, each 16-bit value placed in bits [23:8] of the 24-bit sample with bits
+[7:0] zero. Its tag has
 ``ref_sym`` set and carries the line's reference count, which starts at zero
 after global reset and increments at every accepted ``CMD.REF_SEND``, so a
 reference symbol cancelled by a soft reset still uses up its number. ``STATUS.REF_PENDING``
@@ -640,7 +648,8 @@ wrapping), and:
   its pending slip, stuff, offset and bank switch,
 * the TEQ delay line of the line is cleared,
 * the line's open symbol in the buffer is abandoned, and its committed symbols
-  that have not started toward the FFT engine are never sent. Each of them
+  that have not started toward the FFT engine (see `Buffer and admission`_)
+  by the cycle in which the CMD write completes are never sent. Each of them
   counts as dropped (``SYM_DROP`` and ``DROP_COUNT``) when the read side
   reaches it in the commit order,
 * a symbol of the line that has started toward the FFT engine is sent to its
