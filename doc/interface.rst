@@ -281,16 +281,18 @@ symbol periods. A period is P = D + N samples: D discarded samples followed by
 the N kept samples. Normally D = CE, the line's cyclic extension. At the first
 sample of a period the timing stage applies, in this order:
 
-#. the frame configuration (``FRAME.LOG2N``, ``FRAME.CE``) written since the
-   last period start,
+#. the frame configuration (``FRAME.LOG2N``, ``FRAME.CE``) if it differs
+   from the frame in use,
 #. a pending symbol offset o: D = CE + o for this period only,
 #. a pending slip: D = D + 1, or a pending stuff: D = D - 1 if D > 0, else the
    stuff is refused and D is unchanged,
 #. a pending TEQ bank switch: the line's active bank flips.
 
 Each of these is an event of the period and is reported in every sample tag of
-the period. An offset, a bank switch or both at one period start increment the
-line's TEQ epoch once (4 bits, wrapping). Every period increments the line's sequence number (16 bits,
+the period. A ``FRAME`` write equal to the frame in use therefore has no
+effect of its own and raises no ``FRAME_APPLIED``. An offset, a bank switch or
+both at one period start increment the line's TEQ epoch once (4 bits,
+wrapping). Every period increments the line's sequence number (16 bits,
 wrapping), whether its symbol is kept or dropped. The first period after the
 line is enabled or soft-reset has sequence number one higher than the last, and
 the first one after global reset has number 0.
@@ -300,9 +302,17 @@ stuff one sample earlier, and an offset o starts it o samples later. A request
 made through ``CMD`` or ``OFFSET`` applies at the first period start that the
 timing stage reaches after the APB write completes. The input FIFO can hold
 samples accepted up to 32 cycles earlier, so a period start accepted at the AFE
-port within 32 cycles before the write completes may or may not see it. Outside
-that window the outcome is fixed. Writes to ``CTRL.ENABLE``, ``CMD.SOFT_RESET``,
-``TEQ.SHIFT`` and ``SLOPE`` act the same way on the samples around them.
+port in the cycle in which the write completes or within 32 cycles before it
+may or may not see it. Outside that window the outcome is fixed. Writes to
+``CTRL.ENABLE``, ``CMD.SOFT_RESET``, ``TEQ.SHIFT`` and ``SLOPE`` act the same
+way on the samples around them.
+
+Setting ``CTRL.TRACK`` is different, because the tracker counts the period
+starts of its arming (see `Pilot tracking`_) in the tags at the TEQ output,
+which lags the AFE port. A period start accepted at the AFE port 18 cycles or
+less before the write completes (13 in the line card), or later, counts toward
+the two period starts. One accepted 19 to 51 cycles before (14 to 46) may or
+may not count, and an earlier one does not.
 
 Each input sample belongs to exactly one period and is kept at most once. A
 line that is disabled discards its samples. Enabling it starts a new period at

@@ -187,8 +187,6 @@ leaves a choice open.
      - cleared to zero like any register
    * - Epoch step when an offset and a bank switch meet in one period
      - one increment
-   * - ``FRAME_APPLIED``
-     - raised only when the applied frame differs from the one in use
    * - Framing events on reference symbols
      - raised as for data symbols, with no demapper output
    * - Committed symbols flushed by a soft reset
