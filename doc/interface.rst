@@ -1677,6 +1677,10 @@ follows.
        accepted
      - dropped without a status bit, and the tracker forgets it one period
        after it should have applied (see `Pilot tracking`_)
+   * - Tracker request made by the update of the symbol whose last kept sample
+       ends the last pass of a correlation job
+     - either carried out or dropped, because ``COR_STATUS.BUSY`` can clear
+       before or after the request
    * - Tracker request in the cycle of an accepted ``CMD`` write without
        SOFT_RESET, or of an accepted ``OFFSET`` write
      - both are carried out, as if written together

@@ -182,6 +182,13 @@ int gmb_cor_busy(int line) {
   return cor[line].ended_recently ? -1 : 0;
 }
 
+/* The period start now being taken ends the job's last pass */
+int gmb_cor_last_pass_ends(int line) {
+  const cor_line_t *job = &cor[line];
+  return job->state == JOB_RUN && job->pass == job->passes - 1 &&
+         job->periods_done + 1 == pass_periods(job, job->pass);
+}
+
 uint32_t gmb_cor_status(int line, uint32_t *known) {
   cor_line_t *job = &cor[line];
   uint32_t value = GMB_FIELD_PUT(job->state != JOB_IDLE, GMB_COR_STATUS_BUSY) |

@@ -37,6 +37,7 @@ void gmb_cor_sample(int line, const gmb_cor_sample_t *sample);
 int gmb_cor_cfg0_valid(uint32_t value);
 void gmb_cor_start(int line, uint32_t cfg0, uint32_t cfg1);
 int gmb_cor_busy(int line);
+int gmb_cor_last_pass_ends(int line);
 uint32_t gmb_cor_status(int line, uint32_t *known);
 
 /* Memory words: the values a read may return (one, or two while a write may

@@ -101,9 +101,12 @@ void gmb_track_period_started(int line, int events) {
   if ((events & GMB_TRK_TAG_EV_STUFF) && !(events & GMB_TRK_TAG_EV_STUFF_REFUSED))
     track[line].moves--;
   if (track[line].request != 0) {
-    int drop = state->slip_pending || state->stuff_pending || gmb_cor_busy(line) != 0 ||
-               !tracking(line);
-    if (gmb_cor_busy(line) < 0) gmb_model_skip(GMB_SKIP_COR_TIMING);
+    /* The block issues the request some 300 cycles after this period start.
+       A job that ended at an earlier period start has cleared BUSY by then,
+       and one whose last pass ends here normally has too (always in the CPE),
+       so only a job that keeps running holds the request. */
+    int hold = gmb_cor_busy(line) > 0 && !gmb_cor_last_pass_ends(line);
+    int drop = state->slip_pending || state->stuff_pending || hold || !tracking(line);
     if (!drop && track[line].request > 0) state->slip_pending = 1;
     if (!drop && track[line].request < 0) state->stuff_pending = 1;
     if (drop) track[line].dropped++;
