@@ -198,7 +198,8 @@ holds until the transfer.
    * - ``vcxo_word``
      - out
      - 16 per line
-     - VCXO control word, two's complement, 0 is nominal
+     - VCXO control word, two's complement, 0.01 ppm per LSB, 0 is nominal,
+       a positive word raises the sample rate
    * - ``vcxo_update``
      - out
      - 1 per line
