@@ -239,8 +239,9 @@ gears: frequency acquisition, capture, the wide PI gear and the narrow PI gear.
 
 After the start symbol the loop enters acquisition if pilot 0 takes part and
 ``ACQ_LEN`` is not 0, and capture otherwise. Acquisition is followed by
-capture, or by the wide gear if the reference has already been averaged since
-the loop started (after a loss of lock). Capture is followed by the wide gear,
+capture, or by the wide gear (the narrow gear if ``WIDE_LEN`` is 0) if the
+reference has already been averaged since the loop started (after a loss of
+lock). Capture is followed by the wide gear,
 or by the narrow gear if ``WIDE_LEN`` is 0.
 
 The acquisition gear exists because of the drift at 100 ppm. At N = 16,384
@@ -376,8 +377,9 @@ slip or stuff request pending at the symbol's last kept sample.
      and ``log2n``, and it enters acquisition or capture as described above.
      The start symbol counts toward no gear.
    * acquisition: the count goes up by one. When it reaches ``ACQ_LEN`` it is
-     cleared and the loop enters capture with T = 0, or the wide gear if the
-     reference has already been averaged.
+     cleared and the loop enters capture with T = 0, or the wide gear (the
+     narrow gear if ``WIDE_LEN`` is 0) if the reference has already been
+     averaged.
    * capture: S_p = S_p + r_p for every pilot that takes part, where S_p is a
      37-bit sum and r_p is taken as a signed number, and the count goes up by
      one. The 37 bits hold 32 residuals of magnitude up to 2^31, so S_p never
@@ -397,7 +399,7 @@ slip or stuff request pending at the symbol's last kept sample.
    start symbol and ``ACQ_LEN`` is not 0, else to the wide gear if
    ``WIDE_LEN`` is not 0, and otherwise it stays in the narrow gear. The
    reference and T are kept, and acquisition is then followed by the wide
-   gear. This step sees the gear that step 9 left, so the symbol on which the
+   gear (the narrow gear if ``WIDE_LEN`` is 0). This step sees the gear that step 9 left, so the symbol on which the
    loop enters the narrow gear already counts. With the reset values and T
    inside ``LOCK_THRESH`` from then on, the pulse comes with the update that
    makes ``SYMBOLS`` = 88 (1 start, 16 acquisition, 32 capture and 32 wide
