@@ -198,7 +198,8 @@ holds until the transfer.
    * - ``vcxo_word``
      - out
      - 16 per line
-     - VCXO control word, two's complement, 0 is nominal
+     - VCXO control word, two's complement, 0.01 ppm per LSB, 0 is nominal,
+       a positive word raises the sample rate
    * - ``vcxo_update``
      - out
      - 1 per line
@@ -281,16 +282,18 @@ symbol periods. A period is P = D + N samples: D discarded samples followed by
 the N kept samples. Normally D = CE, the line's cyclic extension. At the first
 sample of a period the timing stage applies, in this order:
 
-#. the frame configuration (``FRAME.LOG2N``, ``FRAME.CE``) written since the
-   last period start,
+#. the frame configuration (``FRAME.LOG2N``, ``FRAME.CE``) if it differs
+   from the frame in use,
 #. a pending symbol offset o: D = CE + o for this period only,
 #. a pending slip: D = D + 1, or a pending stuff: D = D - 1 if D > 0, else the
    stuff is refused and D is unchanged,
 #. a pending TEQ bank switch: the line's active bank flips.
 
 Each of these is an event of the period and is reported in every sample tag of
-the period. An offset, a bank switch or both at one period start increment the
-line's TEQ epoch once (4 bits, wrapping). Every period increments the line's sequence number (16 bits,
+the period. A ``FRAME`` write equal to the frame in use therefore has no
+effect of its own and raises no ``FRAME_APPLIED``. An offset, a bank switch or
+both at one period start increment the line's TEQ epoch once (4 bits,
+wrapping). Every period increments the line's sequence number (16 bits,
 wrapping), whether its symbol is kept or dropped. The first period after the
 line is enabled or soft-reset has sequence number one higher than the last, and
 the first one after global reset has number 0.
@@ -300,9 +303,17 @@ stuff one sample earlier, and an offset o starts it o samples later. A request
 made through ``CMD`` or ``OFFSET`` applies at the first period start that the
 timing stage reaches after the APB write completes. The input FIFO can hold
 samples accepted up to 32 cycles earlier, so a period start accepted at the AFE
-port within 32 cycles before the write completes may or may not see it. Outside
-that window the outcome is fixed. Writes to ``CTRL.ENABLE``, ``CMD.SOFT_RESET``,
-``TEQ.SHIFT`` and ``SLOPE`` act the same way on the samples around them.
+port in the cycle in which the write completes or within 32 cycles before it
+may or may not see it. Outside that window the outcome is fixed. Writes to
+``CTRL.ENABLE``, ``CMD.SOFT_RESET``, ``TEQ.SHIFT`` and ``SLOPE`` act the same
+way on the samples around them.
+
+Setting ``CTRL.TRACK`` is different, because the tracker counts the period
+starts of its arming (see `Pilot tracking`_) in the tags at the TEQ output,
+which lags the AFE port. A period start accepted at the AFE port 18 cycles or
+less before the write completes (13 in the line card), or later, counts toward
+the two period starts. One accepted 19 to 51 cycles before (14 to 46) may or
+may not count, and an earlier one does not.
 
 Each input sample belongs to exactly one period and is kept at most once. A
 line that is disabled discards its samples. Enabling it starts a new period at
@@ -316,8 +327,8 @@ Kept TEQ outputs are written into the line's region of the framer buffer,
 admitted at its first kept sample only if its line's region has room for all N
 samples and the line has fewer than four committed symbols waiting to be sent,
 counting reference symbols that have not started toward the FFT engine. A
-symbol counts as waiting from its commit until its first beat is sent.
-Otherwise the whole symbol is dropped, nothing of
+symbol counts as waiting from its commit until it starts toward the FFT
+engine. Otherwise the whole symbol is dropped, nothing of
 it is written, and the line's ``SYM_DROP`` event fires. A symbol is committed
 at its last kept sample, and committing puts it at the end of the commit order
 shared by all lines. If a line's open symbol is abandoned (the line is disabled
@@ -329,14 +340,22 @@ only when the FEQ's descriptor FIFO has a free slot, so a stalled FFT engine
 fills the buffer, and later symbols are dropped whole. When the stall ends, the
 stream resumes at a symbol boundary.
 
+A symbol starts toward the FFT engine when the read side takes it from the
+commit order. While ``m_fft_tready`` is high, its first beat is shown on
+``m_fft`` 4 or 5 cycles later for a data symbol and 4 to 7 cycles later for
+a reference symbol, whose reads yield the reference RAM to the correlator and
+to table accesses. From the take on, the symbol no longer counts as waiting
+and a soft reset no longer cancels it.
+
 Reference symbol
 ~~~~~~~~~~~~~~~~
 
 ``CMD.REF_SEND`` puts the line's reference symbol into the commit order as if
 committed at that moment (waiting, if the line has four committed symbols,
-until one has been sent). It consists of the first N samples of the line's
-reference window, where N is the line's current frame size, each 16-bit value
-placed in bits [23:8] of the 24-bit sample with bits [7:0] zero. Its tag has
+until one has started toward the FFT engine). It consists of the first N
+samples of the line's reference window, where N is the line's current frame
+size, each 16-bit value placed in bits [23:8] of the 24-bit sample with bits
+[7:0] zero. Its tag has
 ``ref_sym`` set and carries the line's reference count, which starts at zero
 after global reset and increments at every accepted ``CMD.REF_SEND``, so a
 reference symbol cancelled by a soft reset still uses up its number. ``STATUS.REF_PENDING``
@@ -507,7 +526,10 @@ FEQ framing
 
 Each symbol that the framer starts pushes a descriptor (line, symbol tag, log2
 N, TEQ epoch) into an 8-entry descriptor FIFO in the FEQ. At its first tone a
-returned symbol is matched by line and tag against the FIFO.
+returned symbol is matched by line and tag against the FIFO. The match and the
+retiring below take place while that tone waits at the port (``s_fft_tvalid``
+high), before it is accepted. The read side can therefore start a ninth symbol
+toward the FFT engine while the first tone of the oldest one still waits.
 
 * If it matches the oldest descriptor, that descriptor is retired and the
   symbol is processed.
@@ -519,8 +541,8 @@ returned symbol is matched by line and tag against the FIFO.
   its last tone carries ``m_dmp_tlast`` and the error flag, and ``SYM_SHORT``
   is raised.
 * A symbol still without TLAST at its tone N/2 - 1 is closed there, with
-  ``m_dmp_tlast`` on that tone, and its further tones are discarded up to and
-  including its TLAST. ``SYM_LONG`` is raised.
+  ``m_dmp_tlast`` and without the error flag on that tone, and its further
+  tones are discarded up to and including its TLAST. ``SYM_LONG`` is raised.
 * A matched symbol whose generation is older than its line's current one is
   discarded without a status bit.
 
@@ -637,7 +659,8 @@ wrapping), and:
   its pending slip, stuff, offset and bank switch,
 * the TEQ delay line of the line is cleared,
 * the line's open symbol in the buffer is abandoned, and its committed symbols
-  that have not started toward the FFT engine are never sent. Each of them
+  that have not started toward the FFT engine (see `Buffer and admission`_)
+  by the cycle in which the CMD write completes are never sent. Each of them
   counts as dropped (``SYM_DROP`` and ``DROP_COUNT``) when the read side
   reaches it in the commit order,
 * a symbol of the line that has started toward the FFT engine is sent to its
@@ -1151,8 +1174,9 @@ registers. Word 0 holds bits [31:0] of the 48-bit value, and word 1 holds bits
 ryy(m) at entry m, rxx(m) at entry 32 + m and c(m) at entry 160 + m. For
 example, ryy(0) of line 1 is read at 0x41000 and then 0x41004, and c(0) at
 0x41500 and then 0x41504. Entries 350 and up return PSLVERR. Reads are
-allowed during a job and return the last value written, which is zero or a
-whole pass sum.
+allowed during a job. Until the start's clear reaches a word, which happens
+before the first pass ends, the word reads its value from before the start,
+and after that zero or a whole pass sum.
 
 Line registers
 ~~~~~~~~~~~~~~
@@ -1654,6 +1678,10 @@ follows.
        accepted
      - dropped without a status bit, and the tracker forgets it one period
        after it should have applied (see `Pilot tracking`_)
+   * - Tracker request made by the update of the symbol whose last kept sample
+       ends the last pass of a correlation job
+     - either carried out or dropped, because ``COR_STATUS.BUSY`` can clear
+       before or after the request
    * - Tracker request in the cycle of an accepted ``CMD`` write without
        SOFT_RESET, or of an accepted ``OFFSET`` write
      - both are carried out, as if written together
@@ -1719,7 +1747,7 @@ follows.
        sequence runs
      - refused with PSLVERR, staging register unchanged
    * - Correlation table read during a job
-     - returns the last value written, zero or a whole pass sum
+     - allowed, and the word reads as given under `Two-word entries`_
    * - ``CMD.BANK_SWITCH`` while BANK_PENDING
      - refused with PSLVERR
    * - ``OFFSET`` write while OFFSET_PENDING

@@ -182,6 +182,13 @@ int gmb_cor_busy(int line) {
   return cor[line].ended_recently ? -1 : 0;
 }
 
+/* The period start now being taken ends the job's last pass */
+int gmb_cor_last_pass_ends(int line) {
+  const cor_line_t *job = &cor[line];
+  return job->state == JOB_RUN && job->pass == job->passes - 1 &&
+         job->periods_done + 1 == pass_periods(job, job->pass);
+}
+
 uint32_t gmb_cor_status(int line, uint32_t *known) {
   cor_line_t *job = &cor[line];
   uint32_t value = GMB_FIELD_PUT(job->state != JOB_IDLE, GMB_COR_STATUS_BUSY) |
@@ -220,7 +227,15 @@ void gmb_cor_write(int line, int entry, int64_t value) {
 /* End of a pass: its sums are added into memory */
 static void end_pass(int line) {
   cor_line_t *job = &cor[line];
+  int entry;
   int j;
+
+  /* the start's clear has reached every word before the first pass ends */
+  if (job->pass == 0)
+    for (entry = 0; entry < GMB_COR_WORDS; entry++) {
+      job->prev[entry] = job->word[entry];
+      job->prev_known[entry] = job->known[entry];
+    }
 
   for (j = 0; j < GMB_COR_LANES; j++) {
     int index = pass_word(job, job->pass, j);
