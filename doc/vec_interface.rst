@@ -419,8 +419,9 @@ line is always taken.
 Flush
 ~~~~~
 
-``CTRL.FLUSH`` empties the direction's buffer. The input stalls, the symbol
-being sent finishes, and then every stored symbol is dropped at once and
+``CTRL.FLUSH`` empties the direction's buffer. The input stalls from the
+second cycle after the write completes, the symbol being sent finishes and
+leaves the output, and then every stored symbol is dropped at once and
 counted in ``FLUSH_DROP``, every set is forgotten, and the rest of a symbol
 that was arriving is taken and dropped up to its TLAST (counted once). The
 next symbol starts a new set. ``STATUS.FLUSH_BUSY`` is set from the command
