@@ -68,6 +68,10 @@ package gmb_vec_pkg;
   localparam int unsigned VecPatternWidth = 2 * VecLines;
   localparam int unsigned VecSyncTableDepth = 16;
 
+  // Handed symbols that a flush drops in the matrix, at most one per output
+  // FIFO entry and the symbol being read
+  localparam int unsigned VecFlushDropWidth = 4;
+
   // Fixed latencies of the read ports that the matrix uses
   localparam int unsigned VecBufferReadLatency = 2;
   localparam int unsigned VecCoefReadLatency = 2;
