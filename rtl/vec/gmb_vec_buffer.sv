@@ -44,6 +44,9 @@ module gmb_vec_buffer
     input  logic                                      mat_buf_rd_last,
     output logic [    VecLines-1:0][2*PART_WIDTH-1:0] buf_mat_rd_data,
 
+    // Symbols taken by the matrix and dropped by a flush
+    input logic [VecFlushDropWidth-1:0] mat_buf_flush_drop,
+
     output gmb_vec_buf_events_t buf_ctl_events
 );
 
@@ -56,7 +59,7 @@ module gmb_vec_buffer
   localparam int unsigned CountWidth = VecToneCountWidth + 1;
   localparam int unsigned UsedWidth = VecAreaAddrWidth + 1;
   localparam int unsigned FillWidth = $clog2(Slots + 1);
-  localparam int unsigned DropWidth = FillWidth + 1;
+  localparam int unsigned DropWidth = $clog2(Slots + (1 << VecFlushDropWidth)) + 1;
   localparam int unsigned PendingWidth = $clog2(VecLines + 1);
   localparam logic [CountWidth-1:0] StoredMax = CountWidth'(VecTonesMax);
   localparam logic [UsedWidth-1:0] AreaFull = UsedWidth'(VecAreaTones);
@@ -642,6 +645,7 @@ module gmb_vec_buffer
     end else begin
       flush_drop_pending_q <= flush_drop_pending_q
           + (drop ? DropWidth'(order_fill) : '0)
+          + DropWidth'(mat_buf_flush_drop)
           - DropWidth'(flush_drop_pending_q != '0);
     end
   end
