@@ -275,8 +275,10 @@ module gmb_vec_buffer
       in_late_q <= 1'b0;
       in_count_q <= '0;
     end else if (drop) begin
+      // A second drop can meet the TLAST of the symbol still discarded from
+      // the first, and that beat must end the discard.
       in_symbol_q  <= 1'b0;
-      in_discard_q <= in_discard_q || in_symbol_q;
+      in_discard_q <= (in_discard_q && !(in_accept && s_tlast)) || in_symbol_q;
     end else if (in_accept && in_discard_q) begin
       in_discard_q <= !s_tlast;
     end else if (in_take) begin
