@@ -10,7 +10,8 @@ module gmb_vec_buffer_chk
     localparam int unsigned FillWidth  = $clog2(Slots + 1),
     localparam int unsigned Sets       = Slots + 4,
     localparam int unsigned SetWidth   = $clog2(Sets),
-    localparam int unsigned UsedWidth  = VecAreaAddrWidth + 1
+    localparam int unsigned UsedWidth  = VecAreaAddrWidth + 1,
+    localparam int unsigned DropWidth  = $clog2(Slots + (1 << VecFlushDropWidth)) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,15 +23,16 @@ module gmb_vec_buffer_chk
     input logic [  USER_WIDTH-1:0] s_tuser,
     input logic                    s_tlast,
 
-    input logic                buf_mat_sym_valid,
-    input logic                mat_buf_sym_ready,
-    input gmb_vec_sym_t        buf_mat_sym,
-    input logic                mat_buf_rd_valid,
-    input logic                mat_buf_rd_last,
-    input logic                ctl_buf_flush,
-    input logic                buf_ctl_flush_busy,
-    input logic                buf_ctl_flush_done,
-    input gmb_vec_buf_events_t buf_ctl_events,
+    input logic                                        buf_mat_sym_valid,
+    input logic                                        mat_buf_sym_ready,
+    input gmb_vec_sym_t                                buf_mat_sym,
+    input logic                                        mat_buf_rd_valid,
+    input logic                                        mat_buf_rd_last,
+    input logic                [VecFlushDropWidth-1:0] mat_buf_flush_drop,
+    input logic                                        ctl_buf_flush,
+    input logic                                        buf_ctl_flush_busy,
+    input logic                                        buf_ctl_flush_done,
+    input gmb_vec_buf_events_t                         buf_ctl_events,
 
     // Internal
     input logic                                        in_take,
@@ -60,6 +62,7 @@ module gmb_vec_buffer_chk
     input logic                                        cur_member_q,
     input logic                                        flush_busy_q,
     input logic                                        drop,
+    input logic [DropWidth-1:0]                        flush_drop_pending_q,
     input logic [     Sets-1:0]                        set_open,
     input logic [ SetWidth-1:0]                        head_set
 );
@@ -204,6 +207,30 @@ module gmb_vec_buffer_chk
   a_member_flag_held :
   assert property (sending_q && !(mat_buf_rd_valid && mat_buf_rd_last) |=> $stable(cur_member_q));
 
+  // Exactly tones reads a symbol, the last one marked. From a flush command
+  // until its drop the matrix may end an unshown symbol with an early last read.
+  logic [VecToneCountWidth-1:0] reads_left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_left_q <= '0;
+    end else if (handoff) begin
+      reads_left_q <= buf_mat_sym.tones;
+    end else if (mat_buf_rd_valid) begin
+      reads_left_q <= mat_buf_rd_last ? '0 : reads_left_q - 1'b1;
+    end
+  end
+
+  a_read_owed :
+  assert property (mat_buf_rd_valid |-> reads_left_q != '0);
+
+  a_read_last_at_count :
+  assert property (mat_buf_rd_valid && reads_left_q == VecToneCountWidth'(1) |-> mat_buf_rd_last);
+
+  a_read_last_early :
+  assert property (mat_buf_rd_valid && mat_buf_rd_last && reads_left_q != VecToneCountWidth'(1)
+                   |-> ctl_buf_flush || flush_busy_q);
+
   // Progress: a head that may leave is offered within the bound
   a_head_progress :
   assert property (head_may_leave && !flush_busy_q |-> ##[0:HeadBound]
@@ -221,6 +248,15 @@ module gmb_vec_buffer_chk
 
   a_flush_progress :
   assert property (flush_busy_q && !sym_valid_q && !sending_q |-> ##[0:2] buf_ctl_flush_done);
+
+  // The matrix's drop count comes only in the cycle after a command, and the
+  // pending pulses never wrap
+  a_flush_drop_after_command :
+  assert property (mat_buf_flush_drop != '0 |-> $past(ctl_buf_flush));
+
+  a_flush_drop_no_wrap :
+  assert property (32'(flush_drop_pending_q) + (drop ? 32'(order_fill) : 0)
+                   + 32'(mat_buf_flush_drop) < (1 << DropWidth));
 
   // One line per event and cycle
   a_late_one_line :
@@ -248,56 +284,64 @@ module gmb_vec_buffer_chk
   c_member_handed :
   cover property (handoff && head_member);
 
+  c_read_last_early :
+  cover property (mat_buf_rd_valid && mat_buf_rd_last && reads_left_q != VecToneCountWidth'(1));
+
+  c_flush_drop_from_matrix :
+  cover property (mat_buf_flush_drop != '0);
+
 endmodule
 
 bind gmb_vec_buffer gmb_vec_buffer_chk #(
     .PART_WIDTH(PART_WIDTH),
     .USER_WIDTH(USER_WIDTH)
 ) u_gmb_vec_buffer_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .s_tvalid          (s_tvalid),
-    .s_tready          (s_tready),
-    .s_tdata           (s_tdata),
-    .s_tid             (s_tid),
-    .s_tuser           (s_tuser),
-    .s_tlast           (s_tlast),
-    .buf_mat_sym_valid (buf_mat_sym_valid),
-    .mat_buf_sym_ready (mat_buf_sym_ready),
-    .buf_mat_sym       (buf_mat_sym),
-    .mat_buf_rd_valid  (mat_buf_rd_valid),
-    .mat_buf_rd_last   (mat_buf_rd_last),
-    .ctl_buf_flush     (ctl_buf_flush),
-    .buf_ctl_flush_busy(buf_ctl_flush_busy),
-    .buf_ctl_flush_done(buf_ctl_flush_done),
-    .buf_ctl_events    (buf_ctl_events),
-    .in_take           (in_take),
-    .in_first          (in_first),
-    .in_store          (in_store),
-    .in_last           (in_last),
-    .in_member         (in_member),
-    .in_stall_close    (in_stall_close),
-    .in_discard_q      (in_discard_q),
-    .queue_full        (queue_full),
-    .slot_valid_q      (slot_valid_q),
-    .slot_decided_q    (slot_decided_q),
-    .slot_member_q     (slot_member_q),
-    .slot_stored_q     (slot_stored_q),
-    .slot_freed_q      (slot_freed_q),
-    .slot_tones_q      (slot_tones_q),
-    .area_used_q       (area_used_q),
-    .order_valid       (order_valid),
-    .order_head        (order_head),
-    .order_fill        (order_fill),
-    .head_member       (head_member),
-    .sym_valid_q       (sym_valid_q),
-    .sym_slot_q        (sym_slot_q),
-    .sending_q         (sending_q),
-    .free_q            (free_q),
-    .cur_slot_q        (cur_slot_q),
-    .cur_member_q      (cur_member_q),
-    .flush_busy_q      (flush_busy_q),
-    .drop              (drop),
-    .set_open          (set_open),
-    .head_set          (head_set)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_tvalid            (s_tvalid),
+    .s_tready            (s_tready),
+    .s_tdata             (s_tdata),
+    .s_tid               (s_tid),
+    .s_tuser             (s_tuser),
+    .s_tlast             (s_tlast),
+    .buf_mat_sym_valid   (buf_mat_sym_valid),
+    .mat_buf_sym_ready   (mat_buf_sym_ready),
+    .buf_mat_sym         (buf_mat_sym),
+    .mat_buf_rd_valid    (mat_buf_rd_valid),
+    .mat_buf_rd_last     (mat_buf_rd_last),
+    .mat_buf_flush_drop  (mat_buf_flush_drop),
+    .ctl_buf_flush       (ctl_buf_flush),
+    .buf_ctl_flush_busy  (buf_ctl_flush_busy),
+    .buf_ctl_flush_done  (buf_ctl_flush_done),
+    .buf_ctl_events      (buf_ctl_events),
+    .in_take             (in_take),
+    .in_first            (in_first),
+    .in_store            (in_store),
+    .in_last             (in_last),
+    .in_member           (in_member),
+    .in_stall_close      (in_stall_close),
+    .in_discard_q        (in_discard_q),
+    .queue_full          (queue_full),
+    .slot_valid_q        (slot_valid_q),
+    .slot_decided_q      (slot_decided_q),
+    .slot_member_q       (slot_member_q),
+    .slot_stored_q       (slot_stored_q),
+    .slot_freed_q        (slot_freed_q),
+    .slot_tones_q        (slot_tones_q),
+    .area_used_q         (area_used_q),
+    .order_valid         (order_valid),
+    .order_head          (order_head),
+    .order_fill          (order_fill),
+    .head_member         (head_member),
+    .sym_valid_q         (sym_valid_q),
+    .sym_slot_q          (sym_slot_q),
+    .sending_q           (sending_q),
+    .free_q              (free_q),
+    .cur_slot_q          (cur_slot_q),
+    .cur_member_q        (cur_member_q),
+    .flush_busy_q        (flush_busy_q),
+    .drop                (drop),
+    .flush_drop_pending_q(flush_drop_pending_q),
+    .set_open            (set_open),
+    .head_set            (head_set)
 );

@@ -27,6 +27,7 @@ module gmb_vec_buffer_formal_chk
     input logic in_first,
     input logic in_last,
     input logic drop,
+    input logic ctl_buf_flush,
     input logic flush_busy_q,
     input logic head_due,
     input logic head_stored,
@@ -127,8 +128,10 @@ module gmb_vec_buffer_formal_chk
   assert property (handoff |-> sym_line == record_q[0].line
       && sym_user == VecUsUserWidth'(record_q[0].user) && sym_tones == record_q[0].tones);
 
+  // A flush command withdraws the offer in its own cycle, before the busy flag
   a_buffer_head_offered :
-  assert property (offer_wait_q && !flush_busy_q |-> buf_mat_sym_valid || !head_due);
+  assert property (offer_wait_q && !ctl_buf_flush && !flush_busy_q
+                   |-> buf_mat_sym_valid || !head_due);
 
   a_buffer_write_wait :
   assert property (write_waited_q && write_head_valid && !drop |-> write_pop);
@@ -158,6 +161,7 @@ bind gmb_vec_buffer gmb_vec_buffer_formal_chk #(
     .in_first(in_first),
     .in_last(in_last),
     .drop(drop),
+    .ctl_buf_flush(ctl_buf_flush),
     .flush_busy_q(flush_busy_q),
     .head_due         (order_valid && slot_decided_q[order_head]
                        && (!slot_member_q[order_head] || !set_open[slot_set_q[order_head]])
