@@ -5,10 +5,8 @@ module gmb_vec_buffer_formal
 #(
     parameter  bit          ORDER       = 1'b1,
     parameter  int unsigned TONES_MAX   = 8,
-    parameter  int unsigned HEAD_BOUND  = 1,
     parameter  int unsigned SET_TIMEOUT = 6,
     localparam int unsigned CountWidth  = 6,
-    localparam int unsigned WaitWidth   = 8,
     localparam int unsigned SetWidth    = $clog2(16 + 4)
 ) (
     input logic clk,
@@ -22,9 +20,12 @@ module gmb_vec_buffer_formal
     input gmb_vec_mask_t                     vec_mask,
     input logic          [VecLog2nWidth-1:0] log2n,
 
-    input logic mat_buf_sym_ready,
-    input logic mat_buf_rd_valid,
-    input logic mat_buf_rd_last,
+    input logic ctl_buf_flush,
+
+    input logic                         mat_buf_sym_ready,
+    input logic                         mat_buf_rd_valid,
+    input logic                         mat_buf_rd_last,
+    input logic [VecFlushDropWidth-1:0] mat_buf_flush_drop,
 
     input logic track_pick
 );
@@ -66,7 +67,7 @@ module gmb_vec_buffer_formal
       .s_tlast           (s_tlast),
       .ctl_buf_cfg       (ctl_buf_cfg),
       .ctl_buf_live      (ctl_buf_live),
-      .ctl_buf_flush     (1'b0),
+      .ctl_buf_flush     (ctl_buf_flush),
       .buf_ctl_flush_busy(buf_ctl_flush_busy),
       .buf_ctl_flush_done(buf_ctl_flush_done),
       .buf_mat_sym_valid (buf_mat_sym_valid),
@@ -76,6 +77,7 @@ module gmb_vec_buffer_formal
       .mat_buf_rd_tone   ('0),
       .mat_buf_rd_last   (mat_buf_rd_last),
       .buf_mat_rd_data   (buf_mat_rd_data),
+      .mat_buf_flush_drop(mat_buf_flush_drop),
       .buf_ctl_events    (buf_ctl_events)
   );
 
@@ -154,10 +156,20 @@ module gmb_vec_buffer_formal
     end
   end
 
+  // Flush commands come in any cycle after reset
+  always_comb begin
+    if (!rst_n) begin
+      assume (!ctl_buf_flush);
+    end
+  end
+
   // Matrix: reads the symbol it took, every other cycle at most, and takes the
-  // next one at its last read at the earliest
+  // next one at its last read at the earliest. It may mark any read as the
+  // last, which covers the early last read after a flush command. Its drop
+  // count comes only in the cycle after a command.
   logic reading_q;
   logic read_q;
+  logic flush_q;
   logic handoff;
 
   assign handoff = buf_mat_sym_valid && mat_buf_sym_ready;
@@ -166,8 +178,10 @@ module gmb_vec_buffer_formal
     if (!rst_n) begin
       reading_q <= 1'b0;
       read_q    <= 1'b0;
+      flush_q   <= 1'b0;
     end else begin
-      read_q <= mat_buf_rd_valid;
+      read_q  <= mat_buf_rd_valid;
+      flush_q <= ctl_buf_flush;
       if (handoff) begin
         reading_q <= 1'b1;
       end else if (mat_buf_rd_valid && mat_buf_rd_last) begin
@@ -186,16 +200,24 @@ module gmb_vec_buffer_formal
     if (mat_buf_sym_ready) begin
       assume (!reading_q || (mat_buf_rd_valid && mat_buf_rd_last));
     end
+    if (!flush_q) begin
+      assume (mat_buf_flush_drop == '0);
+    end
   end
 
-  // Symbols taken and not yet handed to the matrix
+  // Symbols taken and not yet handed to the matrix. A flush drop forgets them,
+  // and no symbol starts or leaves in the drop cycle.
   logic [CountWidth-1:0] outstanding_q;
   logic                  first_take;
+  logic                  drop;
 
   assign first_take = take && !in_open_q;
+  assign drop = u_buffer.drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (drop) begin
       outstanding_q <= '0;
     end else begin
       outstanding_q <= outstanding_q + CountWidth'(first_take) - CountWidth'(handoff);
@@ -221,7 +243,9 @@ module gmb_vec_buffer_formal
       track_closed_q <= 1'b0;
       track_ahead_q  <= '0;
     end else begin
-      if (first_take && track_pick && !track_armed_q) begin
+      if (drop && track_armed_q) begin
+        track_done_q <= 1'b1;
+      end else if (first_take && track_pick && !track_armed_q) begin
         track_armed_q  <= 1'b1;
         track_ahead_q  <= outstanding_q - CountWidth'(handoff);
         track_closed_q <= s_tlast;
@@ -248,25 +272,26 @@ module gmb_vec_buffer_formal
     end
   end
 
-  // Head wait once its symbol and set are decided and stored
-  logic [WaitWidth-1:0] head_wait_q;
-  logic                 head_due;
-  logic [ SetWidth-1:0] head_set;
+  // Head decided, its set closed, and not offered. The offer is owed in the
+  // cycle after it is also stored, except in a flush command cycle and while
+  // the flush is busy.
+  logic                head_due;
+  logic                head_stored;
+  logic                offer_wait_q;
+  logic [SetWidth-1:0] head_set;
 
   assign head_set = u_buffer.slot_set_q[u_buffer.order_head];
   assign head_due = u_buffer.order_valid && u_buffer.slot_decided_q[u_buffer.order_head]
-      && u_buffer.slot_stored_q[u_buffer.order_head]
-      && (!u_buffer.slot_member_q[u_buffer.order_head]
-          || (!u_buffer.set_open[head_set] && u_buffer.set_stored[head_set]))
+      && (!u_buffer.slot_member_q[u_buffer.order_head] || !u_buffer.set_open[head_set])
       && !buf_mat_sym_valid;
+  assign head_stored = u_buffer.slot_stored_q[u_buffer.order_head]
+      && (!u_buffer.slot_member_q[u_buffer.order_head] || u_buffer.set_stored[head_set]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_wait_q <= '0;
-    end else if (head_due) begin
-      head_wait_q <= head_wait_q + 1'b1;
+      offer_wait_q <= 1'b0;
     end else begin
-      head_wait_q <= '0;
+      offer_wait_q <= head_due && head_stored && !u_buffer.flush_busy_q;
     end
   end
 
@@ -284,7 +309,9 @@ module gmb_vec_buffer_formal
           assert (buf_mat_sym.tones == track_tones_q);
         end
       end else begin
-        assert (32'(head_wait_q) <= HEAD_BOUND);
+        if (offer_wait_q && !ctl_buf_flush && !u_buffer.flush_busy_q) begin
+          assert (buf_mat_sym_valid || !head_due);
+        end
       end
     end
   end
