@@ -20,6 +20,7 @@ module tb_vec_buffer_harness
   localparam int unsigned OpenMax = 4;
   localparam int unsigned HeadLatencyMax = 40;
   localparam int unsigned FlushDropMax = 4;
+  localparam int unsigned UnshownMax = 12;
 
   typedef logic [WordWidth-1:0] word_t;
 
@@ -58,6 +59,7 @@ module tb_vec_buffer_harness
     bit                            freed;
     longint                        freed_step;
     bit                            released;
+    longint                        show_step;
   endclass
 
   class job_rec;
@@ -66,26 +68,27 @@ module tb_vec_buffer_harness
     int unsigned                  tones;
   endclass
 
-  logic                                                  rst_n;
-  logic                                                  s_tvalid;
-  logic                                                  s_tready;
-  logic                [   WordWidth-1:0]                s_tdata;
-  logic                [VecLineWidth-1:0]                s_tid;
-  logic                [  USER_WIDTH-1:0]                s_tuser;
-  logic                                                  s_tlast;
-  gmb_vec_cfg_t                                          cfg;
-  gmb_vec_live_t                                         live;
-  logic                                                  flush;
-  logic                                                  flush_busy;
-  logic                                                  flush_done;
-  logic                                                  sym_valid;
-  logic                                                  sym_ready;
-  gmb_vec_sym_t                                          sym;
-  logic                                                  rd_valid;
-  logic                [VecToneWidth-1:0]                rd_tone;
-  logic                                                  rd_last;
-  logic                [    VecLines-1:0][WordWidth-1:0] rd_data;
-  gmb_vec_buf_events_t                                   events;
+  logic                                                       rst_n;
+  logic                                                       s_tvalid;
+  logic                                                       s_tready;
+  logic                [        WordWidth-1:0]                s_tdata;
+  logic                [     VecLineWidth-1:0]                s_tid;
+  logic                [       USER_WIDTH-1:0]                s_tuser;
+  logic                                                       s_tlast;
+  gmb_vec_cfg_t                                               cfg;
+  gmb_vec_live_t                                              live;
+  logic                                                       flush;
+  logic                                                       flush_busy;
+  logic                                                       flush_done;
+  logic                                                       sym_valid;
+  logic                                                       sym_ready;
+  gmb_vec_sym_t                                               sym;
+  logic                                                       rd_valid;
+  logic                [     VecToneWidth-1:0]                rd_tone;
+  logic                                                       rd_last;
+  logic                [         VecLines-1:0][WordWidth-1:0] rd_data;
+  logic                [VecFlushDropWidth-1:0]                mat_flush_drop;
+  gmb_vec_buf_events_t                                        events;
 
   gmb_vec_buffer #(
       .PART_WIDTH(PART_WIDTH),
@@ -112,12 +115,13 @@ module tb_vec_buffer_harness
       .mat_buf_rd_tone   (rd_tone),
       .mat_buf_rd_last   (rd_last),
       .buf_mat_rd_data   (rd_data),
+      .mat_buf_flush_drop(mat_flush_drop),
       .buf_ctl_events    (events)
   );
 
   // Reference state
-  sym_rec                        symbols        [       $];
-  set_rec                        sets           [       $];
+  sym_rec                        symbols          [       $];
+  set_rec                        sets             [       $];
   longint                        step;
   bit                            last_valid;
   logic        [VecSeqWidth-1:0] last_closed;
@@ -127,13 +131,13 @@ module tb_vec_buffer_harness
   bit                            flush_busy_ref;
   int unsigned                   flush_idle;
   int unsigned                   set_serial;
-  int unsigned                   expect_missing [VecLines];
-  int unsigned                   expect_late    [VecLines];
-  int unsigned                   expect_size    [VecLines];
+  int unsigned                   expect_missing   [VecLines];
+  int unsigned                   expect_late      [VecLines];
+  int unsigned                   expect_size      [VecLines];
   int unsigned                   expect_flush;
-  int unsigned                   seen_missing   [VecLines];
-  int unsigned                   seen_late      [VecLines];
-  int unsigned                   seen_size      [VecLines];
+  int unsigned                   seen_missing     [VecLines];
+  int unsigned                   seen_late        [VecLines];
+  int unsigned                   seen_size        [VecLines];
   int unsigned                   seen_flush;
   int unsigned                   head_wait;
   int unsigned                   head_wait_max;
@@ -149,13 +153,28 @@ module tb_vec_buffer_harness
   bit                            reading;
   int unsigned                   read_next;
   int unsigned                   read_wait;
-  word_t                         expect_data    [       3] [VecLines];
-  bit                            expect_valid   [       3];
+  word_t                         expect_data      [       3] [VecLines];
+  bit                            expect_valid     [       3];
   int unsigned                   ready_percent;
   int unsigned                   read_gap_max;
+  sym_rec                        unshown          [       $];
+  longint                        show_last;
+  int unsigned                   show_min;
+  int unsigned                   show_max;
+  bit                            current_set_last;
+  bit                            abort;
+  int unsigned                   killed;
+  int unsigned                   matrix_drops;
+  int unsigned                   early_lasts;
+  int unsigned                   early_plain;
+  int unsigned                   early_member;
+  int unsigned                   early_set_last;
+  int unsigned                   due_flushes      [       2];
+  logic                          offer_q_last;
+  int unsigned                   discard_drops;
 
   // Stimulus
-  job_rec                        jobs           [       $];
+  job_rec                        jobs             [       $];
   job_rec                        driving;
   int unsigned                   drive_tone;
   int unsigned                   valid_percent;
@@ -236,6 +255,7 @@ module tb_vec_buffer_harness
     arriving = null;
     current = null;
     reading = 1'b0;
+    abort = 1'b0;
   endfunction
 
   // One cycle of the reference, judged on the values before the edge
@@ -458,6 +478,11 @@ module tb_vec_buffer_harness
           head.set.first_handed = 1'b1;
         end
         head.handed = 1'b1;
+        head.show_step = step + show_min + $urandom_range(show_max - show_min);
+        if (head.show_step <= show_last) head.show_step = show_last + 1;
+        show_last = head.show_step;
+        unshown.push_back(head);
+        current_set_last = sym.set_last;
         current = head;
         reading = 1'b1;
         read_next = 0;
@@ -500,6 +525,13 @@ module tb_vec_buffer_harness
       end
       if (rd_last) begin
         reading = 1'b0;
+        if (rd_tone + 1 != current.tones) begin
+          check(flush_busy_ref || flush, "early last read with no flush command");
+          early_lasts++;
+          if (!current.member) early_plain++;
+          else if (current_set_last) early_set_last++;
+          else early_member++;
+        end
         if (!current.member) begin
           current.freed = 1'b1;
           current.freed_step = step + 1;
@@ -521,6 +553,27 @@ module tb_vec_buffer_harness
           end
         end
         current = null;
+      end
+    end
+  endtask
+
+  // The matrix drops every symbol it has taken and not shown before the
+  // command cycle, counts them on mat_buf_flush_drop in the next cycle, and
+  // ends the reads of the symbol being read if that one is among them
+  task automatic matrix_flush_step();
+    while (unshown.size() != 0 && unshown[0].show_step < step) void'(unshown.pop_front());
+    killed = 0;
+    if (flush) begin
+      killed = unshown.size();
+      if (killed != 0) begin
+        check(killed < (1 << VecFlushDropWidth), "matrix drop count overflows its port");
+        matrix_drops++;
+        expect_flush += killed;
+        if (reading && current != null) begin
+          check(current.show_step >= step, "the symbol being read was shown but a later one not");
+          abort = 1'b1;
+        end
+        unshown.delete();
       end
     end
   endtask
@@ -567,6 +620,8 @@ module tb_vec_buffer_harness
   // Reference, checks and drivers
   logic         sym_valid_last;
   gmb_vec_sym_t sym_last;
+  logic         sym_ready_last;
+  logic         flush_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -592,6 +647,9 @@ module tb_vec_buffer_harness
       expect_flush = 0;
       seen_flush = 0;
       sym_valid_last = 1'b0;
+      unshown.delete();
+      show_last = 0;
+      killed = 0;
     end else begin
       if (sym_valid_last && !$isunknown(sym_valid)) begin
         if (!sym_ready_last && (flush_last || flush) && !sym_valid) withdrawals++;
@@ -607,6 +665,7 @@ module tb_vec_buffer_harness
       reference_step();
       matrix_step();
       handoff_step();
+      matrix_flush_step();
       flush_step();
       for (int unsigned l = 0; l < VecLines; l++) begin
         seen_missing[l] += events.missing[l];
@@ -620,12 +679,11 @@ module tb_vec_buffer_harness
     end
     sym_ready_last = sym_ready;
     flush_last = flush;
+    offer_q_last = u_dut.sym_valid_q;
+    if (rst_n && u_dut.drop && u_dut.in_discard_q && s_tvalid && s_tlast) discard_drops++;
     drive_step();
     step++;
   end
-
-  logic sym_ready_last;
-  logic flush_last;
 
   // Stimulus and matrix drivers, after the reference has judged this cycle
   task automatic drive_step();
@@ -654,20 +712,28 @@ module tb_vec_buffer_harness
     end
 
     if (!rst_n) begin
-      rd_valid  <= 1'b0;
-      rd_last   <= 1'b0;
-      sym_ready <= 1'b0;
+      rd_valid       <= 1'b0;
+      rd_last        <= 1'b0;
+      sym_ready      <= 1'b0;
+      mat_flush_drop <= '0;
     end else begin
-      // Like the matrix, take the next symbol at the last read at the earliest
-      sym_ready <= !reading && ($urandom_range(99) < ready_percent);
-      rd_valid  <= 1'b0;
-      rd_last   <= 1'b0;
+      bit room;
+      // Like the matrix, take the next symbol at the last read at the
+      // earliest, and hold off while its output has many symbols unshown
+      room = unshown.size() < UnshownMax;
+      mat_flush_drop <= VecFlushDropWidth'(killed);
+      sym_ready <= !reading && room && ($urandom_range(99) < ready_percent);
+      rd_valid <= 1'b0;
+      rd_last <= 1'b0;
       if (reading && current != null && read_next < current.tones) begin
         if (read_wait == 0) begin
           rd_valid <= 1'b1;
           rd_tone  <= VecToneWidth'(read_next);
-          rd_last  <= (read_next + 1 == current.tones);
-          if (read_next + 1 == current.tones) sym_ready <= ($urandom_range(99) < ready_percent);
+          rd_last  <= abort || (read_next + 1 == current.tones);
+          if (abort || read_next + 1 == current.tones) begin
+            sym_ready <= room && ($urandom_range(99) < ready_percent);
+          end
+          abort = 1'b0;
           read_next++;
           read_wait = 1 + $urandom_range(read_gap_max);
         end else begin
@@ -851,6 +917,15 @@ module tb_vec_buffer_harness
     withdrawals = 0;
     ready_percent = 80;
     read_gap_max = 1;
+    show_min = 2;
+    show_max = 20;
+    matrix_drops = 0;
+    early_lasts = 0;
+    early_plain = 0;
+    early_member = 0;
+    early_set_last = 0;
+    due_flushes = '{0, 0};
+    discard_drops = 0;
     live = gmb_vec_live_t'({$urandom, $urandom, $urandom, $urandom});
     live.set_timeout = '0;
     for (int unsigned l = 0; l < VecLines; l++) begin
@@ -993,6 +1068,93 @@ module tb_vec_buffer_harness
       wait_idle("flush at last read");
     end
     compare_events("flush at last read");
+
+    // Flush command in the cycle after the head becomes due, so the offer
+    // registered in that cycle is withdrawn at once. The command is swept over
+    // the cycles after the last tone, for a plain head and a set's first member.
+    cfg = random_cfg(4'b0011, 9);
+    live.set_timeout = 0;
+    for (int unsigned member = 0; member < 2; member++) begin
+      for (int unsigned offset = 0; offset < 8; offset++) begin
+        if (member != 0) begin
+          push_job(0, 320 + offset, 256, 1'b0);
+          push_job(1, 320 + offset, 256, 1'b0);
+        end else begin
+          push_job(3, 320 + offset, 1 + $urandom_range(4), 1'b0);
+        end
+        wait_jobs();
+        repeat (offset) edge_after();
+        flush = 1'b1;
+        if (u_dut.sym_valid_q && !offer_q_last) due_flushes[member]++;
+        edge_after();
+        flush = 1'b0;
+        wait_idle("flush after head due");
+      end
+    end
+    compare_events("flush after head due");
+    $display("tb_vec_buffer[%0d] flush after head due: %p plain and member heads withdrawn",
+             PART_WIDTH, due_flushes);
+    check(due_flushes[0] != 0 && due_flushes[1] != 0,
+          "no command met the cycle after a head became due");
+
+    // Early last reads: a command while the matrix reads a symbol it has not
+    // shown, which is a plain symbol, a set member or a set's last member
+    cfg = random_cfg(4'b0111, 9);
+    show_min = 600;
+    show_max = 800;
+    for (int unsigned round = 0; round < 6; round++) begin
+      int unsigned kind;
+      int unsigned at;
+      longint limit;
+      kind = round % 3;
+      if (kind == 0) push_job(3, 340 + round, 200 + $urandom_range(100), 1'b0);
+      else random_sets(340 + 2 * round, 2, 4'b0111, 9, 0, 0);
+      at = $urandom_range(40);
+      limit = step + 200000;
+      while (!(reading && current != null && read_next > at && read_next + 2 < current.tones
+               && current.member == (kind != 0) && current_set_last == (kind == 2))
+             && step < limit) begin
+        edge_after();
+      end
+      check(step < limit, "early last: the matrix never read the wanted symbol");
+      flush = 1'b1;
+      edge_after();
+      flush = 1'b0;
+      wait_jobs();
+      wait_idle("early last");
+    end
+    compare_events("early last");
+    $display(
+        "tb_vec_buffer[%0d] early last: %0d reads ended early (%0d plain, %0d member, %0d last member), %0d matrix drop counts",
+        PART_WIDTH, early_lasts, early_plain, early_member, early_set_last, matrix_drops);
+    check(early_plain != 0 && early_member != 0 && early_set_last != 0,
+          "early last: a kind of symbol was never ended early");
+    show_min = 2;
+    show_max = 20;
+
+    // A second flush whose drop meets the TLAST of the symbol that is still
+    // discarded after the first, swept over the last beats
+    cfg = random_cfg(4'b0011, 9);
+    valid_percent = 100;
+    for (int unsigned offset = 0; offset < 4; offset++) begin
+      job_rec long_job;
+      push_job(3, 360 + offset, 600, 1'b0);
+      long_job = jobs[$];
+      push_job(3, 370 + offset, 1 + $urandom_range(8), 1'b0);
+      while (!(driving == long_job && drive_tone > 100)) edge_after();
+      flush = 1'b1;
+      edge_after();
+      flush = 1'b0;
+      while (!(driving == long_job && drive_tone + offset + 1 >= long_job.tones)) edge_after();
+      flush = 1'b1;
+      edge_after();
+      flush = 1'b0;
+      wait_jobs();
+      wait_idle("second drop at the discarded TLAST");
+    end
+    compare_events("second drop at the discarded TLAST");
+    check(discard_drops != 0, "no drop met the TLAST of a discarded symbol");
+    valid_percent = 80;
     ready_percent = 80;
 
     // Sustained rate at N = 8,192: one tone every two cycles in, one read

@@ -8,5 +8,6 @@
 ../../../rtl/vec/gmb_vec_buffer.sv
 ../../chk/gmb_fifo_chk.sv
 ../../chk/gmb_vec_buffer_chk.sv
+../../chk/gmb_vec_buffer_formal_chk.sv
 tb_vec_buffer_harness.sv
 tb_vec_buffer.sv
