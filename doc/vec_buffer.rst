@@ -272,6 +272,15 @@ member of the set, because each member's output needs the others' tones. A
 line gives its storage back oldest first, at most one symbol per cycle, so a
 freed symbol behind an older one that is still held waits for it.
 
+From a flush command until its drop the matrix may end the symbol it reads
+with ``mat_buf_rd_last`` on a read before the ``tones``-th. It does so when
+that symbol has not begun at the output, so the flush drops it. The buffer
+takes such a read as the last one. The read context ends and the storage is
+freed as above, so a set's last member ended early frees the whole set. The
+banks, slots and set entries need nothing more, because the drop follows two
+cycles later and clears them all. Without the early end the drop would wait
+for up to 4,096 reads of a symbol that is dropped anyway.
+
 Flush
 -----
 
@@ -281,16 +290,47 @@ stays low until the drop, so no symbol is handed from the command on. A symbol
 offered but not taken is withdrawn, because it is still stored and is dropped
 with the rest. Note that the matrix takes the next symbol at the last read of
 the current one. Without the low offer in the command cycle, a command that
-meets that read would let one more stored symbol out after the flush. The symbol being read finishes. In the first cycle after that, with no
-symbol offered, none read and no free pending, the drop happens. Every slot,
+meets that read would let one more stored symbol out after the flush. The symbol being read finishes, or ends at an early last read (see
+`Reads`_). In the first cycle after that, with no symbol offered, none read
+and no free pending, the drop happens. Every slot,
 area, set, queue and the last closed index are cleared, and
 ``buf_ctl_flush_done`` pulses.
 Every symbol that had not been handed to the matrix counts one ``flush_drop``
-pulse, including a symbol that was arriving. The pulses leave one per cycle
-from the cycle after the drop. If a symbol was arriving, the input then takes
-and discards its tones up to TLAST without stalling. Members already handed
-whose set was not finished are dropped without a pulse, because they were
-sent. A flush command while busy, or in the drop cycle, has no effect.
+pulse, including a symbol that was arriving. If a symbol was arriving, the
+input then takes and discards its tones up to TLAST without stalling. A
+second drop during that discard does not extend it, even in the cycle that
+takes the TLAST. A flush command while busy, or in the drop cycle, has no
+effect.
+
+The matrix counts the symbols that it has taken but not begun at the output
+in the command cycle. Those symbols are dropped as well, and the matrix
+passes their number on ``mat_buf_flush_drop`` in the cycle after the command,
+zero in every other cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``mat_buf_flush_drop``
+     - ``VecFlushDropWidth`` (4)
+     - symbols dropped by the matrix, valid for one cycle
+
+The buffer adds that count to its pending ``flush_drop`` pulses in the cycle
+it arrives, together with its own count at the drop, and the pulses leave
+one per cycle. Every pulse stands for a different symbol. At any time at most
+31 symbols can still be counted (16 slots and 15 from the matrix), and any
+further symbol arrives later, at one per cycle at most, while the pending
+count falls by one per cycle. The 6-bit count therefore never wraps. Members
+already handed that the matrix has begun to send are dropped without a
+pulse, because they were sent.
+
+For example, take a command in cycle C while the matrix reads the first of
+three members and has shown none of it, with the other two stored. The
+matrix drives 1 in C + 1 and ends its reads at its next read. The buffer
+drops the two stored members two cycles after that read, so ``FLUSH_DROP``
+counts three.
 
 Reset
 -----
@@ -356,10 +396,13 @@ stalled, that slots and areas never pass their bounds and no tone is stored
 without room, and that symbols leave once each, in arrival order, decided and
 stored, with the TID, TUSER and tone count (cut to 4,096) that they came in
 with. It also checks that reads come only while a symbol is handed and never
-touch a freed slot, that the matrix takes a symbol no earlier than the last
-read of the previous one, that a head that may leave is offered within 40
-cycles, and that a flush drops only when nothing is being sent and within 2
-cycles of that. The write queue and the slot FIFOs carry the FIFO
+touch a freed slot, that a symbol gets exactly ``tones`` reads with the last
+one marked unless a flush command allows an early last read, that the matrix
+takes a symbol no earlier than the last read of the previous one, that a head
+that may leave is offered within 40 cycles, and that a flush drops only when
+nothing is being sent and within 2 cycles of that. ``mat_buf_flush_drop`` may
+be nonzero only in the cycle after a command, and the pending ``flush_drop``
+count must never wrap. The write queue and the slot FIFOs carry the FIFO
 checker.
 
 Unit testbench
@@ -370,7 +413,13 @@ side. Each harness drives random symbols with random gaps, plays the matrix
 with random ready and read spacing, and checks every hand-off field, every
 read word, ``s_tready`` against the storage rules, the flush handshake and
 the event counts against a reference written from the interface specification
-and this document. It tracks the slots, areas and set entries with the
+and this document. The matrix model gives every symbol it takes a cycle in
+which its first tone is shown, in take order, 2 to 20 cycles after the take
+unless a phase says otherwise. It takes no new symbol while 12 are unshown.
+At a flush command it counts the unshown symbols, drives that count on
+``mat_buf_flush_drop`` and adds it to the expected ``FLUSH_DROP``, and ends
+the symbol it reads with an early last read if that symbol is among them.
+The proof checker is bound as well, so the offer property runs here too. It tracks the slots, areas and set entries with the
 release timing given in `Timing`_, so it predicts stall closures exactly.
 
 .. list-table::
@@ -405,6 +454,16 @@ release timing given in `Timing`_, so it predicts stall closures exactly.
    * - flush at last read
      - a command in the cycle of a member's last read while the next member is
        offered and the matrix is ready
+   * - flush after head due
+     - a command 0 to 7 cycles after the last tone of a plain symbol and of a
+       two-member set, which includes the cycle after the head becomes due,
+       when its offer is registered and withdrawn at once
+   * - early last
+     - shows 600 to 800 cycles after the take, and a command while the matrix
+       reads a plain symbol, a member and a set's last member, twice each
+   * - second drop at the discarded TLAST
+     - a flush in mid-arrival of a 600-tone symbol, then a second command 0 to
+       3 beats before its TLAST, so one drop meets that beat
    * - rate
      - four lines at N = 8,192, one tone every two cycles in, one read every
        two cycles
@@ -414,9 +473,13 @@ release timing given in `Timing`_, so it predicts stall closures exactly.
      - reset in mid-traffic, then traffic from the first cycle after it
 
 ``make unit-vec_buffer`` runs the testbench in the simulator and in Verilator
-with seed 1. With the eight-entry table and no low offer in the flush command
-cycle, the closed sets phase and the flush at last read phase both fail. ``+SEED=n`` moves both harnesses to other random streams. The
-last runs gave:
+with seed 1. ``+SEED=n`` moves both harnesses to other random streams. With
+the eight-entry table and no low offer in the flush command cycle, the closed
+sets phase and the flush at last read phase both fail. With the offer
+property that exempts only a busy flush, the flush after head due phase fails
+``a_buffer_head_offered`` in both harnesses, and without the end of the
+discard at a second drop, the second drop phase stalls on the lost symbol.
+The last runs gave:
 
 .. list-table::
    :header-rows: 1
@@ -424,17 +487,21 @@ last runs gave:
    * - Run
      - Result
    * - simulator, seed 1
-     - pass, 6,118,519 checks
+     - pass, 6,347,631 checks
    * - Verilator, seed 1
-     - pass, 6,054,626 checks
+     - pass, 6,279,991 checks
    * - symbols handed, per harness (simulator)
-     - 389 upstream, 380 downstream
+     - 423 upstream, 410 downstream
    * - stall closures, per harness (simulator)
      - 12 and 11, and 3 each for four open sets
    * - heads withdrawn by a flush, per harness (simulator)
-     - 2 and 4
+     - 9 and 11
+   * - commands in the cycle after a head became due (simulator)
+     - 1 plain and 2 member heads in each harness
+   * - reads ended early, per harness (simulator)
+     - 13 and 13, among them 2 of a set's last member in each
    * - rate phase
-     - 49,152 tones taken in 98,312 and 98,314 cycles
+     - 49,152 tones taken in 98,315 and 98,317 cycles
 
 Known issues
 ------------

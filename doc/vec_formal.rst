@@ -49,20 +49,21 @@ Results
      - 91 s
    * - ``vec_buffer`` (``order``)
      - ``gmb_vec_buffer`` with its banks and sets, symbols of 1 to 8 tones,
-       set sizes of 2, 4 and 8 tones, set time-out of 6 cycles
+       set sizes of 2, 4 and 8 tones, set time-out of 6 cycles, flush
+       commands and the matrix drop count free
      - bounded, 12 cycles
      - no failure within 12 cycles of reset
-     - 110 s
+     - 96 s
    * - ``vec_buffer`` (``progress``)
      - as above
      - bounded, 12 cycles
      - no failure within 12 cycles of reset
-     - 67 s
+     - 31 s
    * - ``vec_buffer`` (``queue``)
      - ``gmb_vec_buffer_banks``, write queue of 16 entries
      - PDR
      - proved
-     - 68 s
+     - 3 s
 
 Run times are the wall-clock times of one ``make -j2`` run of the four sets
 on the shared machine, so they vary with its load. The three tasks of
@@ -92,6 +93,17 @@ to make sure that its properties can fail. Every copy failed.
    * - ``vec_buffer`` (``order``)
      - the head's tone count is handed over with its low bit set
      - the tracked symbol's tone count
+   * - ``vec_buffer`` (``order``)
+     - a drop in the cycle that takes the TLAST of a discarded symbol keeps
+       discarding, so the next symbol is lost
+     - the tracked symbol's tone count
+   * - ``vec_buffer`` (``progress``)
+     - the offer property without its exemption of the flush command cycle
+     - the offer of a stored head
+
+The last row puts the fault in the property instead of the RTL. Its failure
+at step 4 shows that the proof reaches a flush command in the cycle after a
+head becomes due.
    * - ``vec_buffer`` (``queue``)
      - the harness lets the matrix read in back-to-back cycles
      - the one-cycle wait of the write queue head
@@ -115,7 +127,9 @@ Properties
    * - ``vec_buffer``
      - Once the head symbol is decided, its tones are in the banks and, for a
        member, its set has closed with every member stored,
-       ``buf_mat_sym_valid`` is high the next cycle.
+       ``buf_mat_sym_valid`` is high the next cycle, unless that cycle holds
+       a flush command or a flush is busy. The command withdraws the offer
+       in its own cycle, one cycle before the busy flag rises.
      - ``a_buffer_head_offered``
    * - ``vec_buffer``
      - A write at the head of the bank write queue waits at most one cycle,
@@ -153,10 +167,18 @@ areas are fixed, so the harness keeps the symbols short (at most 8 tones,
 set sizes from ``log2n`` of 2 to 4), zeroes the set offsets, fixes the
 time-out at 6 cycles and ties the tone data off. Even so, the unrolling grows
 quickly, and 12 cycles is the depth that stays within a few minutes. The
-``order`` task was also run once to 14 cycles, which passed in 6 minutes. Within
-12 cycles only the first few symbols after reset reach the matrix, so the
-order property is exercised on a few symbols and sets only. No flush is
-issued in the buffer set.
+``order`` task was also run once to 14 cycles, which passed in 6 minutes,
+before flush commands were free. Within 12 cycles only the first few symbols
+after reset reach the matrix, so the order property is exercised on a few
+symbols and sets only.
+
+A flush command may come in any cycle after reset, so commands during a busy
+flush and in the drop cycle are covered. ``mat_buf_flush_drop`` is free in the
+cycle after a command and zero otherwise. The matrix may mark any of its
+reads as the last, which covers the early last read of a flush and more. A
+drop forgets the symbols owed to the matrix, and a tracked symbol that was
+dropped is no longer checked. The ``flush_drop`` pulses are not counted in
+the proof. The unit testbench checks their number.
 
 The progress of the buffer is split so that each part can be shown. The
 write queue part is an unbounded proof on the banks alone. The offer of a
