@@ -290,20 +290,20 @@ stays low until the drop, so no symbol is handed from the command on. A symbol
 offered but not taken is withdrawn, because it is still stored and is dropped
 with the rest. Note that the matrix takes the next symbol at the last read of
 the current one. Without the low offer in the command cycle, a command that
-meets that read would let one more stored symbol out after the flush. The symbol being read finishes, or ends at an early last read (see
+meets that read would let one more stored symbol out after the flush.
+
+The symbol being read finishes, or ends at an early last read (see
 `Reads`_). In the first cycle after that, with no symbol offered, none read
-and no free pending, the drop happens. Every slot,
-area, set, queue and the last closed index are cleared, and
-``buf_ctl_flush_done`` pulses.
-Every symbol that had not been handed to the matrix counts one ``flush_drop``
+and no free pending, the drop happens. Every slot, area, set, queue and the
+last closed index are cleared, and ``buf_ctl_flush_done`` pulses. Every symbol that had not been handed to the matrix counts one ``flush_drop``
 pulse, including a symbol that was arriving. If a symbol was arriving, the
 input then takes and discards its tones up to TLAST without stalling. A
 second drop during that discard does not extend it, even in the cycle that
 takes the TLAST. A flush command while busy, or in the drop cycle, has no
 effect.
 
-The matrix counts the symbols that it has taken but not begun at the output
-in the command cycle. Those symbols are dropped as well, and the matrix
+The matrix counts the symbols that it has taken but whose first tone it had
+not shown by the cycle before the command. Those symbols are dropped as well, and the matrix
 passes their number on ``mat_buf_flush_drop`` in the cycle after the command,
 zero in every other cycle.
 
