@@ -4,7 +4,7 @@
 // pilot sequences, the staged sync reference and the per-line counters, and
 // it turns CTRL writes into flush and clear pulses. Commands leave one cycle
 // after their write. A pending flag keeps STATUS and the refusals busy from
-// the write until the buffer or the store shows its own busy bit.
+// the write until the buffer or the store shows its own busy bit or done.
 
 module gmb_vec_ctl_dir
   import gmb_vec_pkg::*;
@@ -411,14 +411,17 @@ module gmb_vec_ctl_dir
     end
   end
 
-  // The pending flags drop once the far side shows busy or done, in a cycle
-  // after the pulse.
+  // Pending flags
+  // A pending flag drops on the far side's busy in a cycle after the pulse,
+  // or on its done in any cycle but the write's. A pulse that meets the
+  // buffer's drop is ignored there and no busy follows, so the done of that
+  // cycle must clear the flag as well.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_pending_q <= 1'b0;
     end else if (write_accept && apb_access.offset == RegCtrl && wdata[CtrlFlushBit]) begin
       flush_pending_q <= 1'b1;
-    end else if (!flush_q && (buf_ctl_flush_busy || buf_ctl_flush_done)) begin
+    end else if (buf_ctl_flush_done || (!flush_q && buf_ctl_flush_busy)) begin
       flush_pending_q <= 1'b0;
     end
   end
@@ -428,7 +431,7 @@ module gmb_vec_ctl_dir
       clear_pending_q <= '0;
     end else if (write_accept && apb_access.offset == RegCtrl && command_clear) begin
       clear_pending_q <= command_lines;
-    end else if (!clear_valid_q && (|coef_ctl_clear_busy || coef_ctl_clear_done)) begin
+    end else if (coef_ctl_clear_done || (!clear_valid_q && |coef_ctl_clear_busy)) begin
       clear_pending_q <= '0;
     end
   end
