@@ -15,14 +15,24 @@ module gmb_vec_ctl_chk
     input logic                       irq,
 
     input logic ctl_us_flush,
+    input logic us_ctl_flush_busy,
+    input logic us_ctl_flush_done,
+    input logic us_status_flush_busy,
     input logic ctl_ds_flush,
+    input logic ds_ctl_flush_busy,
+    input logic ds_ctl_flush_done,
+    input logic ds_status_flush_busy,
     input logic ctl_us_sync_commit,
     input logic ctl_ds_sync_commit,
 
     input logic          ctl_us_clear_valid,
     input gmb_vec_mask_t us_ctl_clear_busy,
+    input logic          us_ctl_clear_done,
+    input gmb_vec_mask_t us_status_clear_busy,
     input logic          ctl_ds_clear_valid,
     input gmb_vec_mask_t ds_ctl_clear_busy,
+    input logic          ds_ctl_clear_done,
+    input gmb_vec_mask_t ds_status_clear_busy,
 
     input logic              ctl_us_pat_req_valid,
     input logic              us_ctl_pat_req_ready,
@@ -182,6 +192,26 @@ module gmb_vec_ctl_chk
   a_ds_clear_idle :
   assert property (ctl_ds_clear_valid |-> ds_ctl_clear_busy == '0 ##1 !ctl_ds_clear_valid);
 
+  // STATUS busy after a done
+  // The flag must be clear in the cycle after a done unless the far side is
+  // busy or a new command pulse is out. This also covers a pulse that met the
+  // done and was ignored.
+  a_us_flush_status_falls :
+  assert property (us_ctl_flush_done ##1 !us_ctl_flush_busy && !ctl_us_flush |->
+      !us_status_flush_busy);
+
+  a_ds_flush_status_falls :
+  assert property (ds_ctl_flush_done ##1 !ds_ctl_flush_busy && !ctl_ds_flush |->
+      !ds_status_flush_busy);
+
+  a_us_clear_status_falls :
+  assert property (us_ctl_clear_done ##1 us_ctl_clear_busy == '0 && !ctl_us_clear_valid |->
+      us_status_clear_busy == '0);
+
+  a_ds_clear_status_falls :
+  assert property (ds_ctl_clear_done ##1 ds_ctl_clear_busy == '0 && !ctl_ds_clear_valid |->
+      ds_status_clear_busy == '0);
+
   // Corners worth seeing
   c_long_window :
   cover property (wait_q > WaitWidth'(20));
@@ -191,6 +221,12 @@ module gmb_vec_ctl_chk
 
   c_irq :
   cover property (irq);
+
+  c_us_flush_at_done :
+  cover property (ctl_us_flush && us_ctl_flush_done);
+
+  c_ds_flush_at_done :
+  cover property (ctl_ds_flush && ds_ctl_flush_done);
 
 endmodule
 
@@ -205,13 +241,23 @@ bind gmb_vec_ctl gmb_vec_ctl_chk u_gmb_vec_ctl_chk (
     .pslverr              (pslverr),
     .irq                  (irq),
     .ctl_us_flush         (ctl_us_flush),
+    .us_ctl_flush_busy    (us_ctl_flush_busy),
+    .us_ctl_flush_done    (us_ctl_flush_done),
+    .us_status_flush_busy (u_us.flush_busy),
     .ctl_ds_flush         (ctl_ds_flush),
+    .ds_ctl_flush_busy    (ds_ctl_flush_busy),
+    .ds_ctl_flush_done    (ds_ctl_flush_done),
+    .ds_status_flush_busy (u_ds.flush_busy),
     .ctl_us_sync_commit   (ctl_us_sync_commit),
     .ctl_ds_sync_commit   (ctl_ds_sync_commit),
     .ctl_us_clear_valid   (ctl_us_clear_valid),
     .us_ctl_clear_busy    (us_ctl_clear_busy),
+    .us_ctl_clear_done    (us_ctl_clear_done),
+    .us_status_clear_busy (u_us.clear_busy_lines),
     .ctl_ds_clear_valid   (ctl_ds_clear_valid),
     .ds_ctl_clear_busy    (ds_ctl_clear_busy),
+    .ds_ctl_clear_done    (ds_ctl_clear_done),
+    .ds_status_clear_busy (u_ds.clear_busy_lines),
     .ctl_us_pat_req_valid (ctl_us_pat_req_valid),
     .us_ctl_pat_req_ready (us_ctl_pat_req_ready),
     .ctl_us_pat_req       (ctl_us_pat_req),
