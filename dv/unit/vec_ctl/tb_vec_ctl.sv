@@ -606,27 +606,35 @@ module tb_vec_ctl;
     end
   end
 
-  // Flushes
+  // Flushes, timed as the buffer
+  // Busy rises the cycle after a taken command and done pulses in the drop
+  // cycle, with busy still high. A command while busy, the drop cycle
+  // included, is counted but has no effect.
   int unsigned us_flush_left;
   int unsigned ds_flush_left;
+  int unsigned us_flush_taken;
+  int unsigned ds_flush_taken;
+  int unsigned us_flush_at_drop;
+  int unsigned ds_flush_at_drop;
+
+  assign us_flush_done = us_flush_busy && us_flush_left == 0;
+  assign ds_flush_done = ds_flush_busy && ds_flush_left == 0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       us_flush_busy <= 1'b0;
-      us_flush_done <= 1'b0;
       us_flush_left <= 0;
     end else begin
-      us_flush_done <= 1'b0;
-      if (ctl_us_flush) begin
-        us_flush_pulses <= us_flush_pulses + 1;
-        us_flush_busy   <= 1'b1;
-        us_flush_left   <= 12;
+      if (ctl_us_flush) us_flush_pulses <= us_flush_pulses + 1;
+      if (ctl_us_flush && us_flush_done) us_flush_at_drop <= us_flush_at_drop + 1;
+      if (us_flush_done) begin
+        us_flush_busy <= 1'b0;
       end else if (us_flush_busy) begin
-        if (us_flush_left == 0) begin
-          us_flush_busy <= 1'b0;
-          us_flush_done <= 1'b1;
-        end else begin
-          us_flush_left <= us_flush_left - 1;
-        end
+        us_flush_left <= us_flush_left - 1;
+      end else if (ctl_us_flush) begin
+        us_flush_taken <= us_flush_taken + 1;
+        us_flush_busy  <= 1'b1;
+        us_flush_left  <= 12;
       end
     end
   end
@@ -634,21 +642,18 @@ module tb_vec_ctl;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ds_flush_busy <= 1'b0;
-      ds_flush_done <= 1'b0;
       ds_flush_left <= 0;
     end else begin
-      ds_flush_done <= 1'b0;
-      if (ctl_ds_flush) begin
-        ds_flush_pulses <= ds_flush_pulses + 1;
-        ds_flush_busy   <= 1'b1;
-        ds_flush_left   <= 7;
+      if (ctl_ds_flush) ds_flush_pulses <= ds_flush_pulses + 1;
+      if (ctl_ds_flush && ds_flush_done) ds_flush_at_drop <= ds_flush_at_drop + 1;
+      if (ds_flush_done) begin
+        ds_flush_busy <= 1'b0;
       end else if (ds_flush_busy) begin
-        if (ds_flush_left == 0) begin
-          ds_flush_busy <= 1'b0;
-          ds_flush_done <= 1'b1;
-        end else begin
-          ds_flush_left <= ds_flush_left - 1;
-        end
+        ds_flush_left <= ds_flush_left - 1;
+      end else if (ctl_ds_flush) begin
+        ds_flush_taken <= ds_flush_taken + 1;
+        ds_flush_busy  <= 1'b1;
+        ds_flush_left  <= 7;
       end
     end
   end
@@ -1177,6 +1182,70 @@ module tb_vec_ctl;
     read_expect(DsBase + OffStatus, 32'h0);
     upd_busy = 1'b0;
     read_expect(UsBase + OffStatus, 32'h0);
+  endtask
+
+  // A second FLUSH whose pulse reaches the buffer one cycle before the drop
+  // of a running flush, in the drop cycle or one cycle after it. Only the
+  // last starts a new flush, and STATUS must fall with the drop that ends
+  // the flushes.
+  task automatic test_flush_at_drop();
+    logic [31:0] rdata;
+    logic error;
+    for (int direction = 0; direction < 2; direction++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        logic [15:0] base;
+        int unsigned pulses;
+        int unsigned taken;
+        int unsigned at_drop;
+        int unsigned lead;
+        base = direction == 0 ? UsBase : DsBase;
+        pulses = direction == 0 ? us_flush_pulses : ds_flush_pulses;
+        taken = direction == 0 ? us_flush_taken : ds_flush_taken;
+        at_drop = direction == 0 ? us_flush_at_drop : ds_flush_at_drop;
+
+        write_ok(base + OffCtrl, 32'h1);
+
+        // A setup phase that starts in cycle X puts the pulse in X + 2
+        lead = 2 - offset;
+        do begin
+          @(negedge clk);
+        end while (!(direction == 0 ? us_flush_busy && us_flush_left == lead :
+                     ds_flush_busy && ds_flush_left == lead));
+        apb_phases(base + OffCtrl, 1'b1, 32'h1, 4'b1111, rdata, error);
+        psel = 1'b0;
+        penable = 1'b0;
+        check(!error, "second flush refused");
+
+        read_expect(base + OffStatus, offset == 1 ? 32'h1 : 32'h0);
+        check((direction == 0 ? us_flush_at_drop : ds_flush_at_drop) == at_drop + (offset == 0),
+              $sformatf("flush pulse at offset %0d from the drop missed its cycle", offset));
+        repeat (30) @(posedge clk);
+        read_expect(base + OffStatus, 32'h0);
+        check((direction == 0 ? us_flush_pulses : ds_flush_pulses) == pulses + 2,
+              "flush commands lost");
+        check((direction == 0 ? us_flush_taken : ds_flush_taken) == taken + (offset == 1 ? 2 : 1),
+              "flush taken count wrong");
+        expected_status2[6+direction] = 1'b1;
+        read_expect(AddrIrqStatus2, 32'(expected_status2));
+        write_ok(AddrIrqStatus2, 32'(1) << (6 + direction));
+        expected_status2[6+direction] = 1'b0;
+      end
+    end
+  endtask
+
+  // A reset between a FLUSH write and its pulse sends nothing and leaves
+  // STATUS clear
+  task automatic test_flush_reset();
+    int unsigned pulses;
+    pulses = us_flush_pulses;
+    write_ok(UsBase + OffCtrl, 32'h1);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    read_expect(UsBase + OffStatus, 32'h0);
+    check(us_flush_pulses == pulses, "flush pulse left through a reset");
+    expected_status2 = '0;
+    read_expect(AddrIrqStatus2, 32'h0);
   endtask
 
   // Counters: events, clears, meetings and saturation
@@ -1842,6 +1911,7 @@ module tb_vec_ctl;
     test_ranges();
     test_sync();
     test_commands();
+    test_flush_at_drop();
     test_counters();
     test_interrupts();
     test_coef_window(0, 150);
@@ -1852,6 +1922,7 @@ module tb_vec_ctl;
     test_mixed_stream();
     test_back_to_back();
     test_reset_in_traffic();
+    test_flush_reset();
 
     $display("tb_vec_ctl: %0d checks, %0d errors, longest access %0d cycles", checks, errors,
              longest_wait);
