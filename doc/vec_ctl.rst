@@ -106,14 +106,27 @@ Commands
 ~~~~~~~~
 
 ``CTRL``, ``SYNC_COUNT`` and the clears leave as one-cycle pulses from flops,
-one cycle after the write's access cycle. The buffer and the coefficient
-store raise their own busy bits a cycle or two later. To cover that gap we
-keep a pending flag per direction for the flush, and a pending line mask for
-the clear, set by the write and dropped once the far side shows busy or done
-in a cycle after the pulse. ``STATUS`` shows the OR of the pending flags and
-the busy inputs, and the clear refusals use the same OR. A status read right
-after a command therefore always shows it busy, and a second clear can never
-slip in before the store has seen the first.
+one cycle after the write's access cycle. The buffer and the coefficient store
+raise their own busy bits a cycle or two later. To cover that gap we keep a
+pending flag per direction for the flush, and a pending line mask for the
+clear. Both are set by the write, and they drop when the far side shows busy
+in a cycle after the pulse, or done in any cycle after the write. ``STATUS``
+shows the OR of the pending flags and the busy inputs, and the clear refusals
+use the same OR. A status read right after a command therefore always shows it
+busy, and a second clear can never slip in before the store has seen the
+first.
+
+The done matters for a flush pulse that reaches the buffer in its drop cycle.
+The buffer ignores that pulse and shows no busy for it, so only the done of
+the running flush can end the pending flag. For example, with a flush running
+and its drop in cycle D, a second ``FLUSH`` write that completes in D - 1
+pulses in D. The buffer ignores it, ``flush_done`` pulses in D and
+``FLUSH_BUSY`` reads 0 from D + 1. A write that completes in D - 2 pulses
+while the buffer is busy and ends the same way. A write that completes in D
+itself pulses in D + 1 and starts a new flush. A clear pulse never meets a
+done, because the store raises done only in the first cycle after its busy and
+a clear write is refused while busy, but the clear mask follows the same rule.
+A reset clears the flags and the command pulses together.
 
 A ``CTRL`` write that carries a clear (``CLEAR_ALL`` or any ``CLEAR_LINE``
 bit) while any clear busy bit of the direction is set is refused as a whole,
@@ -253,6 +266,9 @@ Decisions beyond the specification
    * - ``STATUS`` busy bits
      - set from the end of the command's write, before the far side shows
        busy
+   * - ``FLUSH`` write that completes in the drop cycle of a running flush
+     - starts a new flush, because its pulse reaches the buffer after the
+       drop
    * - refused ``PATTERN_DATA`` access
      - ``PATTERN_ADDR`` does not move
    * - ``DIAG_D_IM`` write
@@ -274,12 +290,14 @@ command or request leaves in reset, ``pslverr`` only with ``pready``,
 window requests held and stable until taken and raised only in an access
 phase, at most one store request per access, single-cycle command pulses, no
 clear sent over a busy one, and counters that only grow between clears,
-stop at 0xFFFF and read 0 after a clear.
+stop at 0xFFFF and read 0 after a clear. They also check that the
+``STATUS`` flush and clear busy bits are clear in the cycle after a done,
+unless the far side is busy or a new command pulse is out.
 
 The unit testbench (``dv/unit/vec_ctl``, ``make unit-vec_ctl``) models the
 stores, clears, flushes and sync trackers. Store responses come after random
 delays of up to 40 cycles, and the models flag a second request in one access.
-It runs in the simulator and in Verilator, about 12,400 checks each, and
+It runs in the simulator and in Verilator, about 12,500 checks each, and
 covers:
 
 * The C header against the testbench's own map. The header is also built as
@@ -290,10 +308,15 @@ covers:
   them, on unaligned addresses and on partial strobes.
 * Every range check, refused clear and refused ``VEC_MASK`` write, with the
   ``VEC_REFUSED``, ``CLEAR_DONE`` and ``FLUSH_DONE`` bits.
+* A second ``FLUSH`` whose pulse reaches the buffer one cycle before the
+  drop of a running flush, in the drop cycle and one cycle after it, each
+  followed by ``STATUS`` reads. The buffer model ignores a command while busy
+  or in the drop cycle, as the buffer does.
 * Staging and commit of the sync reference, including refused commits.
 * Every counter against a count of the driven events, clears that meet an
   event, and saturation of a line counter and of a four-per-cycle total.
 * W1C writes that meet events, and ``irq`` against random enables.
 * The three windows with random delays, and back-to-back transfers.
 * A reset in the middle of a window access, a transfer whose setup phase
-  falls in reset, and an access in the first cycle after reset.
+  falls in reset, an access in the first cycle after reset, and a reset in
+  the cycle of a flush pulse.
