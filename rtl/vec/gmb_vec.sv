@@ -79,6 +79,7 @@ module gmb_vec
   logic [VecToneWidth-1:0] us_mat_buf_rd_tone;
   logic us_mat_buf_rd_last;
   logic [VecLines-1:0][2*VecUsPartWidth-1:0] us_buf_mat_rd_data;
+  logic [VecFlushDropWidth-1:0] us_mat_buf_flush_drop;
 
   logic ds_buf_mat_sym_valid;
   logic ds_mat_buf_sym_ready;
@@ -87,6 +88,7 @@ module gmb_vec
   logic [VecToneWidth-1:0] ds_mat_buf_rd_tone;
   logic ds_mat_buf_rd_last;
   logic [VecLines-1:0][2*VecDsPartWidth-1:0] ds_buf_mat_rd_data;
+  logic [VecFlushDropWidth-1:0] ds_mat_buf_flush_drop;
 
   // Buffer commands and events
   logic ctl_us_flush;
@@ -319,6 +321,7 @@ module gmb_vec
       .mat_buf_rd_tone   (us_mat_buf_rd_tone),
       .mat_buf_rd_last   (us_mat_buf_rd_last),
       .buf_mat_rd_data   (us_buf_mat_rd_data),
+      .mat_buf_flush_drop(us_mat_buf_flush_drop),
       .buf_ctl_events    (us_ctl_buf_events)
   );
 
@@ -336,6 +339,8 @@ module gmb_vec
       .mat_buf_rd_tone    (us_mat_buf_rd_tone),
       .mat_buf_rd_last    (us_mat_buf_rd_last),
       .buf_mat_rd_data    (us_buf_mat_rd_data),
+      .ctl_mat_flush      (ctl_us_flush),
+      .mat_buf_flush_drop (us_mat_buf_flush_drop),
       .m_tvalid           (m_us_tvalid),
       .m_tready           (m_us_tready),
       .m_tdata            (m_us_tdata),
@@ -435,6 +440,7 @@ module gmb_vec
       .mat_buf_rd_tone   (ds_mat_buf_rd_tone),
       .mat_buf_rd_last   (ds_mat_buf_rd_last),
       .buf_mat_rd_data   (ds_buf_mat_rd_data),
+      .mat_buf_flush_drop(ds_mat_buf_flush_drop),
       .buf_ctl_events    (ds_ctl_buf_events)
   );
 
@@ -452,6 +458,8 @@ module gmb_vec
       .mat_buf_rd_tone    (ds_mat_buf_rd_tone),
       .mat_buf_rd_last    (ds_mat_buf_rd_last),
       .buf_mat_rd_data    (ds_buf_mat_rd_data),
+      .ctl_mat_flush      (ctl_ds_flush),
+      .mat_buf_flush_drop (ds_mat_buf_flush_drop),
       .m_tvalid           (m_ds_tvalid),
       .m_tready           (m_ds_tready),
       .m_tdata            (m_ds_tdata),

@@ -6,7 +6,9 @@
 // through a fixed pipeline into an output FIFO, and a tone is issued only when
 // the FIFO has room for it and every tone in flight. The sync tracker gives
 // each set its sync state when its first member is taken, and a small table
-// keeps that state for the set's later members.
+// keeps that state for the set's later members. At a flush command the symbol
+// being read, if none of it was shown, ends at its next read, and the output
+// stage hides every symbol that was not shown by then.
 
 module gmb_vec_matrix
   import gmb_vec_pkg::*;
@@ -27,6 +29,10 @@ module gmb_vec_matrix
     output logic [VecToneWidth-1:0]                   mat_buf_rd_tone,
     output logic                                      mat_buf_rd_last,
     input  logic [    VecLines-1:0][2*PART_WIDTH-1:0] buf_mat_rd_data,
+
+    // Flush command and the symbols it dropped here
+    input  logic                         ctl_mat_flush,
+    output logic [VecFlushDropWidth-1:0] mat_buf_flush_drop,
 
     // Output stream
     output logic                    m_tvalid,
@@ -83,7 +89,6 @@ module gmb_vec_matrix
 
   localparam int unsigned OutDepth = 12;
   localparam int unsigned CreditWidth = $clog2(OutDepth + 1);
-  localparam int unsigned OutWidth = 2 * PART_WIDTH + VecLineWidth + USER_WIDTH + 1;
   localparam int unsigned SetSlots = 8;
   localparam int unsigned SlotWidth = $clog2(SetSlots);
   localparam int unsigned GuardCycles = 3;
@@ -127,6 +132,12 @@ module gmb_vec_matrix
   logic                                        sym_in_band;
   logic                                        sym_last_tone;
 
+  // Symbol being read ended by a flush
+  logic                                        flush_abort;
+  logic                                        abort_q;
+  logic                                        sym_abort;
+  logic                                        sym_end;
+
   // Issue
   logic                                        issue;
   logic                                        rd_valid_q;
@@ -155,11 +166,13 @@ module gmb_vec_matrix
   logic                [     VecLineWidth-1:0] path_out_line;
   logic                [       USER_WIDTH-1:0] path_out_user;
   logic                                        path_out_last;
+  logic                                        path_out_sat;
   logic                                        path_done;
   logic                                        out_ready;
   logic                                        out_pop;
-  logic                [         OutWidth-1:0] out_data;
   logic                [      CreditWidth-1:0] out_fill;
+  logic                [VecFlushDropWidth-1:0] out_pending;
+  logic                [VecFlushDropWidth-1:0] out_killed;
 
   logic                                        table_write;
   gmb_vec_sync_entry_t                         table_entry;
@@ -219,7 +232,7 @@ module gmb_vec_matrix
   // Downstream the sync state matters only for the table entry, which the
   // first member writes, so no set state is kept there.
   if (UPSTREAM) begin : g_sets
-    set_slot_t                  slot_q       [SetSlots];
+    set_slot_t                  slot_q           [SetSlots];
     logic      [ SlotWidth-1:0] slot_alloc_q;
     logic      [  SetSlots-1:0] slot_hit;
     set_slot_t                  slot_found;
@@ -227,6 +240,10 @@ module gmb_vec_matrix
     logic                       hold_q;
     logic                       hold_open_q;
     logic      [ SlotWidth-1:0] hold_slot_q;
+    logic                       hold_start;
+    logic                       hold_end;
+    logic                       sym_hold_start_q;
+    logic                       sym_hold_end_q;
     logic      [GuardWidth-1:0] guard_q;
     logic                       unused_slot;
 
@@ -287,6 +304,16 @@ module gmb_vec_matrix
     // Only a complete set is held, because only it makes an update. An
     // incomplete set cannot spoil a later set's errors, since every line sends
     // its member of the earlier set first.
+    assign hold_start = buf_mat_sym.set_first && buf_mat_sym.complete && set_is_sync && !set_skipped;
+    assign hold_end = buf_mat_sym.set_last && buf_mat_sym.complete && set_is_sync && !set_skipped;
+
+    always_ff @(posedge clk) begin
+      if (head_take) begin
+        sym_hold_start_q <= buf_mat_sym.in_set && hold_start;
+        sym_hold_end_q   <= buf_mat_sym.in_set && hold_end && !hold_start;
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_q      <= 1'b0;
@@ -302,18 +329,27 @@ module gmb_vec_matrix
           guard_q <= GuardWidth'(GuardCycles);
         end
         if (head_take && buf_mat_sym.in_set) begin
-          if (buf_mat_sym.set_first && buf_mat_sym.complete && set_is_sync && !set_skipped) begin
+          if (hold_start) begin
             hold_q      <= 1'b1;
             hold_open_q <= !buf_mat_sym.set_last;
             hold_slot_q <= slot_alloc_q;
-          end else if (buf_mat_sym.set_last && buf_mat_sym.complete && set_is_sync && !set_skipped)
-              begin
+          end else if (hold_end) begin
             hold_open_q <= 1'b0;
           end else if (hold_open_q && buf_mat_sym.set_first && !buf_mat_sym.set_last
                        && (slot_alloc_q == hold_slot_q)) begin
             hold_q      <= 1'b0;
             hold_open_q <= 1'b0;
           end
+        end
+
+        // A flush that kills the member which started the hold takes the
+        // hold back, because that set forms no update. A killed last member
+        // leaves its set waiting for the slot turn, as a flushed set does.
+        if (flush_abort && sym_hold_start_q) begin
+          hold_q      <= 1'b0;
+          hold_open_q <= 1'b0;
+        end else if (flush_abort && sym_hold_end_q) begin
+          hold_open_q <= 1'b1;
         end
       end
     end
@@ -344,7 +380,7 @@ module gmb_vec_matrix
       sym_active_q <= 1'b0;
     end else if (head_take) begin
       sym_active_q <= 1'b1;
-    end else if (issue && sym_last_tone) begin
+    end else if (issue && sym_end) begin
       sym_active_q <= 1'b0;
     end
   end
@@ -378,27 +414,46 @@ module gmb_vec_matrix
   assign sym_last_tone = (sym_left_q <= VecToneCountWidth'(1));
   assign issue = sym_active_q && !rd_valid_q && (credit_q != '0);
 
+  // Symbol being read at a flush
+  // When the command finds pending symbols, the symbol being read is the
+  // newest of them and was never shown. Its next read, in the command cycle or
+  // later, is its last, with no coefficient read, error or done, so the buffer
+  // can drop at once instead of waiting for the rest of its tones.
+  assign flush_abort = ctl_mat_flush && sym_active_q && (out_pending != '0);
+  assign sym_abort = abort_q || flush_abort;
+  assign sym_end = sym_last_tone || sym_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else if (issue) begin
+      abort_q <= 1'b0;
+    end else if (flush_abort) begin
+      abort_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_q      <= 1'b0;
       coef_rd_valid_q <= 1'b0;
     end else begin
       rd_valid_q      <= issue;
-      coef_rd_valid_q <= issue && sym_compute_q && sym_in_band;
+      coef_rd_valid_q <= issue && sym_compute_q && sym_in_band && !sym_abort;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
       rd_tone_q       <= sym_tone_q;
-      rd_last_q       <= sym_last_tone;
+      rd_last_q       <= sym_end;
       coef_rd_row_q   <= {sym_tone_q, sym_line_q};
       issue_line_q    <= sym_line_q;
       issue_user_q    <= sym_user_q;
-      issue_compute_q <= sym_compute_q && sym_in_band;
+      issue_compute_q <= sym_compute_q && sym_in_band && !sym_abort;
       issue_term_en_q <= sym_term_en_q;
-      issue_error_q   <= sym_error_q && sym_in_band;
-      issue_done_q    <= sym_done_q && sym_last_tone;
+      issue_error_q   <= sym_error_q && sym_in_band && !sym_abort;
+      issue_done_q    <= sym_done_q && sym_last_tone && !sym_abort;
       issue_pilot_q   <= sym_pilot;
     end
   end
@@ -422,7 +477,7 @@ module gmb_vec_matrix
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         done_q <= '0;
-      end else if (issue && sym_last_tone && sym_done_q) begin
+      end else if (issue && sym_last_tone && sym_done_q && !sym_abort) begin
         done_q <= '{
             skipped: sym_skipped_q,
             complete: sym_complete_q,
@@ -443,8 +498,7 @@ module gmb_vec_matrix
   assign mat_upd_done       = done_q;
 
   // Credits: free output entries less the tones in flight
-  assign out_pop            = m_tvalid && m_tready;
-
+  // A credit comes back when a tone leaves the FIFO, sent or discarded.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= CreditWidth'(OutDepth);
@@ -486,39 +540,51 @@ module gmb_vec_matrix
       .path_out_line    (path_out_line),
       .path_out_user    (path_out_user),
       .path_out_last    (path_out_last),
-      .mat_ctl_sat      (mat_ctl_sat),
+      .path_out_sat     (path_out_sat),
       .mat_upd_err_valid(mat_upd_err_valid),
       .mat_upd_err_row  (mat_upd_err_row),
       .mat_upd_err_data (mat_upd_err_data),
       .path_done        (path_done)
   );
 
-  // Output FIFO
-  // Credits keep it from filling, so its input is never refused.
-  gmb_fifo #(
-      .WIDTH(OutWidth),
-      .DEPTH(OutDepth)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (path_out_valid),
-      .in_ready (out_ready),
-      .in_data  ({path_out_data, path_out_line, path_out_user, path_out_last}),
-      .out_valid(m_tvalid),
-      .out_ready(m_tready),
-      .out_data (out_data),
-      .fill     (out_fill)
+  // Output FIFO and flush bookkeeping
+  gmb_vec_matrix_out #(
+      .PART_WIDTH(PART_WIDTH),
+      .USER_WIDTH(USER_WIDTH),
+      .OUT_DEPTH (OutDepth)
+  ) u_out (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .head_take         (head_take),
+      .ctl_mat_flush     (ctl_mat_flush),
+      .out_pending       (out_pending),
+      .out_killed        (out_killed),
+      .mat_buf_flush_drop(mat_buf_flush_drop),
+      .path_out_valid    (path_out_valid),
+      .path_out_ready    (out_ready),
+      .path_out_data     (path_out_data),
+      .path_out_line     (path_out_line),
+      .path_out_user     (path_out_user),
+      .path_out_last     (path_out_last),
+      .path_out_sat      (path_out_sat),
+      .m_tvalid          (m_tvalid),
+      .m_tready          (m_tready),
+      .m_tdata           (m_tdata),
+      .m_tid             (m_tid),
+      .m_tuser           (m_tuser),
+      .m_tlast           (m_tlast),
+      .out_pop           (out_pop),
+      .out_fill          (out_fill),
+      .mat_ctl_sat       (mat_ctl_sat)
   );
-
-  assign {m_tdata, m_tid, m_tuser, m_tlast} = out_data;
 
   assign unused_inputs = ^{
           buf_mat_sym.present,
           buf_mat_sym.user,
           ctl_mat_live,
           out_ready,
-          out_fill
+          out_fill,
+          out_killed
       };
 
 endmodule

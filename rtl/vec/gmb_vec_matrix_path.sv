@@ -41,12 +41,12 @@ module gmb_vec_matrix_path
     input  logic              [VecPatternWidth-1:0] pat_mat_rd_data,
 
     // Results
-    output logic                             path_out_valid,
-    output logic          [2*PART_WIDTH-1:0] path_out_data,
-    output logic          [VecLineWidth-1:0] path_out_line,
-    output logic          [  USER_WIDTH-1:0] path_out_user,
-    output logic                             path_out_last,
-    output gmb_vec_mask_t                    mat_ctl_sat,
+    output logic                    path_out_valid,
+    output logic [2*PART_WIDTH-1:0] path_out_data,
+    output logic [VecLineWidth-1:0] path_out_line,
+    output logic [  USER_WIDTH-1:0] path_out_user,
+    output logic                    path_out_last,
+    output logic                    path_out_sat,
 
     output logic                       mat_upd_err_valid,
     output logic [VecRowAddrWidth-1:0] mat_upd_err_row,
@@ -86,40 +86,40 @@ module gmb_vec_matrix_path
     logic                    pilot;
   } tone_meta_t;
 
-  logic                             valid_q       [1:Stages];
-  tone_meta_t                       meta_q        [1:Stages];
-  tone_meta_t                       meta_in;
+  logic                           valid_q       [1:Stages];
+  tone_meta_t                     meta_q        [1:Stages];
+  tone_meta_t                     meta_in;
 
   // Held reads of the tone
-  logic signed   [  PART_WIDTH-1:0] tone_re_s3    [VecLines];
-  logic signed   [  PART_WIDTH-1:0] tone_im_s3    [VecLines];
-  logic signed   [VecCoefWidth-1:0] coef_re_s3    [VecTerms];
-  logic signed   [VecCoefWidth-1:0] coef_im_s3    [VecTerms];
+  logic signed [  PART_WIDTH-1:0] tone_re_s3    [VecLines];
+  logic signed [  PART_WIDTH-1:0] tone_im_s3    [VecLines];
+  logic signed [VecCoefWidth-1:0] coef_re_s3    [VecTerms];
+  logic signed [VecCoefWidth-1:0] coef_im_s3    [VecTerms];
 
   // Lane operands
-  logic signed   [  PART_WIDTH-1:0] lane_tone_re_q[       2];
-  logic signed   [  PART_WIDTH-1:0] lane_tone_im_q[       2];
-  logic signed   [VecCoefWidth-1:0] lane_coef_re_q[       2];
-  logic signed   [VecCoefWidth-1:0] lane_coef_im_q[       2];
-  logic signed   [ ResultWidth-1:0] lane_re       [       2];
-  logic signed   [ ResultWidth-1:0] lane_im       [       2];
-  logic          [VecLineWidth-1:0] term_line_s3  [VecTerms];
+  logic signed [  PART_WIDTH-1:0] lane_tone_re_q[       2];
+  logic signed [  PART_WIDTH-1:0] lane_tone_im_q[       2];
+  logic signed [VecCoefWidth-1:0] lane_coef_re_q[       2];
+  logic signed [VecCoefWidth-1:0] lane_coef_im_q[       2];
+  logic signed [ ResultWidth-1:0] lane_re       [       2];
+  logic signed [ ResultWidth-1:0] lane_im       [       2];
+  logic        [VecLineWidth-1:0] term_line_s3  [VecTerms];
 
   // Sums
-  logic signed   [    SumWidth-1:0] pair_re_s8;
-  logic signed   [    SumWidth-1:0] pair_im_s8;
-  logic signed   [    SumWidth-1:0] own_re_s9;
-  logic signed   [    SumWidth-1:0] own_im_s9;
-  logic signed   [    AccWidth-1:0] acc_re_s10;
-  logic signed   [    AccWidth-1:0] acc_im_s10;
-  logic signed   [   WideWidth-1:0] wide_re;
-  logic signed   [   WideWidth-1:0] wide_im;
-  logic signed   [  PART_WIDTH-1:0] z_re_s11;
-  logic signed   [  PART_WIDTH-1:0] z_im_s11;
-  logic                             clamp_re;
-  logic                             clamp_im;
-  gmb_vec_mask_t                    sat_q;
-  logic                             unused_low;
+  logic signed [    SumWidth-1:0] pair_re_s8;
+  logic signed [    SumWidth-1:0] pair_im_s8;
+  logic signed [    SumWidth-1:0] own_re_s9;
+  logic signed [    SumWidth-1:0] own_im_s9;
+  logic signed [    AccWidth-1:0] acc_re_s10;
+  logic signed [    AccWidth-1:0] acc_im_s10;
+  logic signed [   WideWidth-1:0] wide_re;
+  logic signed [   WideWidth-1:0] wide_im;
+  logic signed [  PART_WIDTH-1:0] z_re_s11;
+  logic signed [  PART_WIDTH-1:0] z_im_s11;
+  logic                           clamp_re;
+  logic                           clamp_im;
+  logic                           sat_s11;
+  logic                           unused_low;
 
   assign meta_in = '{
           line: issue_line,
@@ -269,25 +269,20 @@ module gmb_vec_matrix_path
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sat_q <= '0;
-    end else begin
-      sat_q <= '0;
-      if (valid_q[10] && meta_q[10].compute && (clamp_re || clamp_im)) begin
-        sat_q[meta_q[10].line] <= 1'b1;
-      end
+  // Clamped tone, counted only when it is sent
+  always_ff @(posedge clk) begin
+    if (valid_q[10]) begin
+      sat_s11 <= meta_q[10].compute && (clamp_re || clamp_im);
     end
   end
 
-  assign mat_ctl_sat = sat_q;
-
   // Output tone
   assign path_out_valid = valid_q[ResultStage];
-  assign path_out_data = {z_im_s11, z_re_s11};
-  assign path_out_line = meta_q[ResultStage].line;
-  assign path_out_user = meta_q[ResultStage].user;
-  assign path_out_last = meta_q[ResultStage].last;
+  assign path_out_data  = {z_im_s11, z_re_s11};
+  assign path_out_line  = meta_q[ResultStage].line;
+  assign path_out_user  = meta_q[ResultStage].user;
+  assign path_out_last  = meta_q[ResultStage].last;
+  assign path_out_sat   = sat_s11;
 
   // Upstream sync errors
   if (UPSTREAM) begin : g_error
