@@ -12,53 +12,63 @@ module gmb_vec_matrix_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                                    buf_mat_sym_valid,
-    input logic                                    mat_buf_sym_ready,
-    input gmb_vec_sym_t                            buf_mat_sym,
-    input logic                                    mat_buf_rd_valid,
-    input logic              [   VecToneWidth-1:0] mat_buf_rd_tone,
-    input logic                                    mat_buf_rd_last,
-    input logic                                    m_tvalid,
-    input logic                                    m_tready,
-    input logic              [   2*PART_WIDTH-1:0] m_tdata,
-    input logic              [   VecLineWidth-1:0] m_tid,
-    input logic              [     USER_WIDTH-1:0] m_tuser,
-    input logic                                    m_tlast,
-    input logic                                    mat_coef_rd_valid,
-    input logic              [VecRowAddrWidth-1:0] mat_coef_rd_row,
-    input logic                                    mat_diag_rd_valid,
-    input logic                                    mat_upd_err_valid,
-    input logic                                    mat_upd_done_valid,
-    input logic                                    upd_pat_rd_valid,
-    input logic                                    pat_upd_rd_ready,
-    input logic                                    pat_upd_rsp_valid,
-    input gmb_vec_live_t                           ctl_mat_live,
-    input logic                                    ctl_mat_sync_commit,
-    input gmb_vec_sync_ref_t                       ctl_mat_sync_ref,
-    input gmb_vec_sync_ref_t                       mat_ctl_sync_ref,
-    input logic                                    ctl_pat_req_valid,
-    input logic                                    pat_ctl_req_ready,
-    input logic                                    pat_ctl_rsp_valid,
+    input logic                                      buf_mat_sym_valid,
+    input logic                                      mat_buf_sym_ready,
+    input gmb_vec_sym_t                              buf_mat_sym,
+    input logic                                      mat_buf_rd_valid,
+    input logic              [     VecToneWidth-1:0] mat_buf_rd_tone,
+    input logic                                      mat_buf_rd_last,
+    input logic                                      ctl_mat_flush,
+    input logic              [VecFlushDropWidth-1:0] mat_buf_flush_drop,
+    input logic                                      m_tvalid,
+    input logic                                      m_tready,
+    input logic              [     2*PART_WIDTH-1:0] m_tdata,
+    input logic              [     VecLineWidth-1:0] m_tid,
+    input logic              [       USER_WIDTH-1:0] m_tuser,
+    input logic                                      m_tlast,
+    input logic                                      mat_coef_rd_valid,
+    input logic              [  VecRowAddrWidth-1:0] mat_coef_rd_row,
+    input logic                                      mat_diag_rd_valid,
+    input logic                                      mat_upd_err_valid,
+    input logic                                      mat_upd_done_valid,
+    input logic                                      upd_pat_rd_valid,
+    input logic                                      pat_upd_rd_ready,
+    input logic                                      pat_upd_rsp_valid,
+    input gmb_vec_live_t                             ctl_mat_live,
+    input logic                                      ctl_mat_sync_commit,
+    input gmb_vec_sync_ref_t                         ctl_mat_sync_ref,
+    input gmb_vec_sync_ref_t                         mat_ctl_sync_ref,
+    input logic                                      ctl_pat_req_valid,
+    input logic                                      pat_ctl_req_ready,
+    input logic                                      pat_ctl_rsp_valid,
+    input gmb_vec_mask_t                             mat_ctl_sat,
 
     // Internals
-    input logic                   head_first,
-    input logic                   sync_ready,
-    input logic                   set_is_sync,
-    input logic                   sym_active_q,
-    input logic                   issue,
-    input logic                   sym_last_tone,
-    input logic                   sym_done_q,
-    input logic                   path_done,
-    input logic                   path_out_valid,
-    input logic                   out_ready,
-    input logic [CreditWidth-1:0] credit_q,
-    input logic [CreditWidth-1:0] out_fill,
-    input logic                   mat_pat_rd_valid
+    input logic                         head_first,
+    input logic                         sync_ready,
+    input logic                         set_is_sync,
+    input logic                         sym_active_q,
+    input logic                         issue,
+    input logic                         sym_last_tone,
+    input logic                         sym_done_q,
+    input logic                         sym_abort,
+    input logic                         path_done,
+    input logic                         path_out_valid,
+    input logic                         out_ready,
+    input logic                         out_pop,
+    input logic [      CreditWidth-1:0] credit_q,
+    input logic [      CreditWidth-1:0] out_fill,
+    input logic [VecFlushDropWidth-1:0] out_pending,
+    input logic [VecFlushDropWidth-1:0] out_killed,
+    input logic                         mat_pat_rd_valid
 );
 
   localparam int unsigned TrackDepth = 32;
   localparam int unsigned TrackWidth = $clog2(TrackDepth);
   localparam int unsigned DivisionBound = 10;
+  localparam int unsigned ErrorLatency = 13;
+  localparam int unsigned FlushBound = OUT_DEPTH + 1;
+  localparam int unsigned SymbolWidth = 8;
 
   typedef struct packed {
     logic [VecLineWidth-1:0] line;
@@ -67,10 +77,10 @@ module gmb_vec_matrix_chk
   } tone_tag_t;
 
   logic head_take;
-  logic out_pop;
+  logic out_send;
 
   assign head_take = buf_mat_sym_valid && mat_buf_sym_ready;
-  assign out_pop   = m_tvalid && m_tready;
+  assign out_send  = m_tvalid && m_tready;
 
   default clocking @(posedge clk);
   endclocking
@@ -116,10 +126,14 @@ module gmb_vec_matrix_chk
   a_downstream_no_sync_port :
   assert property (!UPSTREAM |-> !mat_diag_rd_valid && !mat_upd_err_valid && !mat_upd_done_valid);
 
-  // Symbol reads: tone 0 up, exactly its tone count, the last one marked
+  // Symbol reads: tone 0 up, exactly its tone count, the last one marked.
+  // After a flush command the reads may end early, at an abort read.
   logic      [VecToneCountWidth-1:0] reads_left_q;
   logic      [     VecToneWidth-1:0] next_tone_q;
   tone_tag_t                         sym_tag_q;
+  logic                              flush_since_take_q;
+  logic                              abort_read_q;
+  logic                              early_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,7 +141,7 @@ module gmb_vec_matrix_chk
       next_tone_q  <= '0;
     end else begin
       if (mat_buf_rd_valid) begin
-        reads_left_q <= reads_left_q - 1'b1;
+        reads_left_q <= mat_buf_rd_last ? '0 : reads_left_q - 1'b1;
         next_tone_q  <= next_tone_q + 1'b1;
       end
       if (head_take) begin
@@ -136,6 +150,22 @@ module gmb_vec_matrix_chk
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_since_take_q <= 1'b0;
+      abort_read_q       <= 1'b0;
+    end else begin
+      if (head_take) begin
+        flush_since_take_q <= 1'b0;
+      end else if (ctl_mat_flush) begin
+        flush_since_take_q <= 1'b1;
+      end
+      abort_read_q <= issue && sym_abort;
+    end
+  end
+
+  assign early_last = mat_buf_rd_valid && mat_buf_rd_last && (reads_left_q != VecToneCountWidth'(1));
 
   always_ff @(posedge clk) begin
     if (head_take) begin
@@ -151,11 +181,26 @@ module gmb_vec_matrix_chk
   assert property (mat_buf_rd_valid |-> mat_buf_rd_tone == next_tone_q);
 
   a_read_last :
-  assert property (mat_buf_rd_valid |-> mat_buf_rd_last == (reads_left_q == VecToneCountWidth'(1)));
+  assert property (mat_buf_rd_valid && reads_left_q == VecToneCountWidth'(1) |-> mat_buf_rd_last);
 
   a_take_after_reads :
-  assert property (head_take |-> reads_left_q == '0
-                   || (reads_left_q == VecToneCountWidth'(1) && mat_buf_rd_valid));
+  assert property (head_take |-> reads_left_q == '0 || (mat_buf_rd_valid && mat_buf_rd_last));
+
+  // Abort read: only after a command, and it reads nothing but the buffer
+  a_early_last_is_abort :
+  assert property (early_last |-> abort_read_q);
+
+  a_abort_after_command :
+  assert property (abort_read_q |-> mat_buf_rd_valid && mat_buf_rd_last && flush_since_take_q);
+
+  a_abort_no_coef :
+  assert property (abort_read_q |-> !mat_coef_rd_valid);
+
+  a_abort_no_error :
+  assert property (abort_read_q |-> ##ErrorLatency !mat_upd_err_valid ##1 !mat_upd_done_valid);
+
+  a_no_take_at_command :
+  assert property (ctl_mat_flush |-> !head_take);
 
   a_symbol_not_empty :
   assert property (head_take |-> buf_mat_sym.tones != '0);
@@ -192,11 +237,91 @@ module gmb_vec_matrix_chk
     end
   end
 
+  // Discarded tones leave in order too
   a_output_has_read :
   assert property (out_pop |-> track_fill_q != '0);
 
   a_output_tags :
   assert property (out_pop |-> {m_tid, m_tuser, m_tlast} == track_q[track_read_q]);
+
+  a_send_is_pop :
+  assert property (out_send |-> out_pop);
+
+  // Flush: symbols are numbered in take order, and the head's number counts
+  // the TLAST tones that left the FIFO. A symbol taken before a command and
+  // not shown by then must never be shown. The kill mark follows the head once
+  // the head passes it, so that every distance stays far below the wrap.
+  logic          [SymbolWidth-1:0] take_count_q;
+  logic          [SymbolWidth-1:0] head_symbol_q;
+  logic          [SymbolWidth-1:0] shown_end_q;
+  logic          [SymbolWidth-1:0] kill_end_q;
+  logic          [SymbolWidth-1:0] kill_end;
+  logic          [SymbolWidth-1:0] head_after_kill;
+  logic          [SymbolWidth-1:0] unshown;
+  logic          [SymbolWidth-1:0] unkilled;
+  logic          [SymbolWidth-1:0] pending_model;
+  logic          [SymbolWidth-1:0] drop_expect_q;
+  logic                            head_first_q;
+  logic                            head_shown_q;
+  gmb_vec_mask_t                   sat_allowed_q;
+
+  assign kill_end = ctl_mat_flush ? take_count_q : kill_end_q;
+  assign head_after_kill = head_symbol_q - kill_end;
+  assign unshown = take_count_q - shown_end_q;
+  assign unkilled = take_count_q - kill_end_q;
+  assign pending_model = (unshown < unkilled) ? unshown : unkilled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_count_q  <= '0;
+      head_symbol_q <= '0;
+      shown_end_q   <= '0;
+      kill_end_q    <= '0;
+      drop_expect_q <= '0;
+      head_first_q  <= 1'b1;
+      head_shown_q  <= 1'b0;
+      sat_allowed_q <= '0;
+    end else begin
+      take_count_q  <= take_count_q + SymbolWidth'(head_take);
+      kill_end_q    <= head_after_kill[SymbolWidth-1] ? kill_end : head_symbol_q;
+      drop_expect_q <= ctl_mat_flush ? pending_model : '0;
+      if (m_tvalid && !head_shown_q) begin
+        shown_end_q <= head_symbol_q + 1'b1;
+      end
+      if (out_pop) begin
+        head_first_q <= m_tlast;
+      end
+      if (out_pop && m_tlast) begin
+        head_symbol_q <= head_symbol_q + 1'b1;
+        head_shown_q  <= 1'b0;
+      end else if (m_tvalid) begin
+        head_shown_q <= 1'b1;
+      end
+      sat_allowed_q <= out_send ? gmb_vec_mask_t'(1 << m_tid) : '0;
+    end
+  end
+
+  a_first_tone_shown_first :
+  assert property (m_tvalid && !head_shown_q |-> head_first_q);
+
+  a_killed_never_shown :
+  assert property (m_tvalid && !head_shown_q |-> !head_after_kill[SymbolWidth-1]);
+
+  a_pending_count :
+  assert property (out_pending == VecFlushDropWidth'(pending_model));
+
+  a_flush_bound :
+  assert property ((VecFlushDropWidth + 1)'(out_pending) + (VecFlushDropWidth + 1)'(out_killed)
+                   <= (VecFlushDropWidth + 1)'(FlushBound));
+
+  a_drop_count :
+  assert property (mat_buf_flush_drop == VecFlushDropWidth'(drop_expect_q));
+
+  a_drop_after_command :
+  assert property (rst_n && !ctl_mat_flush |=> mat_buf_flush_drop == '0);
+
+  a_sat_on_send :
+  assert property ((mat_ctl_sat & ~sat_allowed_q) == '0);
 
   // Credits: the FIFO and the tones in flight never pass its depth
   a_credit_range :
@@ -304,18 +429,19 @@ module gmb_vec_matrix_chk
     if (!rst_n) begin
       done_pending_q <= '0;
     end else begin
-      done_pending_q <= done_pending_q + 2'(issue && sym_last_tone && sym_done_q) - 2'(path_done);
+      done_pending_q <= done_pending_q + 2'(issue && sym_last_tone && sym_done_q && !sym_abort)
+          - 2'(path_done);
     end
   end
 
   a_done_payload_kept :
-  assert property (issue && sym_last_tone && sym_done_q |-> done_pending_q == '0);
+  assert property (issue && sym_last_tone && sym_done_q && !sym_abort |-> done_pending_q == '0);
 
   a_done_after_issue :
   assert property (path_done |-> done_pending_q != '0);
 
   a_take_when_idle :
-  assert property (head_take |-> !sym_active_q || (issue && sym_last_tone));
+  assert property (head_take |-> !sym_active_q || (issue && (sym_last_tone || sym_abort)));
 
   // Ends of the range
   c_output_stall :
@@ -333,6 +459,15 @@ module gmb_vec_matrix_chk
   c_commit_in_division :
   cover property (head_first && !sync_ready && ctl_mat_sync_commit);
 
+  c_flush_abort :
+  cover property (abort_read_q && early_last);
+
+  c_flush_several :
+  cover property (ctl_mat_flush && out_pending > VecFlushDropWidth'(1));
+
+  c_flush_hides_first :
+  cover property (ctl_mat_flush && out_fill != '0 && !m_tvalid && out_killed == '0);
+
 endmodule
 
 bind gmb_vec_matrix gmb_vec_matrix_chk #(
@@ -349,6 +484,8 @@ bind gmb_vec_matrix gmb_vec_matrix_chk #(
     .mat_buf_rd_valid   (mat_buf_rd_valid),
     .mat_buf_rd_tone    (mat_buf_rd_tone),
     .mat_buf_rd_last    (mat_buf_rd_last),
+    .ctl_mat_flush      (ctl_mat_flush),
+    .mat_buf_flush_drop (mat_buf_flush_drop),
     .m_tvalid           (m_tvalid),
     .m_tready           (m_tready),
     .m_tdata            (m_tdata),
@@ -370,6 +507,7 @@ bind gmb_vec_matrix gmb_vec_matrix_chk #(
     .ctl_pat_req_valid  (ctl_pat_req_valid),
     .pat_ctl_req_ready  (pat_ctl_req_ready),
     .pat_ctl_rsp_valid  (pat_ctl_rsp_valid),
+    .mat_ctl_sat        (mat_ctl_sat),
     .head_first         (head_first),
     .sync_ready         (sync_ready),
     .set_is_sync        (set_is_sync),
@@ -377,10 +515,14 @@ bind gmb_vec_matrix gmb_vec_matrix_chk #(
     .issue              (issue),
     .sym_last_tone      (sym_last_tone),
     .sym_done_q         (sym_done_q),
+    .sym_abort          (sym_abort),
     .path_done          (path_done),
     .path_out_valid     (path_out_valid),
     .out_ready          (out_ready),
+    .out_pop            (out_pop),
     .credit_q           (credit_q),
     .out_fill           (out_fill),
+    .out_pending        (out_pending),
+    .out_killed         (out_killed),
     .mat_pat_rd_valid   (mat_pat_rd_valid)
 );

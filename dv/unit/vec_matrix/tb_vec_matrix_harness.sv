@@ -3,11 +3,12 @@
 module tb_vec_matrix_harness
   import gmb_vec_pkg::*;
 #(
-    parameter int unsigned PART_WIDTH = VecUsPartWidth,
-    parameter int unsigned USER_WIDTH = VecUsUserWidth,
-    parameter bit          UPSTREAM   = 1'b1,
-    parameter int unsigned PHASES     = 12,
-    parameter string       NAME       = "us"
+    parameter int unsigned PART_WIDTH   = VecUsPartWidth,
+    parameter int unsigned USER_WIDTH   = VecUsUserWidth,
+    parameter bit          UPSTREAM     = 1'b1,
+    parameter int unsigned PHASES       = 12,
+    parameter int unsigned FLUSH_PHASES = 6,
+    parameter string       NAME         = "us"
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -17,7 +18,6 @@ module tb_vec_matrix_harness
 );
 
   localparam int unsigned ToneWidth = 2 * PART_WIDTH;
-  localparam int unsigned PathLatency = 11;
   localparam int unsigned DoneLatency = 14;
   localparam int unsigned GuardCycles = 3;
   localparam int unsigned WindowBound = 32;
@@ -25,6 +25,25 @@ module tb_vec_matrix_harness
   localparam longint PartMin = -(64'sd1 <<< (PART_WIDTH - 1));
   localparam longint ErrMax = (64'sd1 <<< 31) - 1;
   localparam longint ErrMin = -(64'sd1 <<< 31);
+  localparam int unsigned ShowLatency = 12;
+  localparam int unsigned FullWait = 24;
+  localparam int unsigned FlushRounds = 30;
+
+  typedef enum int unsigned {
+    FLUSH_NONE,
+    FLUSH_FIRST,
+    FLUSH_TAIL,
+    FLUSH_ABORT,
+    FLUSH_FULL,
+    FLUSH_IDLE,
+    FLUSH_RANDOM
+  } flush_mode_e;
+
+  typedef enum int unsigned {
+    ABORT_ANY,
+    ABORT_HOLD_START,
+    ABORT_HOLD_END
+  } abort_target_e;
 
   typedef logic [VecLines-1:0][ToneWidth-1:0] tone_set_t;
 
@@ -33,6 +52,10 @@ module tb_vec_matrix_harness
     logic [VecLineWidth-1:0] line;
     logic [USER_WIDTH-1:0]   user;
     logic                    last;
+    logic                    sat;
+    int unsigned             serial;
+    int unsigned             index;
+    int unsigned             tones;
   } out_tone_t;
 
   typedef struct {
@@ -53,49 +76,51 @@ module tb_vec_matrix_harness
   } set_state_t;
 
   // Ports of the matrix
-  logic                                      buf_mat_sym_valid;
-  logic                                      mat_buf_sym_ready;
-  gmb_vec_sym_t                              buf_mat_sym;
-  logic                                      mat_buf_rd_valid;
-  logic                [   VecToneWidth-1:0] mat_buf_rd_tone;
-  logic                                      mat_buf_rd_last;
-  tone_set_t                                 buf_mat_rd_data;
-  logic                                      m_tvalid;
-  logic                                      m_tready;
-  logic                [      ToneWidth-1:0] m_tdata;
-  logic                [   VecLineWidth-1:0] m_tid;
-  logic                [     USER_WIDTH-1:0] m_tuser;
-  logic                                      m_tlast;
-  logic                                      mat_coef_rd_valid;
-  logic                [VecRowAddrWidth-1:0] mat_coef_rd_row;
-  logic                [    VecRowWidth-1:0] coef_mat_rd_data;
-  logic                                      mat_diag_rd_valid;
-  logic                [VecRowAddrWidth-1:0] mat_diag_rd_row;
-  gmb_vec_diag_row_t                         diag_mat_rd_data;
-  logic                                      mat_upd_err_valid;
-  logic                [VecRowAddrWidth-1:0] mat_upd_err_row;
-  logic                [VecSyncErrWidth-1:0] mat_upd_err_data;
-  logic                                      mat_upd_done_valid;
-  gmb_vec_sync_done_t                        mat_upd_done;
-  logic                                      upd_mat_busy;
-  logic                [    VecSeqWidth-1:0] upd_sync_rd_count;
-  gmb_vec_sync_entry_t                       sync_upd_entry;
-  logic                                      upd_pat_rd_valid;
-  logic                                      pat_upd_rd_ready;
-  logic                [   VecToneWidth-1:0] upd_pat_rd_tone;
-  logic                                      pat_upd_rsp_valid;
-  logic                [VecPatternWidth-1:0] pat_upd_rsp_data;
-  gmb_vec_live_t                             ctl_mat_live;
-  gmb_vec_pilot_t                            ctl_mat_pilot;
-  logic                                      ctl_mat_sync_commit;
-  gmb_vec_sync_ref_t                         ctl_mat_sync_ref;
-  gmb_vec_sync_ref_t                         mat_ctl_sync_ref;
-  logic                                      ctl_pat_req_valid;
-  logic                                      pat_ctl_req_ready;
-  gmb_vec_pat_req_t                          ctl_pat_req;
-  logic                                      pat_ctl_rsp_valid;
-  logic                [VecPatternWidth-1:0] pat_ctl_rsp_data;
-  gmb_vec_mask_t                             mat_ctl_sat;
+  logic                                        buf_mat_sym_valid;
+  logic                                        mat_buf_sym_ready;
+  gmb_vec_sym_t                                buf_mat_sym;
+  logic                                        mat_buf_rd_valid;
+  logic                [     VecToneWidth-1:0] mat_buf_rd_tone;
+  logic                                        mat_buf_rd_last;
+  tone_set_t                                   buf_mat_rd_data;
+  logic                                        ctl_mat_flush;
+  logic                [VecFlushDropWidth-1:0] mat_buf_flush_drop;
+  logic                                        m_tvalid;
+  logic                                        m_tready;
+  logic                [        ToneWidth-1:0] m_tdata;
+  logic                [     VecLineWidth-1:0] m_tid;
+  logic                [       USER_WIDTH-1:0] m_tuser;
+  logic                                        m_tlast;
+  logic                                        mat_coef_rd_valid;
+  logic                [  VecRowAddrWidth-1:0] mat_coef_rd_row;
+  logic                [      VecRowWidth-1:0] coef_mat_rd_data;
+  logic                                        mat_diag_rd_valid;
+  logic                [  VecRowAddrWidth-1:0] mat_diag_rd_row;
+  gmb_vec_diag_row_t                           diag_mat_rd_data;
+  logic                                        mat_upd_err_valid;
+  logic                [  VecRowAddrWidth-1:0] mat_upd_err_row;
+  logic                [  VecSyncErrWidth-1:0] mat_upd_err_data;
+  logic                                        mat_upd_done_valid;
+  gmb_vec_sync_done_t                          mat_upd_done;
+  logic                                        upd_mat_busy;
+  logic                [      VecSeqWidth-1:0] upd_sync_rd_count;
+  gmb_vec_sync_entry_t                         sync_upd_entry;
+  logic                                        upd_pat_rd_valid;
+  logic                                        pat_upd_rd_ready;
+  logic                [     VecToneWidth-1:0] upd_pat_rd_tone;
+  logic                                        pat_upd_rsp_valid;
+  logic                [  VecPatternWidth-1:0] pat_upd_rsp_data;
+  gmb_vec_live_t                               ctl_mat_live;
+  gmb_vec_pilot_t                              ctl_mat_pilot;
+  logic                                        ctl_mat_sync_commit;
+  gmb_vec_sync_ref_t                           ctl_mat_sync_ref;
+  gmb_vec_sync_ref_t                           mat_ctl_sync_ref;
+  logic                                        ctl_pat_req_valid;
+  logic                                        pat_ctl_req_ready;
+  gmb_vec_pat_req_t                            ctl_pat_req;
+  logic                                        pat_ctl_rsp_valid;
+  logic                [  VecPatternWidth-1:0] pat_ctl_rsp_data;
+  gmb_vec_mask_t                               mat_ctl_sat;
 
   gmb_vec_matrix #(
       .PART_WIDTH(PART_WIDTH),
@@ -111,6 +136,8 @@ module tb_vec_matrix_harness
       .mat_buf_rd_tone    (mat_buf_rd_tone),
       .mat_buf_rd_last    (mat_buf_rd_last),
       .buf_mat_rd_data    (buf_mat_rd_data),
+      .ctl_mat_flush      (ctl_mat_flush),
+      .mat_buf_flush_drop (mat_buf_flush_drop),
       .m_tvalid           (m_tvalid),
       .m_tready           (m_tready),
       .m_tdata            (m_tdata),
@@ -152,9 +179,9 @@ module tb_vec_matrix_harness
   // Stimulus and expectations, in symbol order
   tone_set_t set_tones_store[logic [VecSeqWidth-1:0]][];
   gmb_vec_sym_t gen_desc_q[$];
+  int unsigned gen_serial_q[$];
   int unsigned gen_err_count_q[$];
   tone_set_t gen_tone_q[$];
-  gmb_vec_mask_t gen_sat_q[$];
   logic [VecRowAddrWidth-1:0] gen_coef_row_q[$];
   err_candidate_t gen_err_q[$];
   out_tone_t exp_out_q[$];
@@ -184,7 +211,7 @@ module tb_vec_matrix_harness
   logic coef_pipe_valid[VecCoefReadLatency];
   gmb_vec_diag_row_t diag_pipe[VecDiagReadLatency];
   logic diag_pipe_valid[VecDiagReadLatency];
-  gmb_vec_mask_t sat_pipe[PathLatency+1];
+  gmb_vec_mask_t sat_expect;
   logic [VecSeqWidth-1:0] upd_sync_rd_count_q;
   longint unsigned last_buf_read;
   longint unsigned last_coef_read;
@@ -192,6 +219,60 @@ module tb_vec_matrix_harness
   int unsigned reads_left;
   logic symbol_open;
   logic symbol_done_flag;
+
+  // Symbol being read, numbered in generation order
+  int unsigned next_serial;
+  int unsigned cur_serial;
+  gmb_vec_sym_t cur_desc;
+  int unsigned read_tone;
+  logic cur_errors;
+  logic cur_hold_start;
+  logic cur_hold_end;
+
+  // Flush reference: symbols below shown_end were shown or killed, symbols
+  // below kill_end were taken before the last command
+  int unsigned taken_end;
+  int unsigned shown_end;
+  int unsigned kill_end;
+  logic [VecFlushDropWidth-1:0] drop_expect;
+  logic abort_expected;
+  logic flush_busy;
+  int unsigned flush_release_left;
+  longint unsigned flush_at;
+  longint unsigned last_tlast_cycle;
+  longint unsigned first_read_cycle[int unsigned];
+  int unsigned no_read_cycles;
+  int unsigned stall_left;
+
+  // Flush stimulus of the running round
+  flush_mode_e flush_mode;
+  abort_target_e abort_target;
+  logic flush_arm;
+  logic flush_next;
+  int unsigned flush_per_mille;
+  int unsigned first_offset;
+  int unsigned tail_tones;
+  logic undo_pending;
+  logic end_pending;
+
+  // Flush cases reached
+  int unsigned commands_seen;
+  int unsigned idle_commands_seen;
+  int unsigned multi_kills_seen;
+  int unsigned tail_kills_seen;
+  int unsigned first_due_seen;
+  int unsigned full_kills_seen;
+  int unsigned aborts_seen;
+  int unsigned member_aborts_seen;
+  int unsigned early_aborts_seen;
+  int unsigned one_tone_kills_seen;
+  int unsigned one_tone_sent_seen;
+  int unsigned killed_sat_seen;
+  int unsigned busy_commands_seen;
+  int unsigned undos_seen;
+  int unsigned undo_then_sync_seen;
+  int unsigned end_aborts_seen;
+  int unsigned orphans_after_end_seen;
 
   // Settings of the running phase
   int unsigned ready_percent;
@@ -355,6 +436,7 @@ module tb_vec_matrix_harness
     int unsigned err_count;
     err_count = 0;
     gen_desc_q.push_back(desc);
+    gen_serial_q.push_back(next_serial);
     for (int unsigned tone = 0; tone < desc.tones; tone++) begin
       logic in_band;
       logic compute;
@@ -377,16 +459,36 @@ module tb_vec_matrix_harness
       out.line = desc.line;
       out.user = desc.user[USER_WIDTH-1:0];
       out.last = (tone == desc.tones - 1);
+      out.sat = clamped;
+      out.serial = next_serial;
+      out.index = tone;
+      out.tones = desc.tones;
       exp_out_q.push_back(out);
       gen_tone_q.push_back(tones[tone]);
-      gen_sat_q.push_back(clamped ? gmb_vec_mask_t'(1 << desc.line) : '0);
       if (compute && UPSTREAM) begin
         gen_err_q.push_back('{row: row, z_re: z_re, z_im: z_im});
         err_count++;
       end
     end
     gen_err_count_q.push_back(err_count);
+    next_serial++;
   endtask
+
+  // Tone of a symbol that reads a coefficient row, and upstream forms an error
+  function automatic bit computed(input gmb_vec_sym_t desc, input int unsigned tone);
+    return desc.in_set && desc.cfg.vec_mask[desc.line] && (tone >= desc.cfg.band_lo)
+        && (tone <= desc.cfg.band_hi);
+  endfunction
+
+  function automatic int unsigned computed_tones(input gmb_vec_sym_t desc,
+                                                 input int unsigned from_tone);
+    int unsigned count;
+    count = 0;
+    for (int unsigned tone = from_tone; tone < desc.tones; tone++) begin
+      count += computed(desc, tone);
+    end
+    return count;
+  endfunction
 
   function automatic gmb_vec_cfg_t random_cfg(input int unsigned tones);
     gmb_vec_cfg_t cfg;
@@ -410,13 +512,17 @@ module tb_vec_matrix_harness
 
   // A non-member symbol of random length
   task automatic add_passing(input logic [VecSeqWidth-1:0] seq, input int unsigned max_tones);
+    add_plain(seq, $urandom_range(1, max_tones));
+  endtask
+
+  task automatic add_plain(input logic [VecSeqWidth-1:0] seq, input int unsigned length);
     gmb_vec_sym_t desc;
     tone_set_t tones[];
     desc = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
     desc.in_set = 1'b0;
     desc.line = $urandom();
     desc.user = {5'($urandom()), seq};
-    desc.tones = $urandom_range(1, max_tones);
+    desc.tones = 13'(length);
     tones = new[desc.tones];
     for (int unsigned tone = 0; tone < desc.tones; tone++) begin
       tones[tone] = masked(
@@ -548,9 +654,9 @@ module tb_vec_matrix_harness
     cycle <= cycle + 1;
     if (!rst_n) begin
       gen_desc_q.delete();
+      gen_serial_q.delete();
       gen_err_count_q.delete();
       gen_tone_q.delete();
-      gen_sat_q.delete();
       gen_coef_row_q.delete();
       gen_err_q.delete();
       exp_out_q.delete();
@@ -566,9 +672,18 @@ module tb_vec_matrix_harness
       for (int unsigned slot = 0; slot < VecSyncTableDepth; slot++) begin
         table_model[slot].valid = 1'b0;
       end
-      for (int unsigned stage = 0; stage <= PathLatency; stage++) begin
-        sat_pipe[stage] = '0;
-      end
+      sat_expect = '0;
+      drop_expect = '0;
+      abort_expected = 1'b0;
+      flush_busy = 1'b0;
+      flush_at = 0;
+      stall_left = 0;
+      taken_end = next_serial;
+      shown_end = next_serial;
+      kill_end = next_serial;
+      first_read_cycle.delete();
+      undo_pending = 1'b0;
+      end_pending  = 1'b0;
       for (int unsigned stage = 0; stage < VecBufferReadLatency; stage++) begin
         buf_pipe_valid[stage]  = 1'b0;
         coef_pipe_valid[stage] = 1'b0;
@@ -585,6 +700,7 @@ module tb_vec_matrix_harness
       buf_mat_sym_valid <= 1'b0;
       upd_mat_busy <= 1'b0;
       ctl_mat_sync_commit <= 1'b0;
+      ctl_mat_flush <= 1'b0;
       m_tready <= 1'b0;
 
       // Requests held through the reset, to be taken after it
@@ -609,6 +725,15 @@ module tb_vec_matrix_harness
         stalls_seen++;
       end
 
+      // Drop count the cycle after a command, and SAT the cycle after a tone is sent
+      check(mat_buf_flush_drop == drop_expect, $sformatf(
+            "flush drop %0d, expected %0d", mat_buf_flush_drop, drop_expect));
+      drop_expect = '0;
+      check(mat_ctl_sat == sat_expect, $sformatf(
+            "SAT pulse %b, expected %b", mat_ctl_sat, sat_expect));
+      sat_seen += $countones(mat_ctl_sat);
+      sat_expect = '0;
+
       // Reference of the direction
       check(mat_ctl_sync_ref == ref_model, $sformatf(
             "sync reference %p, expected %p", mat_ctl_sync_ref, ref_model));
@@ -632,19 +757,56 @@ module tb_vec_matrix_harness
       // Buffer reads, before a take in the same cycle
       if (mat_buf_rd_valid) begin
         check(cycle >= last_buf_read + 2, "buffer reads closer than two cycles");
-        last_buf_read = cycle;
+        last_buf_read  = cycle;
+        no_read_cycles = 0;
         check(symbol_open && reads_left != 0, "buffer read with no symbol");
+        check(mat_buf_rd_tone == 12'(read_tone), $sformatf(
+              "read of tone %0d, expected %0d", mat_buf_rd_tone, read_tone));
         if (gen_tone_q.size() != 0) begin
           buf_pipe[0] = gen_tone_q.pop_front();
-          sat_pipe[0] = gen_sat_q.pop_front();
         end
-        check(mat_buf_rd_last == (reads_left == 1), "rd_last");
-        reads_left--;
-        if (reads_left == 0 && symbol_done_flag) begin
-          exp_done_cycle_q.push_back(cycle + DoneLatency);
+        if (read_tone == 0) begin
+          first_read_cycle[cur_serial] = cycle;
+          if (flush_arm && flush_mode == FLUSH_FIRST
+              && (exp_out_q.size() == 0 || exp_out_q[0].serial == cur_serial)) begin
+            flush_at  = cycle + ShowLatency + first_offset - 1;
+            flush_arm = 1'b0;
+          end
         end
+        if (abort_expected) begin
+          // The first read after a command that killed this symbol is its last
+          int unsigned rest;
+          check(mat_buf_rd_last, "read after a flush of its symbol is not the last");
+          check(!mat_coef_rd_valid, "coefficient read with an aborted symbol's last read");
+          rest = computed_tones(cur_desc, read_tone);
+          repeat (reads_left - 1) void'(gen_tone_q.pop_front());
+          if (cur_errors) begin
+            repeat (rest) begin
+              void'(exp_err_q.pop_back());
+              void'(exp_diag_row_q.pop_back());
+            end
+          end
+          if (symbol_done_flag) begin
+            void'(exp_done_q.pop_back());
+          end
+          repeat (rest) void'(gen_coef_row_q.pop_front());
+          if (reads_left > 1) begin
+            early_aborts_seen++;
+          end
+          aborts_seen++;
+          member_aborts_seen += cur_desc.in_set;
+          abort_expected = 1'b0;
+          reads_left = 0;
+        end else begin
+          check(mat_buf_rd_last == (reads_left == 1), "rd_last");
+          reads_left--;
+          if (reads_left == 0 && symbol_done_flag) begin
+            exp_done_cycle_q.push_back(cycle + DoneLatency);
+          end
+        end
+        read_tone++;
       end else begin
-        sat_pipe[0] = '0;
+        no_read_cycles++;
       end
       buf_pipe_valid[0] = mat_buf_rd_valid;
 
@@ -654,8 +816,10 @@ module tb_vec_matrix_harness
         set_state_t   state;
         int unsigned  err_count;
         desc = gen_desc_q.pop_front();
+        cur_serial = gen_serial_q.pop_front();
         err_count = gen_err_count_q.pop_front();
         check(desc == buf_mat_sym, "taken head differs from the one shown");
+        check(!ctl_mat_flush, "head taken in the cycle of a flush command");
         check(!symbol_open || reads_left == 0, "head taken before the last read of the one before");
         state = '{is_sync: 1'b0, count: '0, skipped: 1'b0};
         if (desc.in_set) begin
@@ -671,6 +835,10 @@ module tb_vec_matrix_harness
             if (state.skipped) begin
               skips_seen++;
             end
+            if (undo_pending && state.is_sync) begin
+              undo_then_sync_seen += !state.skipped;
+              undo_pending = 1'b0;
+            end
             // The held set is let go when its slot is taken again
             if (UPSTREAM && state.is_sync && !state.skipped && desc.complete) begin
               hold_active = 1'b1;
@@ -681,6 +849,8 @@ module tb_vec_matrix_harness
               hold_active = 1'b0;
               hold_open   = 1'b0;
               orphans_seen++;
+              orphans_after_end_seen += end_pending;
+              end_pending = 1'b0;
             end
             if (!desc.set_last) begin
               alloc_count++;
@@ -742,6 +912,109 @@ module tb_vec_matrix_harness
         symbol_done_flag = UPSTREAM && desc.in_set && desc.set_last && state.is_sync;
         reads_left = desc.tones;
         symbol_open = 1'b1;
+
+        // What a flush of this symbol would undo
+        cur_desc = desc;
+        read_tone = 0;
+        taken_end = cur_serial + 1;
+        cur_errors = UPSTREAM && state.is_sync && !state.skipped;
+        cur_hold_start = UPSTREAM && desc.in_set && desc.set_first && desc.complete
+            && state.is_sync && !state.skipped;
+        cur_hold_end = UPSTREAM && desc.in_set && desc.set_last && !desc.set_first
+            && desc.complete && state.is_sync && !state.skipped;
+        if (flush_arm && flush_mode == FLUSH_ABORT && desc.in_set
+            && (abort_target == ABORT_ANY
+                || (abort_target == ABORT_HOLD_START && cur_hold_start)
+                || (abort_target == ABORT_HOLD_END && cur_hold_end))) begin
+          flush_at  = cycle + $urandom_range(1, ShowLatency + 1);
+          flush_arm = 1'b0;
+        end
+      end
+
+      // Flush command: every symbol taken and not shown by the cycle before
+      // is dropped, and so is everything the buffer still holds
+      if (ctl_mat_flush) begin
+        int unsigned kill_from;
+        int unsigned killed;
+        int unsigned dropped_tones;
+        int unsigned dropped_rows;
+        int unsigned dropped_errors;
+        out_tone_t kept[$];
+        kill_from = (shown_end > kill_end) ? shown_end : kill_end;
+        killed = (taken_end > kill_from) ? taken_end - kill_from : 0;
+        drop_expect = VecFlushDropWidth'(killed);
+        $display(NAME, cycle, shown_end, kill_end, taken_end, killed, reads_left, cur_serial,
+                 exp_out_q.size() ? exp_out_q[0].serial : -1, flush_mode);
+        commands_seen++;
+        idle_commands_seen += (killed == 0);
+        multi_kills_seen += (killed > 1);
+        busy_commands_seen += flush_busy;
+        if (killed != 0) begin
+          // Cases that the phases aim at
+          if (exp_out_q.size() != 0 && exp_out_q[0].serial < kill_from) begin
+            tail_kills_seen++;
+          end
+          if (reads_left != 0 && no_read_cycles >= FullWait && !m_tready) begin
+            full_kills_seen++;
+          end
+          if ((exp_out_q.size() == 0 || exp_out_q[0].serial >= kill_from)
+              && first_read_cycle.exists(
+                  kill_from
+              ) && m_tready) begin
+            longint unsigned due;
+            due = first_read_cycle[kill_from] + ShowLatency;
+            if (last_tlast_cycle + 1 > due) begin
+              due = last_tlast_cycle + 1;
+            end
+            first_due_seen += (due == cycle);
+          end
+        end
+
+        // Tones that will never be shown
+        kept.delete();
+        foreach (exp_out_q[position]) begin
+          if (exp_out_q[position].serial < kill_from) begin
+            kept.push_back(exp_out_q[position]);
+          end else if (exp_out_q[position].serial < taken_end) begin
+            killed_sat_seen += exp_out_q[position].sat;
+            one_tone_kills_seen += (exp_out_q[position].tones == 1);
+          end
+        end
+        exp_out_q = kept;
+
+        // The symbol being read ends at its next read
+        if (reads_left != 0 && cur_serial >= kill_from) begin
+          abort_expected = 1'b1;
+          if (cur_hold_start) begin
+            hold_active = 1'b0;
+            hold_open   = 1'b0;
+            undos_seen++;
+            undo_pending = 1'b1;
+          end else if (cur_hold_end) begin
+            hold_open = 1'b1;
+            end_aborts_seen++;
+            end_pending = 1'b1;
+          end
+        end
+
+        // The buffer drops what it holds
+        dropped_tones  = 0;
+        dropped_rows   = 0;
+        dropped_errors = 0;
+        foreach (gen_desc_q[position]) begin
+          dropped_tones += gen_desc_q[position].tones;
+          dropped_rows += computed_tones(gen_desc_q[position], 0);
+          dropped_errors += gen_err_count_q[position];
+        end
+        repeat (dropped_tones) void'(gen_tone_q.pop_back());
+        repeat (dropped_rows) void'(gen_coef_row_q.pop_back());
+        repeat (dropped_errors) void'(gen_err_q.pop_back());
+        gen_desc_q.delete();
+        gen_serial_q.delete();
+        gen_err_count_q.delete();
+        kill_end = next_serial;
+        flush_busy = 1'b1;
+        flush_release_left = $urandom_range(2, 8);
       end
 
       // Coefficient reads
@@ -786,26 +1059,38 @@ module tb_vec_matrix_harness
         diag_pipe_valid[stage] = diag_pipe_valid[stage-1];
       end
 
-      // Saturation pulses at their tone's place
-      check(mat_ctl_sat == sat_pipe[PathLatency], $sformatf(
-            "SAT pulse %b, expected %b", mat_ctl_sat, sat_pipe[PathLatency]));
-      sat_seen += $countones(mat_ctl_sat);
-      for (int stage = PathLatency; stage > 0; stage--) begin
-        sat_pipe[stage] = sat_pipe[stage-1];
-      end
-
-      // Output tones
-      if (m_tvalid && m_tready) begin
+      // Output tones, checked whenever shown, and a symbol is shown from its
+      // first tone
+      if (m_tvalid) begin
         out_tone_t expected;
         check(exp_out_q.size() != 0, "output tone with none expected");
         if (exp_out_q.size() != 0) begin
-          expected = exp_out_q.pop_front();
+          expected = exp_out_q[0];
           check(m_tdata == expected.data, $sformatf("TDATA %h, expected %h", m_tdata, expected.data
                 ));
           check(m_tid == expected.line, "TID");
           check(m_tuser == expected.user, "TUSER");
           check(m_tlast == expected.last, "TLAST");
+          if (expected.serial >= shown_end) begin
+            check(expected.index == 0, "symbol shown from a later tone than its first");
+            shown_end = expected.serial + 1;
+          end
+          if (m_tready) begin
+            void'(exp_out_q.pop_front());
+            sat_expect = expected.sat ? gmb_vec_mask_t'(1 << expected.line) : '0;
+            if (expected.last) begin
+              last_tlast_cycle = cycle;
+              one_tone_sent_seen += (expected.tones == 1);
+            end
+            if (flush_arm && flush_mode == FLUSH_TAIL && expected.tones - expected.index <= tail_tones
+                && taken_end > expected.serial + 1) begin
+              flush_at  = cycle + 1;
+              flush_arm = 1'b0;
+            end
+          end
         end
+      end
+      if (m_tvalid && m_tready) begin
         if (rate_phase) begin
           if (rate_outputs != 0) begin
             check(cycle == last_out_cycle + 2, $sformatf(
@@ -894,8 +1179,50 @@ module tb_vec_matrix_harness
         upd_rsp_expect_q.push_back(pattern_model[upd_pat_rd_tone]);
       end
 
+      // Flush triggers of the round
+      if (flush_arm && flush_mode == FLUSH_IDLE && reads_left == 0 && gen_desc_q.size() == 0
+          && exp_out_q.size() == 0) begin
+        flush_at  = cycle + 1;
+        flush_arm = 1'b0;
+      end
+      if (flush_arm && flush_mode == FLUSH_IDLE && m_tvalid && exp_out_q.size() != 0
+          && exp_out_q[0].serial < shown_end && taken_end == exp_out_q[0].serial + 1
+          && $urandom_range(
+              3
+          ) == 0) begin
+        flush_at  = cycle + 1;
+        flush_arm = 1'b0;
+      end
+      // A full FIFO: the output stalls while an older symbol is at the head and
+      // the symbol being read has not been shown
+      if (flush_arm && flush_mode == FLUSH_FULL && reads_left > 14 && cur_serial >= shown_end
+          && exp_out_q.size() != 0 && exp_out_q[0].serial < cur_serial) begin
+        stall_left = 3 * FullWait + $urandom_range(20);
+        flush_at   = cycle + 2 * FullWait + $urandom_range(stall_left - 2 * FullWait);
+        flush_arm  = 1'b0;
+      end
+
+      // The buffer's flush ends after the last read of the symbol being read
+      if (flush_busy && !ctl_mat_flush && reads_left == 0 && !abort_expected) begin
+        if (flush_release_left == 0) begin
+          flush_busy = 1'b0;
+        end else begin
+          flush_release_left--;
+        end
+      end
+
       // Drive the next cycle
-      if (buf_mat_sym_valid && !mat_buf_sym_ready) begin
+      // The buffer withdraws its offer in the command cycle and offers nothing
+      // until its flush ends.
+      flush_next = (flush_at != 0 && cycle + 1 == flush_at) ||
+          (!quiet && $urandom_range(999) < flush_per_mille);
+      ctl_mat_flush <= flush_next;
+      if (flush_next) begin
+        flush_at = 0;
+      end
+      if (flush_next || flush_busy) begin
+        buf_mat_sym_valid <= 1'b0;
+      end else if (buf_mat_sym_valid && !mat_buf_sym_ready) begin
         buf_mat_sym_valid <= 1'b1;
       end else if (gen_desc_q.size() != 0 && $urandom_range(99) < head_percent) begin
         buf_mat_sym_valid <= 1'b1;
@@ -904,7 +1231,12 @@ module tb_vec_matrix_harness
         buf_mat_sym_valid <= 1'b0;
         buf_mat_sym <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
       end
-      m_tready <= $urandom_range(99) < ready_percent;
+      if (stall_left != 0) begin
+        stall_left--;
+        m_tready <= 1'b0;
+      end else begin
+        m_tready <= $urandom_range(99) < ready_percent;
+      end
 
       if (busy_left != 0) begin
         busy_left--;
@@ -960,7 +1292,7 @@ module tb_vec_matrix_harness
     while (idle < 40 && reset_generation == generation) begin
       @(posedge clk);
       if (gen_desc_q.size() == 0 && exp_out_q.size() == 0 && exp_err_q.size() == 0
-          && exp_done_q.size() == 0 && reads_left == 0) begin
+          && exp_done_q.size() == 0 && reads_left == 0 && !flush_busy && flush_at == 0) begin
         idle++;
       end else begin
         idle = 0;
@@ -1061,6 +1393,86 @@ module tb_vec_matrix_harness
     rate_phase = 1'b0;
   endtask
 
+  // Flush phases: short rounds, each placing one command in its own way, with
+  // random commands on top in some rounds. Members carry at least 13 tones, so
+  // a member that was never shown is always still being read.
+  task automatic run_flush_phase(input int unsigned phase);
+    int unsigned generation;
+    logic [VecSeqWidth-1:0] index;
+    wait (rst_n === 1'b1);
+    @(posedge clk);
+    generation = reset_generation;
+    quiet = 1'b1;
+    rate_phase = 1'b0;
+    value_mode = 1 + phase % 2;
+    commit_per_mille = 0;
+    busy_min = 10;
+    busy_max = 60;
+    coef_table.delete();
+    diag_table.delete();
+    ctl_mat_live.sync_period = (phase % 2 == 0) ? 9'd1 : 9'($urandom_range(1, 3));
+    ctl_mat_live.pilot_log2  = 4'($urandom_range(8));
+    repeat (4) @(posedge clk);
+    quiet = 1'b0;
+    index = 16'($urandom());
+
+    for (int unsigned round = 0; round < FlushRounds; round++) begin
+      if (reset_generation != generation) begin
+        break;
+      end
+      flush_mode = flush_mode_e'(FLUSH_FIRST + (round + phase) % 6);
+      ready_percent = $urandom_range(1) ? 100 : $urandom_range(40, 95);
+      head_percent = 100;
+      first_offset = $urandom_range(3) == 0 ? $urandom_range(2) : 1;
+      tail_tones = $urandom_range(1, 3);
+      unique case (flush_mode)
+        FLUSH_FIRST: begin
+          ready_percent = 100;
+          if ($urandom_range(1)) begin
+            add_plain(16'($urandom()), $urandom_range(1, 30));
+          end else begin
+            add_sets(index, 1, 13, 40, 1'b0);
+          end
+          add_plain(16'($urandom()), $urandom_range(1, 3));
+        end
+        FLUSH_TAIL: begin
+          add_plain(16'($urandom()), $urandom_range(20, 60));
+          repeat ($urandom_range(2, 5)) add_plain(16'($urandom()), $urandom_range(1, 3));
+          if ($urandom_range(1)) begin
+            add_sets(index, 1, 13, 40, 1'b0);
+          end
+        end
+        FLUSH_ABORT: begin
+          abort_target = UPSTREAM ? abort_target_e'($urandom_range(2)) : ABORT_ANY;
+          add_sets(index, 4, 13, 48, 1'b1);
+        end
+        FLUSH_FULL: begin
+          ready_percent = 50;
+          add_plain(16'($urandom()), $urandom_range(20, 40));
+          repeat ($urandom_range(1, 3)) add_plain(16'($urandom()), $urandom_range(1, 4));
+          if ($urandom_range(1)) begin
+            add_sets(index, 2, 30, 48, 1'b0);
+          end else begin
+            add_plain(16'($urandom()), $urandom_range(40, 80));
+          end
+        end
+        FLUSH_IDLE: begin
+          repeat ($urandom_range(1, 3)) add_plain(16'($urandom()), $urandom_range(1, 20));
+        end
+        default: begin
+          flush_per_mille = 10;
+          add_sets(index, 6, 13, 40, 1'b1);
+        end
+      endcase
+      flush_arm = 1'b1;
+      wait_drained(generation);
+      flush_arm = 1'b0;
+      flush_per_mille = 0;
+      flush_mode = FLUSH_NONE;
+      index += 16'd64;
+    end
+  endtask
+
   initial begin
     done = 1'b0;
     error_count = 0;
@@ -1101,9 +1513,57 @@ module tb_vec_matrix_harness
     ctl_pat_req = '0;
     upd_pat_rd_tone = '0;
     upd_sync_rd_count = '0;
+    next_serial = 0;
+    cur_serial = 0;
+    cur_desc = '0;
+    read_tone = 0;
+    cur_errors = 1'b0;
+    cur_hold_start = 1'b0;
+    cur_hold_end = 1'b0;
+    taken_end = 0;
+    shown_end = 0;
+    kill_end = 0;
+    drop_expect = '0;
+    sat_expect = '0;
+    abort_expected = 1'b0;
+    flush_busy = 1'b0;
+    flush_release_left = 0;
+    flush_at = 0;
+    last_tlast_cycle = 0;
+    no_read_cycles = 0;
+    stall_left = 0;
+    flush_mode = FLUSH_NONE;
+    abort_target = ABORT_ANY;
+    flush_arm = 1'b0;
+    flush_per_mille = 0;
+    first_offset = 1;
+    tail_tones = 1;
+    undo_pending = 1'b0;
+    end_pending = 1'b0;
+    commands_seen = 0;
+    idle_commands_seen = 0;
+    multi_kills_seen = 0;
+    tail_kills_seen = 0;
+    first_due_seen = 0;
+    full_kills_seen = 0;
+    aborts_seen = 0;
+    member_aborts_seen = 0;
+    early_aborts_seen = 0;
+    one_tone_kills_seen = 0;
+    one_tone_sent_seen = 0;
+    killed_sat_seen = 0;
+    busy_commands_seen = 0;
+    undos_seen = 0;
+    undo_then_sync_seen = 0;
+    end_aborts_seen = 0;
+    orphans_after_end_seen = 0;
     wait (rst_n === 1'b1);
-    for (int unsigned phase = 0; phase < PHASES; phase++) begin
-      run_phase(phase);
+    for (int unsigned phase = 0; phase < PHASES + FLUSH_PHASES; phase++) begin
+      if (phase < PHASES) begin
+        run_phase(phase);
+      end else begin
+        run_flush_phase(phase - PHASES);
+      end
       $display("%s matrix: phase %0d done at cycle %0d, %0d checks, %0d errors", NAME, phase,
                cycle, check_count, error_count);
     end
@@ -1118,11 +1578,35 @@ module tb_vec_matrix_harness
     check(back_to_back_seen != 0, "no head taken with the last read before it");
     check(stalls_seen != 0, "no output stall");
     check(after_reset_seen != 0, "no window request taken after the reset");
+    check(idle_commands_seen != 0, "no flush command with nothing pending");
+    check(busy_commands_seen != 0, "no flush command during a flush");
+    check(multi_kills_seen != 0, "no flush command that dropped several symbols");
+    check(tail_kills_seen != 0, "no flush command while a shown symbol was leaving");
+    check(first_due_seen != 0, "no flush command in the cycle a first tone was due");
+    check(full_kills_seen != 0, "no flush command at a full output FIFO");
+    check(early_aborts_seen != 0, "no read ended early by a flush");
+    check(member_aborts_seen != 0, "no member ended by a flush");
+    check(one_tone_kills_seen != 0, "no one-tone symbol dropped by a flush");
+    check(one_tone_sent_seen != 0, "no one-tone symbol sent");
+    check(killed_sat_seen != 0, "no clamped tone dropped by a flush");
+    check(!UPSTREAM || undo_then_sync_seen != 0, "no sync set formed after a hold was taken back");
+    check(!UPSTREAM || orphans_after_end_seen != 0,
+          "no held set let go at its slot after its last member was dropped");
     $display("%s matrix: %0d sync sets, %0d skipped, %0d errors, %0d SAT, %0d count wraps", NAME,
              sync_sets_seen, skips_seen, errors_seen, sat_seen, wraps_seen);
     $display("%s matrix: %0d commits at a waiting first member, %0d back-to-back takes", NAME,
              commit_waits_seen, back_to_back_seen);
     $display("%s matrix: %0d held sync sets let go at their slot", NAME, orphans_seen);
+    $display("%s matrix: %0d flush commands, %0d with nothing pending, %0d during a flush", NAME,
+             commands_seen, idle_commands_seen, busy_commands_seen);
+    $display("%s matrix: flush cases: %0d several, %0d tail, %0d first due, %0d full", NAME,
+             multi_kills_seen, tail_kills_seen, first_due_seen, full_kills_seen);
+    $display("%s matrix: %0d aborts, %0d early, %0d of members, %0d one-tone drops, %0d SAT drops",
+             NAME, aborts_seen, early_aborts_seen, member_aborts_seen, one_tone_kills_seen,
+             killed_sat_seen);
+    $display(
+        "%s matrix: %0d holds taken back (%0d then a sync set formed), %0d last members dropped (%0d let go)",
+        NAME, undos_seen, undo_then_sync_seen, end_aborts_seen, orphans_after_end_seen);
     done = 1'b1;
   end
 
