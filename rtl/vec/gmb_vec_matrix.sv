@@ -89,18 +89,6 @@ module gmb_vec_matrix
 
   localparam int unsigned OutDepth = 12;
   localparam int unsigned CreditWidth = $clog2(OutDepth + 1);
-  localparam int unsigned SetSlots = 8;
-  localparam int unsigned SlotWidth = $clog2(SetSlots);
-  localparam int unsigned GuardCycles = 3;
-  localparam int unsigned GuardWidth = $clog2(GuardCycles + 1);
-
-  typedef struct packed {
-    logic                   valid;
-    logic [VecSeqWidth-1:0] index;
-    logic                   is_sync;
-    logic [VecSeqWidth-1:0] count;
-    logic                   skipped;
-  } set_slot_t;
 
   logic                                        run_q;
   logic                                        head_first;
@@ -137,6 +125,11 @@ module gmb_vec_matrix
   logic                                        abort_q;
   logic                                        sym_abort;
   logic                                        sym_end;
+
+  // Closing dones of sync sets that a flush cut short
+  logic                                        close_valid;
+  gmb_vec_sync_done_t                          close_done;
+  logic                                        close_busy;
 
   // Issue
   logic                                        issue;
@@ -232,135 +225,40 @@ module gmb_vec_matrix
   // Downstream the sync state matters only for the table entry, which the
   // first member writes, so no set state is kept there.
   if (UPSTREAM) begin : g_sets
-    set_slot_t                  slot_q           [SetSlots];
-    logic      [ SlotWidth-1:0] slot_alloc_q;
-    logic      [  SetSlots-1:0] slot_hit;
-    set_slot_t                  slot_found;
-    logic                       update_busy;
-    logic                       hold_q;
-    logic                       hold_open_q;
-    logic      [ SlotWidth-1:0] hold_slot_q;
-    logic                       hold_start;
-    logic                       hold_end;
-    logic                       sym_hold_start_q;
-    logic                       sym_hold_end_q;
-    logic      [GuardWidth-1:0] guard_q;
-    logic                       unused_slot;
-
-    // Sync state of the head's set
-    always_comb begin
-      slot_found = '0;
-      for (int unsigned slot = 0; slot < SetSlots; slot++) begin
-        slot_hit[slot] = slot_q[slot].valid && (slot_q[slot].index == buf_mat_sym.set_index);
-        if (slot_hit[slot]) begin
-          slot_found = slot_q[slot];
-        end
-      end
-    end
-
-    assign update_busy = upd_mat_busy || hold_q || (guard_q != '0);
-
-    always_comb begin
-      if (buf_mat_sym.set_first) begin
-        set_is_sync = sync_is_sync;
-        set_count   = sync_count;
-        set_skipped = sync_is_sync && update_busy;
-      end else begin
-        set_is_sync = slot_found.is_sync;
-        set_count   = slot_found.count;
-        set_skipped = slot_found.skipped;
-      end
-    end
-
-    // Slots are taken in turn. A set whose later members were flushed never
-    // frees its slot, and the turn comes back to it long after.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int unsigned slot = 0; slot < SetSlots; slot++) begin
-          slot_q[slot].valid <= 1'b0;
-        end
-        slot_alloc_q <= '0;
-      end else if (head_take && buf_mat_sym.in_set) begin
-        // The last member frees the slot, and a first member drops a stale one
-        for (int unsigned slot = 0; slot < SetSlots; slot++) begin
-          if (slot_hit[slot] && (buf_mat_sym.set_first || buf_mat_sym.set_last)) begin
-            slot_q[slot].valid <= 1'b0;
-          end
-        end
-        if (buf_mat_sym.set_first && !buf_mat_sym.set_last) begin
-          slot_q[slot_alloc_q] <= '{
-              valid: 1'b1,
-              index: buf_mat_sym.set_index,
-              is_sync: set_is_sync,
-              count: set_count,
-              skipped: set_skipped
-          };
-          slot_alloc_q <= slot_alloc_q + 1'b1;
-        end
-      end
-    end
-
-    // Upstream sync set held from its first member to its update's start
-    // Only a complete set is held, because only it makes an update. An
-    // incomplete set cannot spoil a later set's errors, since every line sends
-    // its member of the earlier set first.
-    assign hold_start = buf_mat_sym.set_first && buf_mat_sym.complete && set_is_sync && !set_skipped;
-    assign hold_end = buf_mat_sym.set_last && buf_mat_sym.complete && set_is_sync && !set_skipped;
-
-    always_ff @(posedge clk) begin
-      if (head_take) begin
-        sym_hold_start_q <= buf_mat_sym.in_set && hold_start;
-        sym_hold_end_q   <= buf_mat_sym.in_set && hold_end && !hold_start;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        hold_q      <= 1'b0;
-        hold_open_q <= 1'b0;
-        hold_slot_q <= '0;
-        guard_q     <= '0;
-      end else begin
-        if (guard_q != '0) begin
-          guard_q <= guard_q - 1'b1;
-        end
-        if (path_done && !done_q.skipped && done_q.complete) begin
-          hold_q  <= 1'b0;
-          guard_q <= GuardWidth'(GuardCycles);
-        end
-        if (head_take && buf_mat_sym.in_set) begin
-          if (hold_start) begin
-            hold_q      <= 1'b1;
-            hold_open_q <= !buf_mat_sym.set_last;
-            hold_slot_q <= slot_alloc_q;
-          end else if (hold_end) begin
-            hold_open_q <= 1'b0;
-          end else if (hold_open_q && buf_mat_sym.set_first && !buf_mat_sym.set_last
-                       && (slot_alloc_q == hold_slot_q)) begin
-            hold_q      <= 1'b0;
-            hold_open_q <= 1'b0;
-          end
-        end
-
-        // A flush that kills the member which started the hold takes the
-        // hold back, because that set forms no update. A killed last member
-        // leaves its set waiting for the slot turn, as a flushed set does.
-        if (flush_abort && sym_hold_start_q) begin
-          hold_q      <= 1'b0;
-          hold_open_q <= 1'b0;
-        end else if (flush_abort && sym_hold_end_q) begin
-          hold_open_q <= 1'b1;
-        end
-      end
-    end
-
-    assign unused_slot = ^{slot_found.valid, slot_found.index};
+    gmb_vec_matrix_sets u_sets (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .head_take        (head_take),
+        .buf_mat_sym      (buf_mat_sym),
+        .sync_is_sync     (sync_is_sync),
+        .sync_count       (sync_count),
+        .set_is_sync      (set_is_sync),
+        .set_count        (set_count),
+        .set_skipped      (set_skipped),
+        .issue            (issue),
+        .sym_active       (sym_active_q),
+        .sym_end          (sym_end),
+        .sym_done         (sym_done_q),
+        .sym_skipped      (sym_skipped_q),
+        .sym_count        (sym_count_q),
+        .ctl_mat_flush    (ctl_mat_flush),
+        .flush_abort      (flush_abort),
+        .upd_mat_busy     (upd_mat_busy),
+        .path_done        (path_done),
+        .path_done_payload(done_q),
+        .close_valid      (close_valid),
+        .close_done       (close_done),
+        .close_busy       (close_busy)
+    );
   end else begin : g_no_sets
     logic unused_busy;
 
     assign set_is_sync = buf_mat_sym.set_first && sync_is_sync;
     assign set_count   = sync_count;
     assign set_skipped = 1'b0;
+    assign close_valid = 1'b0;
+    assign close_done  = '0;
+    assign close_busy  = 1'b0;
     assign unused_busy = upd_mat_busy;
   end
 
@@ -494,8 +392,12 @@ module gmb_vec_matrix
     assign unused_pilot = ^{ctl_mat_pilot, sym_skipped_q, sym_complete_q, sym_count_q, sym_cfg_q};
   end
 
-  assign mat_upd_done_valid = path_done;
-  assign mat_upd_done       = done_q;
+  // Done of a finished set, or a closing done after a flush
+  // The two never meet: a closing done comes within about 25 cycles of the
+  // command's last read, and a new set's first member needs its tones to
+  // arrive after the buffer's drop.
+  assign mat_upd_done_valid = path_done || close_valid;
+  assign mat_upd_done       = close_valid ? close_done : done_q;
 
   // Credits: free output entries less the tones in flight
   // A credit comes back when a tone leaves the FIFO, sent or discarded.
@@ -584,7 +486,8 @@ module gmb_vec_matrix
           ctl_mat_live,
           out_ready,
           out_fill,
-          out_killed
+          out_killed,
+          close_busy
       };
 
 endmodule

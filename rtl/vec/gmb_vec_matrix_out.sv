@@ -96,19 +96,19 @@ module gmb_vec_matrix_out
   );
 
   // Show or discard the head
-  // The head is hidden when no shown symbol is open and a killed symbol is
-  // ahead. In the command cycle itself a first tone is hidden too, because the
-  // symbols it could belong to are killed in that cycle.
-  assign hide                               = !open_q && ((killed_q != '0) || ctl_mat_flush);
-  assign m_tvalid                           = head_valid && !hide;
-  assign head_ready                         = m_tready || hide;
-  assign out_pop                            = head_valid && head_ready;
-  assign send                               = m_tvalid && m_tready;
-  assign discard                            = head_valid && hide;
+  // A head that belongs to no open symbol is hidden while a killed symbol is
+  // ahead, counting those killed in this very cycle. The open symbol's head
+  // stays shown until it is taken.
+  assign hide = !open_q && ((killed_q != '0) || (ctl_mat_flush && (pending_q != '0)));
+  assign m_tvalid = head_valid && !hide;
+  assign head_ready = m_tready || hide;
+  assign out_pop = head_valid && head_ready;
+  assign send = m_tvalid && m_tready;
+  assign discard = head_valid && hide;
 
   // With nothing open, a visible head can only be the first tone of a pending
   // symbol.
-  assign first_show                         = m_tvalid && !open_q;
+  assign first_show = m_tvalid && !open_q;
 
   assign {m_tdata, m_tid, m_tuser, m_tlast} = {head.data, head.line, head.user, head.last};
 

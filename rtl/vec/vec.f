@@ -7,6 +7,7 @@ gmb_vec_sync.sv
 gmb_vec_matrix_cmul.sv
 gmb_vec_matrix_path.sv
 gmb_vec_matrix_out.sv
+gmb_vec_matrix_sets.sv
 gmb_vec_matrix.sv
 gmb_vec_coef_pend.sv
 gmb_vec_coef_store.sv
