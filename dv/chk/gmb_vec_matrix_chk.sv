@@ -60,6 +60,8 @@ module gmb_vec_matrix_chk
     input logic [      CreditWidth-1:0] out_fill,
     input logic [VecFlushDropWidth-1:0] out_pending,
     input logic [VecFlushDropWidth-1:0] out_killed,
+    input logic                         close_valid,
+    input logic                         close_busy,
     input logic                         mat_pat_rd_valid
 );
 
@@ -174,6 +176,7 @@ module gmb_vec_matrix_chk
     end
   end
 
+  // Also at most one last read per take
   a_read_has_symbol :
   assert property (mat_buf_rd_valid |-> reads_left_q != '0);
 
@@ -440,6 +443,17 @@ module gmb_vec_matrix_chk
   a_done_after_issue :
   assert property (path_done |-> done_pending_q != '0);
 
+  // Closing dones after a flush never meet a set's own done, and no new set
+  // starts while they are due
+  a_done_sources_apart :
+  assert property (!(path_done && close_valid));
+
+  a_no_set_while_closing :
+  assert property (head_take && head_first |-> !close_busy);
+
+  a_closing_upstream :
+  assert property (close_valid |-> UPSTREAM);
+
   a_take_when_idle :
   assert property (head_take |-> !sym_active_q || (issue && (sym_last_tone || sym_abort)));
 
@@ -524,5 +538,7 @@ bind gmb_vec_matrix gmb_vec_matrix_chk #(
     .out_fill           (out_fill),
     .out_pending        (out_pending),
     .out_killed         (out_killed),
+    .close_valid        (close_valid),
+    .close_busy         (close_busy),
     .mat_pat_rd_valid   (mat_pat_rd_valid)
 );

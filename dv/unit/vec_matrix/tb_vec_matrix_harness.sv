@@ -28,6 +28,8 @@ module tb_vec_matrix_harness
   localparam int unsigned ShowLatency = 12;
   localparam int unsigned FullWait = 24;
   localparam int unsigned FlushRounds = 30;
+  localparam int unsigned CloseBound = 40;
+  localparam int unsigned FlushMemberTones = 32;
 
   typedef enum int unsigned {
     FLUSH_NONE,
@@ -228,6 +230,7 @@ module tb_vec_matrix_harness
   logic cur_errors;
   logic cur_hold_start;
   logic cur_hold_end;
+  logic [VecSeqWidth-1:0] cur_state_count;
 
   // Flush reference: symbols below shown_end were shown or killed, symbols
   // below kill_end were taken before the last command
@@ -252,8 +255,16 @@ module tb_vec_matrix_harness
   int unsigned flush_per_mille;
   int unsigned first_offset;
   int unsigned tail_tones;
-  logic undo_pending;
-  logic end_pending;
+  logic sync_after_flush;
+  logic errors_pending;
+  logic [VecSeqWidth-1:0] close_skip_exp[$];
+  logic [VecSeqWidth-1:0] close_keep_exp[$];
+  logic close_wait_reads;
+  longint unsigned close_deadline;
+  logic arrival_active;
+  longint unsigned arrival_at;
+  logic cur_sync;
+  logic cur_skipped;
 
   // Flush cases reached
   int unsigned commands_seen;
@@ -272,7 +283,10 @@ module tb_vec_matrix_harness
   int unsigned undos_seen;
   int unsigned undo_then_sync_seen;
   int unsigned end_aborts_seen;
-  int unsigned orphans_after_end_seen;
+  int unsigned late_undos_seen;
+  int unsigned close_skip_seen;
+  int unsigned close_keep_seen;
+  int unsigned stalled_open_seen;
 
   // Settings of the running phase
   int unsigned ready_percent;
@@ -295,9 +309,6 @@ module tb_vec_matrix_harness
   int unsigned reset_generation;
   int unsigned rate_phases_seen;
   int unsigned commit_waits_seen;
-  int unsigned orphans_seen;
-  int unsigned alloc_count;
-  int unsigned hold_alloc;
   logic hold_open;
   int unsigned back_to_back_seen;
   int unsigned stalls_seen;
@@ -588,14 +599,6 @@ module tb_vec_matrix_harness
         members.push_back(desc);
       end
 
-      // A set whose later members never come, as after a flush, keeps only
-      // its first member
-      if (passing && members.size() > 1 && $urandom_range(11) == 0) begin
-        add_symbol(members[0], member_tones);
-        index += 16'd1;
-        continue;
-      end
-
       // Members, a held member of the set before after the first one
       foreach (members[position]) begin
         if (passing && $urandom_range(3) == 0) begin
@@ -682,8 +685,12 @@ module tb_vec_matrix_harness
       shown_end = next_serial;
       kill_end = next_serial;
       first_read_cycle.delete();
-      undo_pending = 1'b0;
-      end_pending  = 1'b0;
+      sync_after_flush = 1'b0;
+      errors_pending   = 1'b0;
+      close_skip_exp.delete();
+      close_keep_exp.delete();
+      close_wait_reads = 1'b0;
+      arrival_active   = 1'b0;
       for (int unsigned stage = 0; stage < VecBufferReadLatency; stage++) begin
         buf_pipe_valid[stage]  = 1'b0;
         coef_pipe_valid[stage] = 1'b0;
@@ -691,7 +698,6 @@ module tb_vec_matrix_harness
       end
       hold_active = 1'b0;
       hold_open = 1'b0;
-      alloc_count = 0;
       reads_left = 0;
       symbol_open = 1'b0;
       busy_left = 0;
@@ -805,6 +811,10 @@ module tb_vec_matrix_harness
           end
         end
         read_tone++;
+        if (reads_left == 0 && close_wait_reads) begin
+          close_wait_reads = 1'b0;
+          close_deadline   = cycle + CloseBound;
+        end
       end else begin
         no_read_cycles++;
       end
@@ -835,25 +845,14 @@ module tb_vec_matrix_harness
             if (state.skipped) begin
               skips_seen++;
             end
-            if (undo_pending && state.is_sync) begin
+            if (sync_after_flush && state.is_sync) begin
               undo_then_sync_seen += !state.skipped;
-              undo_pending = 1'b0;
+              sync_after_flush = 1'b0;
             end
-            // The held set is let go when its slot is taken again
             if (UPSTREAM && state.is_sync && !state.skipped && desc.complete) begin
               hold_active = 1'b1;
               hold_done_seen = 1'b0;
               hold_open = !desc.set_last;
-              hold_alloc = alloc_count;
-            end else if (hold_open && !desc.set_last && alloc_count == hold_alloc + 8) begin
-              hold_active = 1'b0;
-              hold_open   = 1'b0;
-              orphans_seen++;
-              orphans_after_end_seen += end_pending;
-              end_pending = 1'b0;
-            end
-            if (!desc.set_last) begin
-              alloc_count++;
             end
             if (!UPSTREAM && state.is_sync) begin
               table_model[state.count[3:0]] = '{
@@ -918,6 +917,12 @@ module tb_vec_matrix_harness
         read_tone = 0;
         taken_end = cur_serial + 1;
         cur_errors = UPSTREAM && state.is_sync && !state.skipped;
+        cur_sync = state.is_sync;
+        cur_state_count = state.count;
+        cur_skipped = state.skipped;
+        if (arrival_active) begin
+          arrival_at += desc.tones;
+        end
         cur_hold_start = UPSTREAM && desc.in_set && desc.set_first && desc.complete
             && state.is_sync && !state.skipped;
         cur_hold_end = UPSTREAM && desc.in_set && desc.set_last && !desc.set_first
@@ -985,17 +990,48 @@ module tb_vec_matrix_harness
         // The symbol being read ends at its next read
         if (reads_left != 0 && cur_serial >= kill_from) begin
           abort_expected = 1'b1;
-          if (cur_hold_start) begin
+          undos_seen += cur_hold_start;
+          late_undos_seen += cur_hold_start && (exp_err_q.size() != 0);
+          end_aborts_seen += cur_hold_end;
+        end
+        stalled_open_seen += m_tvalid && !m_tready && exp_out_q.size() != 0
+            && exp_out_q[0].serial < kill_from;
+
+        // Upstream, every sync set that gets no further member is closed by
+        // a done, incomplete and with its skip flag, except a skipped set
+        // whose first member was dropped. The held set goes unless its last
+        // member was taken and sent.
+        if (UPSTREAM) begin
+          foreach (set_model[index]) begin
+            if (set_model[index].is_sync) begin
+              if (!set_model[index].skipped) begin
+                close_keep_exp.push_back(set_model[index].count);
+              end else if (!(abort_expected && cur_desc.set_first
+                             && cur_desc.set_index == index)) begin
+                close_skip_exp.push_back(set_model[index].count);
+              end
+            end
+          end
+          if (abort_expected && cur_desc.in_set && cur_desc.set_last && cur_sync
+              && !(cur_desc.set_first && cur_skipped)) begin
+            if (cur_skipped) begin
+              close_skip_exp.push_back(cur_state_count);
+            end else begin
+              close_keep_exp.push_back(cur_state_count);
+            end
+          end
+          if (hold_active && (hold_open || (abort_expected && (cur_hold_start || cur_hold_end))))
+              begin
             hold_active = 1'b0;
             hold_open   = 1'b0;
-            undos_seen++;
-            undo_pending = 1'b1;
-          end else if (cur_hold_end) begin
-            hold_open = 1'b1;
-            end_aborts_seen++;
-            end_pending = 1'b1;
           end
+          if (close_keep_exp.size() != 0 || (abort_expected && cur_hold_start)) begin
+            sync_after_flush = 1'b1;
+          end
+          close_wait_reads = reads_left != 0;
+          close_deadline   = cycle + CloseBound;
         end
+        set_model.delete();
 
         // The buffer drops what it holds
         dropped_tones  = 0;
@@ -1105,6 +1141,9 @@ module tb_vec_matrix_harness
       if (mat_upd_err_valid) begin
         err_write_t expected;
         errors_seen++;
+        if (busy_left == 0) begin
+          errors_pending = 1'b1;
+        end
         check(exp_err_q.size() != 0, "sync error with none expected");
         if (exp_err_q.size() != 0) begin
           expected = exp_err_q.pop_front();
@@ -1115,7 +1154,8 @@ module tb_vec_matrix_harness
               ));
         end
       end
-      if (mat_upd_done_valid) begin
+      if (mat_upd_done_valid && exp_done_cycle_q.size() != 0 && exp_done_cycle_q[0] == cycle) begin
+        // A set's own done, 14 cycles after its last member's last read
         check(exp_done_q.size() != 0, "done pulse with none expected");
         if (exp_done_q.size() != 0) begin
           gmb_vec_sync_done_t expected;
@@ -1128,10 +1168,41 @@ module tb_vec_matrix_harness
             busy_left = $urandom_range(busy_min, busy_max);
           end
         end
-        check(exp_done_cycle_q.size() != 0 && exp_done_cycle_q[0] == cycle, "done pulse timing");
-        if (exp_done_cycle_q.size() != 0) begin
-          void'(exp_done_cycle_q.pop_front());
+        void'(exp_done_cycle_q.pop_front());
+      end else if (mat_upd_done_valid) begin
+        // A closing done: skipped sets first, after every error write and own
+        // done of the sets before the command
+        int found;
+        check(exp_err_q.size() == 0, "closing done before the error writes of its set");
+        check(exp_done_cycle_q.size() == 0, "closing done before a set's own done");
+        check(!mat_upd_done.complete && mat_upd_done.cfg == '0, $sformatf(
+              "closing done %p not incomplete with zero configuration", mat_upd_done));
+        found = -1;
+        if (close_skip_exp.size() != 0) begin
+          check(mat_upd_done.skipped,
+                "closing done of a set that formed errors before a skipped one");
+          foreach (close_skip_exp[position]) begin
+            if (close_skip_exp[position] == mat_upd_done.count) begin
+              found = position;
+            end
+          end
+          if (found >= 0) begin
+            close_skip_exp.delete(found);
+            close_skip_seen++;
+          end
+        end else if (close_keep_exp.size() != 0) begin
+          check(!mat_upd_done.skipped, "skipped closing done with none expected");
+          foreach (close_keep_exp[position]) begin
+            if (close_keep_exp[position] == mat_upd_done.count) begin
+              found = position;
+            end
+          end
+          if (found >= 0) begin
+            close_keep_exp.delete(found);
+            close_keep_seen++;
+          end
         end
+        check(found >= 0, $sformatf("done pulse with none expected: %p", mat_upd_done));
       end else if (exp_done_cycle_q.size() != 0) begin
         check(exp_done_cycle_q[0] > cycle, "done pulse missing");
         if (exp_done_cycle_q[0] <= cycle) begin
@@ -1140,6 +1211,21 @@ module tb_vec_matrix_harness
       end
       if (hold_active && hold_done_seen && cycle > hold_done_cycle + GuardCycles) begin
         hold_active = 1'b0;
+      end
+
+      // The update unit's error window ends at a done that was not skipped
+      if (mat_upd_done_valid && !mat_upd_done.skipped) begin
+        errors_pending = 1'b0;
+      end
+      if ((close_skip_exp.size() != 0 || close_keep_exp.size() != 0) && !close_wait_reads
+          && cycle > close_deadline) begin
+        check(1'b0, $sformatf(
+              "closing dones missing: %0d skipped, %0d not skipped",
+              close_skip_exp.size(),
+              close_keep_exp.size()
+              ));
+        close_skip_exp.delete();
+        close_keep_exp.delete();
       end
 
       // Pattern window
@@ -1206,6 +1292,8 @@ module tb_vec_matrix_harness
       if (flush_busy && !ctl_mat_flush && reads_left == 0 && !abort_expected) begin
         if (flush_release_left == 0) begin
           flush_busy = 1'b0;
+          arrival_active = 1'b1;
+          arrival_at = cycle;
         end else begin
           flush_release_left--;
         end
@@ -1213,7 +1301,8 @@ module tb_vec_matrix_harness
 
       // Drive the next cycle
       // The buffer withdraws its offer in the command cycle and offers nothing
-      // until its flush ends.
+      // until its flush ends. After the drop a symbol is offered only once its
+      // tones can have arrived, one a cycle.
       flush_next = (flush_at != 0 && cycle + 1 == flush_at) ||
           (!quiet && $urandom_range(999) < flush_per_mille);
       ctl_mat_flush <= flush_next;
@@ -1224,7 +1313,10 @@ module tb_vec_matrix_harness
         buf_mat_sym_valid <= 1'b0;
       end else if (buf_mat_sym_valid && !mat_buf_sym_ready) begin
         buf_mat_sym_valid <= 1'b1;
-      end else if (gen_desc_q.size() != 0 && $urandom_range(99) < head_percent) begin
+      end else if (gen_desc_q.size() != 0 && $urandom_range(
+              99
+          ) < head_percent &&
+              (!arrival_active || cycle >= arrival_at + gen_desc_q[0].tones + 3)) begin
         buf_mat_sym_valid <= 1'b1;
         buf_mat_sym <= gen_desc_q[0];
       end else begin
@@ -1241,7 +1333,7 @@ module tb_vec_matrix_harness
       if (busy_left != 0) begin
         busy_left--;
       end
-      upd_mat_busy <= UPSTREAM && (busy_left > 1);
+      upd_mat_busy <= UPSTREAM && ((busy_left > 1) || errors_pending);
 
       ctl_mat_sync_commit <= 1'b0;
       if (!quiet && $urandom_range(999) < commit_per_mille) begin
@@ -1394,8 +1486,9 @@ module tb_vec_matrix_harness
   endtask
 
   // Flush phases: short rounds, each placing one command in its own way, with
-  // random commands on top in some rounds. Members carry at least 13 tones, so
-  // a member that was never shown is always still being read.
+  // random commands on top in some rounds. Members carry at least 32 tones, so
+  // a member that was never shown is always still being read, and a new set
+  // cannot start before the closing dones of a flush have gone out.
   task automatic run_flush_phase(input int unsigned phase);
     int unsigned generation;
     logic [VecSeqWidth-1:0] index;
@@ -1431,7 +1524,7 @@ module tb_vec_matrix_harness
           if ($urandom_range(1)) begin
             add_plain(16'($urandom()), $urandom_range(1, 30));
           end else begin
-            add_sets(index, 1, 13, 40, 1'b0);
+            add_sets(index, 1, FlushMemberTones, 48, 1'b0);
           end
           add_plain(16'($urandom()), $urandom_range(1, 3));
         end
@@ -1439,19 +1532,19 @@ module tb_vec_matrix_harness
           add_plain(16'($urandom()), $urandom_range(20, 60));
           repeat ($urandom_range(2, 5)) add_plain(16'($urandom()), $urandom_range(1, 3));
           if ($urandom_range(1)) begin
-            add_sets(index, 1, 13, 40, 1'b0);
+            add_sets(index, 1, FlushMemberTones, 48, 1'b0);
           end
         end
         FLUSH_ABORT: begin
           abort_target = UPSTREAM ? abort_target_e'($urandom_range(2)) : ABORT_ANY;
-          add_sets(index, 4, 13, 48, 1'b1);
+          add_sets(index, 4, FlushMemberTones, 48, 1'b1);
         end
         FLUSH_FULL: begin
           ready_percent = 50;
           add_plain(16'($urandom()), $urandom_range(20, 40));
           repeat ($urandom_range(1, 3)) add_plain(16'($urandom()), $urandom_range(1, 4));
           if ($urandom_range(1)) begin
-            add_sets(index, 2, 30, 48, 1'b0);
+            add_sets(index, 2, FlushMemberTones, 48, 1'b0);
           end else begin
             add_plain(16'($urandom()), $urandom_range(40, 80));
           end
@@ -1461,7 +1554,7 @@ module tb_vec_matrix_harness
         end
         default: begin
           flush_per_mille = 10;
-          add_sets(index, 6, 13, 40, 1'b1);
+          add_sets(index, 6, FlushMemberTones, 48, 1'b1);
         end
       endcase
       flush_arm = 1'b1;
@@ -1490,9 +1583,6 @@ module tb_vec_matrix_harness
     wraps_seen = 0;
     rate_phases_seen = 0;
     commit_waits_seen = 0;
-    orphans_seen = 0;
-    alloc_count = 0;
-    hold_alloc = 0;
     hold_open = 1'b0;
     back_to_back_seen = 0;
     stalls_seen = 0;
@@ -1538,8 +1628,15 @@ module tb_vec_matrix_harness
     flush_per_mille = 0;
     first_offset = 1;
     tail_tones = 1;
-    undo_pending = 1'b0;
-    end_pending = 1'b0;
+    sync_after_flush = 1'b0;
+    errors_pending = 1'b0;
+    close_wait_reads = 1'b0;
+    close_deadline = 0;
+    arrival_active = 1'b0;
+    arrival_at = 0;
+    cur_sync = 1'b0;
+    cur_skipped = 1'b0;
+    cur_state_count = '0;
     commands_seen = 0;
     idle_commands_seen = 0;
     multi_kills_seen = 0;
@@ -1556,7 +1653,10 @@ module tb_vec_matrix_harness
     undos_seen = 0;
     undo_then_sync_seen = 0;
     end_aborts_seen = 0;
-    orphans_after_end_seen = 0;
+    late_undos_seen = 0;
+    close_skip_seen = 0;
+    close_keep_seen = 0;
+    stalled_open_seen = 0;
     wait (rst_n === 1'b1);
     for (int unsigned phase = 0; phase < PHASES + FLUSH_PHASES; phase++) begin
       if (phase < PHASES) begin
@@ -1590,13 +1690,16 @@ module tb_vec_matrix_harness
     check(one_tone_sent_seen != 0, "no one-tone symbol sent");
     check(killed_sat_seen != 0, "no clamped tone dropped by a flush");
     check(!UPSTREAM || undo_then_sync_seen != 0, "no sync set formed after a hold was taken back");
-    check(!UPSTREAM || orphans_after_end_seen != 0,
-          "no held set let go at its slot after its last member was dropped");
+    check(stalled_open_seen != 0, "no flush command while a shown symbol was stalled");
+    check(!UPSTREAM || late_undos_seen != 0,
+          "no held first member dropped with its error writes still to come");
+    check(!UPSTREAM || end_aborts_seen != 0, "no last member of a held set dropped");
+    check(!UPSTREAM || close_skip_seen != 0, "no closing done of a skipped set");
+    check(!UPSTREAM || close_keep_seen != 0, "no closing done of a set that formed errors");
     $display("%s matrix: %0d sync sets, %0d skipped, %0d errors, %0d SAT, %0d count wraps", NAME,
              sync_sets_seen, skips_seen, errors_seen, sat_seen, wraps_seen);
     $display("%s matrix: %0d commits at a waiting first member, %0d back-to-back takes", NAME,
              commit_waits_seen, back_to_back_seen);
-    $display("%s matrix: %0d held sync sets let go at their slot", NAME, orphans_seen);
     $display("%s matrix: %0d flush commands, %0d with nothing pending, %0d during a flush", NAME,
              commands_seen, idle_commands_seen, busy_commands_seen);
     $display("%s matrix: flush cases: %0d several, %0d tail, %0d first due, %0d full", NAME,
@@ -1605,8 +1708,11 @@ module tb_vec_matrix_harness
              NAME, aborts_seen, early_aborts_seen, member_aborts_seen, one_tone_kills_seen,
              killed_sat_seen);
     $display(
-        "%s matrix: %0d holds taken back (%0d then a sync set formed), %0d last members dropped (%0d let go)",
-        NAME, undos_seen, undo_then_sync_seen, end_aborts_seen, orphans_after_end_seen);
+        "%s matrix: %0d held first members dropped (%0d with errors to come), %0d held last members dropped",
+        NAME, undos_seen, late_undos_seen, end_aborts_seen);
+    $display(
+        "%s matrix: closing dones: %0d skipped, %0d not skipped, %0d sync sets formed after them",
+        NAME, close_skip_seen, close_keep_seen, undo_then_sync_seen);
     done = 1'b1;
   end
 

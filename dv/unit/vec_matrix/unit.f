@@ -8,6 +8,7 @@
 ../../../rtl/vec/gmb_vec_matrix_cmul.sv
 ../../../rtl/vec/gmb_vec_matrix_path.sv
 ../../../rtl/vec/gmb_vec_matrix_out.sv
+../../../rtl/vec/gmb_vec_matrix_sets.sv
 ../../../rtl/vec/gmb_vec_matrix.sv
 ../../chk/gmb_fifo_chk.sv
 ../../chk/gmb_vec_matrix_chk.sv
