@@ -249,10 +249,31 @@ module gmb_vec_buffer_chk
   a_flush_progress :
   assert property (flush_busy_q && !sym_valid_q && !sending_q |-> ##[0:2] buf_ctl_flush_done);
 
-  // The matrix's drop count comes only in the cycle after a command, and the
-  // pending pulses never wrap
+  // The matrix's drop count comes only in the cycle after a command and counts
+  // each symbol taken since the command before at most once. The pending
+  // pulses never wrap.
+  logic                       command_q;
+  logic [VecFlushDropWidth:0] taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_q <= 1'b0;
+      taken_q   <= '0;
+    end else begin
+      command_q <= ctl_buf_flush;
+      if (command_q) begin
+        taken_q <= '0;
+      end else if (handoff && taken_q != '1) begin
+        taken_q <= taken_q + 1'b1;
+      end
+    end
+  end
+
   a_flush_drop_after_command :
-  assert property (mat_buf_flush_drop != '0 |-> $past(ctl_buf_flush));
+  assert property (mat_buf_flush_drop != '0 |-> command_q);
+
+  a_flush_drop_taken :
+  assert property (command_q |-> (VecFlushDropWidth + 1)'(mat_buf_flush_drop) <= taken_q);
 
   a_flush_drop_no_wrap :
   assert property (32'(flush_drop_pending_q) + (drop ? 32'(order_fill) : 0)

@@ -8,7 +8,8 @@ module gmb_vec_buffer_formal_chk
     localparam int unsigned Slots      = 16,
     localparam int unsigned FillWidth  = $clog2(Slots + 1),
     localparam int unsigned CountWidth = VecToneCountWidth + 1,
-    localparam int unsigned WaitWidth  = 8
+    localparam int unsigned WaitWidth  = 8,
+    localparam int unsigned OwedWidth  = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,8 @@ module gmb_vec_buffer_formal_chk
     input logic drop,
     input logic ctl_buf_flush,
     input logic flush_busy_q,
+    input logic [VecFlushDropWidth-1:0] mat_buf_flush_drop,
+    input logic flush_drop_pulse,
     input logic head_due,
     input logic head_stored,
     input logic write_head_valid,
@@ -133,6 +136,22 @@ module gmb_vec_buffer_formal_chk
   assert property (offer_wait_q && !ctl_buf_flush && !flush_busy_q
                    |-> buf_mat_sym_valid || !head_due);
 
+  // Flush-drop pulses owed: one per symbol not handed at a drop, plus the
+  // matrix's count, paid one per cycle
+  logic [OwedWidth-1:0] owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + (drop ? OwedWidth'(record_fill_q) : '0)
+          + OwedWidth'(mat_buf_flush_drop) - OwedWidth'(flush_drop_pulse);
+    end
+  end
+
+  a_buffer_flush_drop_paid :
+  assert property (flush_drop_pulse == (owed_q != '0));
+
   a_buffer_write_wait :
   assert property (write_waited_q && write_head_valid && !drop |-> write_pop);
 
@@ -163,6 +182,8 @@ bind gmb_vec_buffer gmb_vec_buffer_formal_chk #(
     .drop(drop),
     .ctl_buf_flush(ctl_buf_flush),
     .flush_busy_q(flush_busy_q),
+    .mat_buf_flush_drop(mat_buf_flush_drop),
+    .flush_drop_pulse(buf_ctl_events.flush_drop),
     .head_due         (order_valid && slot_decided_q[order_head]
                        && (!slot_member_q[order_head] || !set_open[slot_set_q[order_head]])
                        && !buf_mat_sym_valid),
