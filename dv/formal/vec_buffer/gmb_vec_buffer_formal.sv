@@ -166,11 +166,13 @@ module gmb_vec_buffer_formal
   // Matrix: reads the symbol it took, every other cycle at most, and takes the
   // next one at its last read at the earliest. It may mark any read as the
   // last, which covers the early last read after a flush command. Its drop
-  // count comes only in the cycle after a command.
-  logic reading_q;
-  logic read_q;
-  logic flush_q;
-  logic handoff;
+  // count comes only in the cycle after a command and counts symbols taken
+  // since the command before, each once.
+  logic                  reading_q;
+  logic                  read_q;
+  logic                  flush_q;
+  logic [CountWidth-1:0] taken_q;
+  logic                  handoff;
 
   assign handoff = buf_mat_sym_valid && mat_buf_sym_ready;
 
@@ -179,9 +181,11 @@ module gmb_vec_buffer_formal
       reading_q <= 1'b0;
       read_q    <= 1'b0;
       flush_q   <= 1'b0;
+      taken_q   <= '0;
     end else begin
       read_q  <= mat_buf_rd_valid;
       flush_q <= ctl_buf_flush;
+      taken_q <= (flush_q ? '0 : taken_q) + CountWidth'(handoff);
       if (handoff) begin
         reading_q <= 1'b1;
       end else if (mat_buf_rd_valid && mat_buf_rd_last) begin
@@ -202,6 +206,8 @@ module gmb_vec_buffer_formal
     end
     if (!flush_q) begin
       assume (mat_buf_flush_drop == '0);
+    end else begin
+      assume (CountWidth'(mat_buf_flush_drop) <= taken_q);
     end
   end
 
@@ -272,6 +278,19 @@ module gmb_vec_buffer_formal
     end
   end
 
+  // Flush-drop pulses owed: one per symbol not handed at a drop, plus the
+  // matrix's count, paid one per cycle
+  logic [7:0] owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + (drop ? 8'(outstanding_q) : '0) + 8'(mat_buf_flush_drop)
+          - 8'(buf_ctl_events.flush_drop);
+    end
+  end
+
   // Head decided, its set closed, and not offered. The offer is owed in the
   // cycle after it is also stored, except in a flush command cycle and while
   // the flush is busy.
@@ -302,6 +321,7 @@ module gmb_vec_buffer_formal
         if (handoff) begin
           assert (outstanding_q != '0);
         end
+        assert (buf_ctl_events.flush_drop == (owed_q != '0));
         if (track_here) begin
           assert (track_closed_q);
           assert (buf_mat_sym.line == track_line_q);
