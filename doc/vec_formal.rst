@@ -53,17 +53,17 @@ Results
        commands and the matrix drop count free
      - bounded, 12 cycles
      - no failure within 12 cycles of reset
-     - 96 s
+     - 123 s
    * - ``vec_buffer`` (``progress``)
      - as above
      - bounded, 12 cycles
      - no failure within 12 cycles of reset
-     - 31 s
+     - 56 s
    * - ``vec_buffer`` (``queue``)
      - ``gmb_vec_buffer_banks``, write queue of 16 entries
      - PDR
      - proved
-     - 3 s
+     - 8 s
 
 Run times are the wall-clock times of one ``make -j2`` run of the four sets
 on the shared machine, so they vary with its load. The three tasks of
@@ -97,6 +97,9 @@ to make sure that its properties can fail. Every copy failed.
      - a drop in the cycle that takes the TLAST of a discarded symbol keeps
        discarding, so the next symbol is lost
      - the tracked symbol's tone count
+   * - ``vec_buffer`` (``order``)
+     - the matrix's drop count is not added to the pending pulses
+     - the flush-drop pulses owed
    * - ``vec_buffer`` (``progress``)
      - the offer property without its exemption of the flush command cycle
      - the offer of a stored head
@@ -124,6 +127,12 @@ Properties
        its own TID, TUSER and tone count. Its TLAST is the beat that closed
        that tone count.
      - ``a_buffer_handoff_owed``, ``a_buffer_handoff_order``
+   * - ``vec_buffer``
+     - A ``flush_drop`` pulse leaves in every cycle while pulses are owed and
+       in no other. One pulse is owed for every symbol taken on ``s_*`` and
+       not handed to the matrix when a drop happens, and one for each symbol
+       counted on ``mat_buf_flush_drop``.
+     - ``a_buffer_flush_drop_paid``
    * - ``vec_buffer``
      - Once the head symbol is decided, its tones are in the banks and, for a
        member, its set has closed with every member stored,
@@ -173,12 +182,12 @@ after reset reach the matrix, so the order property is exercised on a few
 symbols and sets only.
 
 A flush command may come in any cycle after reset, so commands during a busy
-flush and in the drop cycle are covered. ``mat_buf_flush_drop`` is free in the
-cycle after a command and zero otherwise. The matrix may mark any of its
-reads as the last, which covers the early last read of a flush and more. A
-drop forgets the symbols owed to the matrix, and a tracked symbol that was
-dropped is no longer checked. The ``flush_drop`` pulses are not counted in
-the proof. The unit testbench checks their number.
+flush and in the drop cycle are covered. ``mat_buf_flush_drop`` is zero except
+in the cycle after a command, where it is free up to the number of symbols
+handed since the command before, because the matrix counts each symbol it
+took once. The matrix may mark any of its reads as the last, which covers the
+early last read of a flush and more. A drop forgets the symbols owed to the
+matrix, and a tracked symbol that was dropped is no longer checked.
 
 The progress of the buffer is split so that each part can be shown. The
 write queue part is an unbounded proof on the banks alone. The offer of a
