@@ -401,8 +401,9 @@ one marked unless a flush command allows an early last read, that the matrix
 takes a symbol no earlier than the last read of the previous one, that a head
 that may leave is offered within 40 cycles, and that a flush drops only when
 nothing is being sent and within 2 cycles of that. ``mat_buf_flush_drop`` may
-be nonzero only in the cycle after a command, and the pending ``flush_drop``
-count must never wrap. The write queue and the slot FIFOs carry the FIFO
+be nonzero only in the cycle after a command and may not exceed the symbols
+handed since the command before, and the pending ``flush_drop`` count must
+never wrap. The write queue and the slot FIFOs carry the FIFO
 checker.
 
 Unit testbench
