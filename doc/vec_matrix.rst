@@ -16,9 +16,11 @@ tracker keeps the sync reference, works out each set's phase and sync count,
 owns the sync pattern RAM and, downstream, the table of recent sync sets that
 the update unit reads for the CPE reports.
 
-Files: ``gmb_vec_matrix.sv`` (head, issue, set state, credits, output FIFO),
+Files: ``gmb_vec_matrix.sv`` (head, issue, credits),
 ``gmb_vec_matrix_path.sv`` (datapath), ``gmb_vec_matrix_cmul.sv`` (complex
-multiply lane), ``gmb_vec_sync.sv`` (tracker, pattern RAM, sync table). The
+multiply lane), ``gmb_vec_matrix_out.sv`` (output FIFO, flush bookkeeping,
+SAT pulses), ``gmb_vec_matrix_sets.sv`` (upstream set slots, held sync set,
+closing dones), ``gmb_vec_sync.sv`` (tracker, pattern RAM, sync table). The
 checker is ``dv/chk/gmb_vec_matrix_chk.sv``.
 
 Ports
@@ -36,6 +38,10 @@ Ports
    * - buffer reads
      - ``mat_buf_rd_valid``, ``mat_buf_rd_tone``, ``mat_buf_rd_last``, ``buf_mat_rd_data``
      - tone k of every line, data two cycles later
+   * - flush
+     - ``ctl_mat_flush``, ``mat_buf_flush_drop``
+     - the control unit's flush pulse (the buffer gets the same one), and the
+       number of taken symbols the matrix dropped, one cycle later
    * - output
      - ``m_tvalid`` ... ``m_tlast``
      - AXI4-Stream, TID the line, TUSER the tag
@@ -56,7 +62,7 @@ Ports
      - update reads and the APB window
    * - registers
      - ``ctl_mat_live``, ``ctl_mat_pilot``, ``ctl_mat_sync_*``, ``mat_ctl_sync_ref``, ``mat_ctl_sat``
-     - period, pilots, reference commit and value, SAT pulses
+     - period, pilots, reference commit and value, SAT pulses of sent tones
 
 Operation
 ---------
@@ -76,6 +82,67 @@ comes back. Non-members, tones outside the band and members of a line outside
 the vectored mask get all three terms zeroed and go through the same sums, so
 they leave unchanged. Nothing in the pipeline depends on whether a tone is
 computed, so every tone takes the same 11 cycles from its read to the FIFO.
+
+A tone that clamps carries a SAT flag into the output FIFO, and
+``mat_ctl_sat`` pulses the line's bit in the cycle after the tone is taken on
+the output. A tone that a flush discards is never counted.
+
+Flush
+~~~~~
+
+A flush drops every symbol that the matrix has taken but not yet shown. A
+symbol is shown when its first tone is at the FIFO head with ``m_tvalid``
+high, and from then on it is sent whole. The output stage keeps three pieces
+of state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Changes
+   * - ``pending_q``
+     - symbols taken and not yet shown
+     - +1 at a take, -1 when a first tone is shown for the first time, 0 at a
+       command
+   * - ``killed_q``
+     - symbols dropped by a command whose tones have not all left the FIFO
+     - + ``pending_q`` at a command, -1 when a discarded tone carries TLAST
+   * - ``open_q``
+     - a shown symbol whose last tone has not been taken
+     - set when a first tone is shown, cleared when the TLAST tone is taken
+
+Because the pipeline keeps the stream in order, the FIFO head always holds the
+rest of the open symbol first, then the tones of killed symbols, then those of
+pending ones. So when nothing is open and ``killed_q`` is not zero, we pop the
+head with ``m_tvalid`` low. In the command cycle itself the symbols pending
+then count as killed, so a first tone that would have been shown in that
+cycle is hidden too. The head of an open symbol is never hidden, so
+``m_tvalid`` never falls before its tone is taken. In the cycle after the
+command ``mat_buf_flush_drop`` carries the number of symbols killed, and the
+buffer adds it to its own drop count. The buffer withdraws its offer in the
+command cycle, so no take meets a command.
+
+For example, with the output ready, symbol A's last tones leaving and two
+one-tone symbols B and C taken behind it, a command kills B and C. A finishes,
+``mat_buf_flush_drop`` is 2 in the next cycle, and the tones of B and C are
+popped unseen when they reach the head.
+
+When the command finds pending symbols while a symbol is still being read,
+that symbol is the newest taken, so it was never shown. Its first read after
+the command cycle is its last, with ``mat_buf_rd_last`` high and no
+coefficient read, error write or done. This ends the buffer's read
+context at once, so its drop does not wait for the rest of a long member. The
+read follows the usual spacing and credit rule, and its tone goes through the
+pipeline and is discarded with the rest of the symbol. A read that leaves in
+the command cycle itself goes out as usual.
+
+Upstream the command also ends the sets that can get no further member,
+because the buffer drops every stored symbol. These are every set with a live
+slot, and the set of a killed last member. A held set lives on only if its
+last member was taken and not killed, and then its own done lets it go.
+Otherwise the hold ends at the command. Every slot is freed. See
+`Finished upstream sync sets`_ for the closing dones these sets send.
 
 Datapath
 --------
@@ -117,9 +184,9 @@ register so both directions have one latency.
    * - c9
      - both sums added (up to PART_WIDTH + 19 bits)
    * - c10
-     - shift by 14, saturate, SAT pulse of the line
+     - shift by 14, saturate, clamp flag
    * - c11
-     - tone pushed into the output FIFO
+     - tone and its SAT flag pushed into the output FIFO
    * - c6
      - direct-path and pattern reads of an upstream sync tone
    * - c8 to c10
@@ -177,10 +244,9 @@ the set is a sync set with count 8 and phase 0.
 
 The first member stores its set's sync state (is_sync, count, skipped) in one
 of eight slots, keyed by the set index, and the later members of the set find
-it there. The last member frees the slot. A set whose later members were
-dropped by a flush keeps its slot until the turn of the allocation comes back
-to it, because the slots are taken in turn. The buffer never holds more than
-four sets, so a live slot is never reused.
+it there. The last member frees the slot, and a flush frees them all. The
+slots are taken in turn and the buffer never holds more than four sets, so a
+live slot is never reused.
 
 Pattern RAM
 ~~~~~~~~~~~
@@ -226,6 +292,18 @@ of the earlier set first.
 A skipped set forms no errors and reads no direct-path estimates, but it still
 sends its done pulse, so the update unit can count it.
 
+A sync set that a flush ends before its last member is sent would never send
+its done, and the update unit would keep its error window open, so every later
+sync set would be skipped. Each such set therefore sends a closing done, with
+``complete`` clear, its own ``skipped`` flag and count, and a zero
+configuration. An incomplete done ends the window without an update, and a
+skipped one is counted in ``US_SYNC_SKIP``. The exception is a skipped set
+whose first member was killed, which sends nothing, because it counts in
+neither counter. The closing dones wait until the last read of the symbol
+being read at the command has sent its error writes and any done of its own.
+They then go out one per cycle, the skipped ones first, because a skipped
+set's done inside the error window leaves the window open.
+
 Hazards
 -------
 
@@ -237,13 +315,24 @@ Hazards
 * The done payload is loaded at the last read of a set's last member and used
   14 cycles later. Members carry at least 256 tones (N/2 at N = 512), so no
   second payload can arrive in between. The checker asserts it.
+* A member that was never shown has at most 12 tones in flight, so a killed
+  member is always still being read and ends at its abort read. No done of a
+  killed member is ever in the pipeline.
+* Closing dones go out within about 25 cycles of the last read of the symbol
+  being read at the command. A new set's first member needs its 256 or more
+  tones to arrive after the buffer's drop before it can be taken, so no new
+  set starts, and no set's own done comes, while closing dones are due. The
+  checker asserts both.
+* Errors written for a killed member's tones, before or after the command, are
+  harmless. The set's own done never comes, its closing done ends the window
+  without an update, and the next set that forms errors rewrites them.
 * Sync sets that overlap in the order, which only happens with a period below
   about four sets and lines out of step, are handled by the skip rule above,
   so no set's errors overwrite those of a complete set the update unit has
   not read.
-* A complete sync set whose later members were flushed never sends its done
-  pulse. We let it go when its slot is taken again, eight sets later, and the
-  sync sets in between are skipped.
+* ``pending_q`` plus ``killed_q`` never passes 13, because every such symbol
+  but the one being read has a tone among the 12 in flight. Four bits suffice for both
+  and for ``mat_buf_flush_drop``. The checker asserts the bound.
 
 Ports and timing
 ----------------
@@ -263,8 +352,14 @@ Ports and timing
      - 14 cycles
    * - first member of a set at an idle matrix, head valid to take
      - 7 cycles (0 when it showed 7 cycles before the previous symbol's last read)
-   * - buffer read to SAT pulse
-     - 11 cycles
+   * - tone taken on the output to SAT pulse
+     - 1 cycle
+   * - flush command to ``mat_buf_flush_drop``
+     - 1 cycle
+   * - flush command to the abort read (output ready)
+     - 1 to 2 cycles
+   * - last read of the symbol being read at a flush to the first closing done
+     - 16 cycles (17 from the command when no symbol is being read)
    * - buffer read to direct-path and pattern read
      - 6 cycles
    * - buffer read to error write
@@ -281,7 +376,8 @@ Ports and timing
 Synthesis of each instance alone, at the slow corner with the block's
 constraints, gave these figures. Both meet the 2,573 ps clock, and the
 critical path is a lane's complex sum (upstream) or a lane multiply
-(downstream).
+(downstream). They were taken before the flush handling was added and have
+not been rerun since.
 
 .. list-table::
    :header-rows: 1
@@ -307,13 +403,18 @@ follows.
 
 * The head can be taken in the cycle of the previous symbol's last read.
 * The sync reference moves when a set's first member is taken by the matrix,
-  which is when its first tone starts to be sent.
+  14 cycles before its first tone is shown while the output is ready.
 * A sync set is skipped under the three conditions above, not only while the
   update unit is busy.
 * Done pulses are sent for every upstream sync set, skipped or incomplete.
 * A window write to the pattern answers with a pulse whose data is not
   defined.
 * The sync table entry reads as valid only for the count that was asked for.
+* A symbol killed by a flush while it is being read ends at its first read
+  after the command cycle, with ``mat_buf_rd_last`` before its tone count.
+* ``mat_buf_flush_drop`` comes in the cycle after the command, and a SAT pulse
+  in the cycle after its tone is taken.
+* A sync set cut short by a flush sends a closing done, as described above.
 
 Verification
 ------------
@@ -329,7 +430,16 @@ behind the first member of the next, random backpressure, commits during
 traffic, periods of 0, 1, 2, 3, 257 and small random values, the wrap of the
 set index and of the sync count, skipped sync sets, a reset in mid-traffic and
 a rate phase in which every output tone must follow the previous one by
-exactly two cycles. It checks every output tone, SAT pulse, read row, error,
-done pulse and its cycle, the reference after every cycle, the sync table and
-the pattern ports. ``make unit-vec_matrix`` runs it in the simulator and in
+exactly two cycles. Six flush phases model the buffer's side of a flush and
+place commands in the cycle a first tone is due, while a shown symbol's last
+tones leave with short symbols taken behind it, on a member being read (a
+first member that started a hold, the last member of a held set, or any),
+at a full FIFO with the output stalled, with nothing pending, during a
+flush and at random. Their members carry 32 to 48 tones. The testbench also
+models the update unit's error window, so a sync set cut short without a
+closing done would leave every later sync set skipped. It checks every tone
+while it is shown, every SAT pulse, read (tone and last flag), row, error,
+done pulse and its cycle, the drop count in every cycle, the closing dones
+and their order, the reference after every cycle, the sync table and the
+pattern ports. ``make unit-vec_matrix`` runs it in the simulator and in
 Verilator.
