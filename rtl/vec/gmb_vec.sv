@@ -80,6 +80,7 @@ module gmb_vec
   logic us_mat_buf_rd_last;
   logic [VecLines-1:0][2*VecUsPartWidth-1:0] us_buf_mat_rd_data;
   logic [VecFlushDropWidth-1:0] us_mat_buf_flush_drop;
+  logic us_mat_buf_out_idle;
 
   logic ds_buf_mat_sym_valid;
   logic ds_mat_buf_sym_ready;
@@ -89,6 +90,7 @@ module gmb_vec
   logic ds_mat_buf_rd_last;
   logic [VecLines-1:0][2*VecDsPartWidth-1:0] ds_buf_mat_rd_data;
   logic [VecFlushDropWidth-1:0] ds_mat_buf_flush_drop;
+  logic ds_mat_buf_out_idle;
 
   // Buffer commands and events
   logic ctl_us_flush;
@@ -341,6 +343,7 @@ module gmb_vec
       .buf_mat_rd_data    (us_buf_mat_rd_data),
       .ctl_mat_flush      (ctl_us_flush),
       .mat_buf_flush_drop (us_mat_buf_flush_drop),
+      .mat_buf_out_idle   (us_mat_buf_out_idle),
       .m_tvalid           (m_us_tvalid),
       .m_tready           (m_us_tready),
       .m_tdata            (m_us_tdata),
@@ -460,6 +463,7 @@ module gmb_vec
       .buf_mat_rd_data    (ds_buf_mat_rd_data),
       .ctl_mat_flush      (ctl_ds_flush),
       .mat_buf_flush_drop (ds_mat_buf_flush_drop),
+      .mat_buf_out_idle   (ds_mat_buf_out_idle),
       .m_tvalid           (m_ds_tvalid),
       .m_tready           (m_ds_tready),
       .m_tdata            (m_ds_tdata),

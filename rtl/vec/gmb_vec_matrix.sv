@@ -30,9 +30,11 @@ module gmb_vec_matrix
     output logic                                      mat_buf_rd_last,
     input  logic [    VecLines-1:0][2*PART_WIDTH-1:0] buf_mat_rd_data,
 
-    // Flush command and the symbols it dropped here
+    // Flush command, the symbols it dropped here, and an empty matrix for the
+    // buffer's drop
     input  logic                         ctl_mat_flush,
     output logic [VecFlushDropWidth-1:0] mat_buf_flush_drop,
+    output logic                         mat_buf_out_idle,
 
     // Output stream
     output logic                    m_tvalid,
@@ -398,6 +400,11 @@ module gmb_vec_matrix
   // arrive after the buffer's drop.
   assign mat_upd_done_valid = path_done || close_valid;
   assign mat_upd_done       = close_valid ? close_done : done_q;
+
+  // Nothing read, in flight, at the output or still to close
+  // The buffer drops only then, so the symbol being sent at a flush has left
+  // before the input takes a new one.
+  assign mat_buf_out_idle   = !sym_active_q && (credit_q == CreditWidth'(OutDepth)) && !close_busy;
 
   // Credits: free output entries less the tones in flight
   // A credit comes back when a tone leaves the FIFO, sent or discarded.
