@@ -20,6 +20,7 @@ module gmb_vec_matrix_chk
     input logic                                      mat_buf_rd_last,
     input logic                                      ctl_mat_flush,
     input logic              [VecFlushDropWidth-1:0] mat_buf_flush_drop,
+    input logic                                      mat_buf_out_idle,
     input logic                                      m_tvalid,
     input logic                                      m_tready,
     input logic              [     2*PART_WIDTH-1:0] m_tdata,
@@ -448,6 +449,10 @@ module gmb_vec_matrix_chk
   a_done_sources_apart :
   assert property (!(path_done && close_valid));
 
+  // Empty matrix for the buffer's drop, judged from the ports
+  a_idle_empty :
+  assert property (mat_buf_out_idle |-> track_fill_q == '0 && reads_left_q == '0 && !close_busy);
+
   a_no_set_while_closing :
   assert property (head_take && head_first |-> !close_busy);
 
@@ -500,6 +505,7 @@ bind gmb_vec_matrix gmb_vec_matrix_chk #(
     .mat_buf_rd_last    (mat_buf_rd_last),
     .ctl_mat_flush      (ctl_mat_flush),
     .mat_buf_flush_drop (mat_buf_flush_drop),
+    .mat_buf_out_idle   (mat_buf_out_idle),
     .m_tvalid           (m_tvalid),
     .m_tready           (m_tready),
     .m_tdata            (m_tdata),

@@ -87,6 +87,7 @@ module tb_vec_matrix_harness
   tone_set_t                                   buf_mat_rd_data;
   logic                                        ctl_mat_flush;
   logic                [VecFlushDropWidth-1:0] mat_buf_flush_drop;
+  logic                                        mat_buf_out_idle;
   logic                                        m_tvalid;
   logic                                        m_tready;
   logic                [        ToneWidth-1:0] m_tdata;
@@ -140,6 +141,7 @@ module tb_vec_matrix_harness
       .buf_mat_rd_data    (buf_mat_rd_data),
       .ctl_mat_flush      (ctl_mat_flush),
       .mat_buf_flush_drop (mat_buf_flush_drop),
+      .mat_buf_out_idle   (mat_buf_out_idle),
       .m_tvalid           (m_tvalid),
       .m_tready           (m_tready),
       .m_tdata            (m_tdata),
@@ -1288,8 +1290,18 @@ module tb_vec_matrix_harness
         flush_arm  = 1'b0;
       end
 
-      // The buffer's flush ends after the last read of the symbol being read
-      if (flush_busy && !ctl_mat_flush && reads_left == 0 && !abort_expected) begin
+      // The matrix is empty only when every tone taken before this cycle has
+      // been sent or discarded, and no closing done is due
+      if (mat_buf_out_idle && !(buf_mat_sym_valid && mat_buf_sym_ready)) begin
+        check(reads_left == 0 && !abort_expected, "matrix idle while a symbol is read");
+        check(exp_out_q.size() == 0 || exp_out_q[0].serial >= taken_end,
+              "matrix idle before every tone taken was sent");
+        check(close_skip_exp.size() == 0 && close_keep_exp.size() == 0,
+              "matrix idle before its closing dones");
+      end
+
+      // The buffer's flush ends once the matrix is empty
+      if (flush_busy && !ctl_mat_flush && mat_buf_out_idle) begin
         if (flush_release_left == 0) begin
           flush_busy = 1'b0;
           arrival_active = 1'b1;
