@@ -39,9 +39,10 @@ Ports
      - ``mat_buf_rd_valid``, ``mat_buf_rd_tone``, ``mat_buf_rd_last``, ``buf_mat_rd_data``
      - tone k of every line, data two cycles later
    * - flush
-     - ``ctl_mat_flush``, ``mat_buf_flush_drop``
-     - the control unit's flush pulse (the buffer gets the same one), and the
-       number of taken symbols the matrix dropped, one cycle later
+     - ``ctl_mat_flush``, ``mat_buf_flush_drop``, ``mat_buf_out_idle``
+     - the control unit's flush pulse (the buffer gets the same one), the
+       number of taken symbols the matrix dropped, one cycle later, and an
+       empty matrix
    * - output
      - ``m_tvalid`` ... ``m_tlast``
      - AXI4-Stream, TID the line, TUSER the tag
@@ -136,6 +137,12 @@ context at once, so its drop does not wait for the rest of a long member. The
 read follows the usual spacing and credit rule, and its tone goes through the
 pipeline and is discarded with the rest of the symbol. A read that leaves in
 the command cycle itself goes out as usual.
+
+``mat_buf_out_idle`` is high while no symbol is being read, no tone is in
+flight or in the output FIFO, and no closing done is due. It comes straight
+from flops. The buffer must not drop before it is high, so that the symbol
+being sent at a flush has left the output before ``FLUSH_BUSY`` clears and the
+input takes a new symbol.
 
 Upstream the command also ends the sets that can get no further member,
 because the buffer drops every stored symbol. These are every set with a live
@@ -440,6 +447,7 @@ models the update unit's error window, so a sync set cut short without a
 closing done would leave every later sync set skipped. It checks every tone
 while it is shown, every SAT pulse, read (tone and last flag), row, error,
 done pulse and its cycle, the drop count in every cycle, the closing dones
-and their order, the reference after every cycle, the sync table and the
+and their order, that ``mat_buf_out_idle`` is never high while a tone taken
+before is still to leave, the reference after every cycle, the sync table and the
 pattern ports. ``make unit-vec_matrix`` runs it in the simulator and in
 Verilator.
