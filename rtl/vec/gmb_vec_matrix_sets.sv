@@ -73,6 +73,7 @@ module gmb_vec_matrix_sets
   logic                                 sym_hold_start_q;
   logic                                 sym_hold_end_q;
   logic                                 sym_first_q;
+  logic                                 sym_slotted_q;
   logic               [  SlotWidth-1:0] sym_slot_q;
   logic               [ GuardWidth-1:0] guard_q;
   logic               [   SetSlots-1:0] dead_skip;
@@ -165,6 +166,7 @@ module gmb_vec_matrix_sets
       sym_hold_start_q <= buf_mat_sym.in_set && hold_start;
       sym_hold_end_q   <= buf_mat_sym.in_set && hold_end && !hold_start;
       sym_first_q      <= buf_mat_sym.in_set && buf_mat_sym.set_first;
+      sym_slotted_q    <= buf_mat_sym.in_set && buf_mat_sym.set_first && !buf_mat_sym.set_last;
       sym_slot_q       <= slot_alloc_q;
     end
   end
@@ -211,7 +213,7 @@ module gmb_vec_matrix_sets
     for (int unsigned slot = 0; slot < SetSlots; slot++) begin
       dead_keep[slot] = slot_q[slot].valid && slot_q[slot].is_sync && !slot_q[slot].skipped;
       dead_skip[slot] = slot_q[slot].valid && slot_q[slot].is_sync && slot_q[slot].skipped
-          && !(flush_abort && sym_first_q && (sym_slot_q == SlotWidth'(slot)));
+          && !(flush_abort && sym_slotted_q && (sym_slot_q == SlotWidth'(slot)));
     end
   end
 
