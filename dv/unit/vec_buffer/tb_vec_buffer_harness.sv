@@ -1125,8 +1125,10 @@ module tb_vec_buffer_harness
     end
     compare_events("early last");
     $display(
-        "tb_vec_buffer[%0d] early last: %0d reads ended early (%0d plain, %0d member, %0d last member), %0d matrix drop counts",
-        PART_WIDTH, early_lasts, early_plain, early_member, early_set_last, matrix_drops);
+        "tb_vec_buffer[%0d] early last: %0d reads ended early (%0d plain, %0d member, %0d last)",
+        PART_WIDTH, early_lasts, early_plain, early_member, early_set_last);
+    $display("tb_vec_buffer[%0d] early last: %0d nonzero matrix drop counts", PART_WIDTH,
+             matrix_drops);
     check(early_plain != 0 && early_member != 0 && early_set_last != 0,
           "early last: a kind of symbol was never ended early");
     show_min = 2;
