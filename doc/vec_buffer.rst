@@ -507,7 +507,7 @@ The last runs gave:
 Known issues
 ------------
 
-Two top-level runs in Verilator still fail, and neither is caused by the set
+One top-level run in Verilator still fails, and it is not caused by the set
 table or by the flush command cycle.
 
 .. list-table::
@@ -526,11 +526,3 @@ table or by the flush command cycle.
        has finished its read, and the model does not expect that closure. The specification must say whether such
        members count in the 16 symbols. If they do not, the buffer needs
        more slots than 16 and a count of the symbols that have not begun.
-   * - ``vec_flush_reset``, seed 2
-     - The matrix takes line 0 of set 0x64 at the last read of line 2, at
-       cycle 124,137, and the flush command reaches the buffer at 124,155.
-       Line 2 is still leaving the output because the matrix reads ahead of
-       it, so line 0 starts at the output after the command. The buffer
-       cannot see this, so the matrix must drop a symbol it has taken but not
-       begun when a flush arrives, or take the next symbol only once the
-       current one has left.
