@@ -293,9 +293,13 @@ the current one. Without the low offer in the command cycle, a command that
 meets that read would let one more stored symbol out after the flush.
 
 The symbol being read finishes, or ends at an early last read (see
-`Reads`_). In the first cycle after that, with no symbol offered, none read
-and no free pending, the drop happens. Every slot, area, set, queue and the
-last closed index are cleared, and ``buf_ctl_flush_done`` pulses. Every symbol that had not been handed to the matrix counts one ``flush_drop``
+`Reads`_). The drop then waits for ``mat_buf_out_idle``, which the matrix
+raises once its pipeline and output FIFO are empty and no closing done is
+left, so the symbol being sent has left the output before the input is let
+go. In the first cycle with no symbol offered, none read, no free pending
+and the matrix idle, the drop happens. Every slot, area, set, queue and the
+last closed index are cleared, and ``buf_ctl_flush_done`` pulses. Every
+symbol that had not been handed to the matrix counts one ``flush_drop``
 pulse, including a symbol that was arriving. If a symbol was arriving, the
 input then takes and discards its tones up to TLAST without stalling. A
 second drop during that discard does not extend it, even in the cycle that
@@ -316,6 +320,10 @@ zero in every other cycle.
    * - ``mat_buf_flush_drop``
      - ``VecFlushDropWidth`` (4)
      - symbols dropped by the matrix, valid for one cycle
+   * - ``mat_buf_out_idle``
+     - 1
+     - the matrix has no tone in flight or in its output FIFO, reads nothing
+       and owes no closing done
 
 The buffer adds that count to its pending ``flush_drop`` pulses in the cycle
 it arrives, together with its own count at the drop, and the pulses leave
@@ -364,8 +372,9 @@ All figures are in cycles of ``clk`` and hold when the matrix is ready.
      - 0 when the next head is already offered
    * - last read request to the storage given back (oldest of its line)
      - 3
-   * - last read request to the drop of a waiting flush
-     - 2
+   * - last read request and ``mat_buf_out_idle`` to the drop of a waiting
+       flush
+     - at most 2 after the later of the two
    * - input rate
      - 1 tone per cycle in bursts of up to 16, and at least 1 tone every
        2 cycles sustained while the area has room

@@ -29,6 +29,7 @@ module gmb_vec_buffer_chk
     input logic                                        mat_buf_rd_valid,
     input logic                                        mat_buf_rd_last,
     input logic                [VecFlushDropWidth-1:0] mat_buf_flush_drop,
+    input logic                                        mat_buf_out_idle,
     input logic                                        ctl_buf_flush,
     input logic                                        buf_ctl_flush_busy,
     input logic                                        buf_ctl_flush_done,
@@ -241,13 +242,15 @@ module gmb_vec_buffer_chk
   assert property (rst_n && ctl_buf_flush && !drop |=> buf_ctl_flush_busy);
 
   a_drop_idle :
-  assert property (drop |-> !sending_q && !sym_valid_q && !free_q && buf_ctl_flush_done);
+  assert property (drop |-> !sending_q && !sym_valid_q && !free_q && mat_buf_out_idle
+                   && buf_ctl_flush_done);
 
   a_no_take_in_flush :
   assert property (flush_busy_q && !in_discard_q |-> !s_tready);
 
   a_flush_progress :
-  assert property (flush_busy_q && !sym_valid_q && !sending_q |-> ##[0:2] buf_ctl_flush_done);
+  assert property (flush_busy_q && !sym_valid_q && !sending_q && mat_buf_out_idle
+                   |-> ##[0:2] buf_ctl_flush_done);
 
   // The matrix's drop count comes only in the cycle after a command and counts
   // each symbol taken since the command before at most once. The pending
@@ -331,6 +334,7 @@ bind gmb_vec_buffer gmb_vec_buffer_chk #(
     .mat_buf_rd_valid    (mat_buf_rd_valid),
     .mat_buf_rd_last     (mat_buf_rd_last),
     .mat_buf_flush_drop  (mat_buf_flush_drop),
+    .mat_buf_out_idle    (mat_buf_out_idle),
     .ctl_buf_flush       (ctl_buf_flush),
     .buf_ctl_flush_busy  (buf_ctl_flush_busy),
     .buf_ctl_flush_done  (buf_ctl_flush_done),

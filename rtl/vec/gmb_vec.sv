@@ -324,6 +324,7 @@ module gmb_vec
       .mat_buf_rd_last   (us_mat_buf_rd_last),
       .buf_mat_rd_data   (us_buf_mat_rd_data),
       .mat_buf_flush_drop(us_mat_buf_flush_drop),
+      .mat_buf_out_idle  (us_mat_buf_out_idle),
       .buf_ctl_events    (us_ctl_buf_events)
   );
 
@@ -444,6 +445,7 @@ module gmb_vec
       .mat_buf_rd_last   (ds_mat_buf_rd_last),
       .buf_mat_rd_data   (ds_buf_mat_rd_data),
       .mat_buf_flush_drop(ds_mat_buf_flush_drop),
+      .mat_buf_out_idle  (ds_mat_buf_out_idle),
       .buf_ctl_events    (ds_ctl_buf_events)
   );
 

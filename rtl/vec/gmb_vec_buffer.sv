@@ -44,8 +44,9 @@ module gmb_vec_buffer
     input  logic                                      mat_buf_rd_last,
     output logic [    VecLines-1:0][2*PART_WIDTH-1:0] buf_mat_rd_data,
 
-    // Symbols taken by the matrix and dropped by a flush
+    // Symbols taken by the matrix and dropped by a flush, and its empty pipeline
     input logic [VecFlushDropWidth-1:0] mat_buf_flush_drop,
+    input logic                         mat_buf_out_idle,
 
     output gmb_vec_buf_events_t buf_ctl_events
 );
@@ -628,8 +629,9 @@ module gmb_vec_buffer
     end
   end
 
-  // Flush waits for the symbol being sent, then drops everything at once
-  assign drop = flush_busy_q && !sym_valid_q && !sending_q && !free_q;
+  // Flush waits until the symbol being sent has left the matrix's output, then
+  // drops everything at once
+  assign drop = flush_busy_q && !sym_valid_q && !sending_q && !free_q && mat_buf_out_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -26,6 +26,7 @@ module gmb_vec_buffer_formal
     input logic                         mat_buf_rd_valid,
     input logic                         mat_buf_rd_last,
     input logic [VecFlushDropWidth-1:0] mat_buf_flush_drop,
+    input logic                         mat_buf_out_idle,
 
     input logic track_pick
 );
@@ -78,6 +79,7 @@ module gmb_vec_buffer_formal
       .mat_buf_rd_last   (mat_buf_rd_last),
       .buf_mat_rd_data   (buf_mat_rd_data),
       .mat_buf_flush_drop(mat_buf_flush_drop),
+      .mat_buf_out_idle  (mat_buf_out_idle),
       .buf_ctl_events    (buf_ctl_events)
   );
 

@@ -88,6 +88,8 @@ module tb_vec_buffer_harness
   logic                                                       rd_last;
   logic                [         VecLines-1:0][WordWidth-1:0] rd_data;
   logic                [VecFlushDropWidth-1:0]                mat_flush_drop;
+  logic                                                       mat_out_idle;
+  int unsigned                                                out_drain;
   gmb_vec_buf_events_t                                        events;
 
   gmb_vec_buffer #(
@@ -116,6 +118,7 @@ module tb_vec_buffer_harness
       .mat_buf_rd_last   (rd_last),
       .buf_mat_rd_data   (rd_data),
       .mat_buf_flush_drop(mat_flush_drop),
+      .mat_buf_out_idle  (mat_out_idle),
       .buf_ctl_events    (events)
   );
 
@@ -584,6 +587,7 @@ module tb_vec_buffer_harness
       int unsigned waiting = 0;
       check(flush_busy_ref, "flush done without a command");
       check(!sym_valid && !reading, "flush dropped while a symbol was being sent");
+      check(mat_out_idle, "flush dropped while the matrix output was busy");
       foreach (symbols[i]) if (!symbols[i].handed) waiting++;
       expect_flush += waiting;
       discarding = discarding || (arriving != null);
@@ -591,7 +595,7 @@ module tb_vec_buffer_harness
       flush_busy_ref = 1'b0;
       flush_idle = 0;
     end else if (flush_busy_ref) begin
-      if (!sym_valid && !reading) begin
+      if (!sym_valid && !reading && mat_out_idle) begin
         flush_idle++;
         check(flush_idle <= FlushDropMax, "flush drop late");
       end
@@ -716,8 +720,23 @@ module tb_vec_buffer_harness
       rd_last        <= 1'b0;
       sym_ready      <= 1'b0;
       mat_flush_drop <= '0;
+      mat_out_idle   <= 1'b1;
+      out_drain      <= 0;
     end else begin
       bit room;
+
+      // The matrix's pipeline and output drain for a while after its last
+      // read and after its last unshown symbol
+      if (reading || unshown.size() != 0) begin
+        mat_out_idle <= 1'b0;
+        out_drain    <= $urandom_range(24);
+      end else if (out_drain != 0) begin
+        mat_out_idle <= 1'b0;
+        out_drain    <= out_drain - 1;
+      end else begin
+        mat_out_idle <= 1'b1;
+      end
+
       // Like the matrix, take the next symbol at the last read at the
       // earliest, and hold off while its output has many symbols unshown
       room = unshown.size() < UnshownMax;
