@@ -44,6 +44,10 @@ module gmb_vec_buffer
     input  logic                                      mat_buf_rd_last,
     output logic [    VecLines-1:0][2*PART_WIDTH-1:0] buf_mat_rd_data,
 
+    // Symbols taken by the matrix and dropped by a flush, and its empty pipeline
+    input logic [VecFlushDropWidth-1:0] mat_buf_flush_drop,
+    input logic                         mat_buf_out_idle,
+
     output gmb_vec_buf_events_t buf_ctl_events
 );
 
@@ -56,7 +60,7 @@ module gmb_vec_buffer
   localparam int unsigned CountWidth = VecToneCountWidth + 1;
   localparam int unsigned UsedWidth = VecAreaAddrWidth + 1;
   localparam int unsigned FillWidth = $clog2(Slots + 1);
-  localparam int unsigned DropWidth = FillWidth + 1;
+  localparam int unsigned DropWidth = $clog2(Slots + (1 << VecFlushDropWidth)) + 1;
   localparam int unsigned PendingWidth = $clog2(VecLines + 1);
   localparam logic [CountWidth-1:0] StoredMax = CountWidth'(VecTonesMax);
   localparam logic [UsedWidth-1:0] AreaFull = UsedWidth'(VecAreaTones);
@@ -272,8 +276,10 @@ module gmb_vec_buffer
       in_late_q <= 1'b0;
       in_count_q <= '0;
     end else if (drop) begin
+      // A second drop can meet the TLAST of the symbol still discarded from
+      // the first, and that beat must end the discard.
       in_symbol_q  <= 1'b0;
-      in_discard_q <= in_discard_q || in_symbol_q;
+      in_discard_q <= (in_discard_q && !(in_accept && s_tlast)) || in_symbol_q;
     end else if (in_accept && in_discard_q) begin
       in_discard_q <= !s_tlast;
     end else if (in_take) begin
@@ -623,8 +629,9 @@ module gmb_vec_buffer
     end
   end
 
-  // Flush waits for the symbol being sent, then drops everything at once
-  assign drop = flush_busy_q && !sym_valid_q && !sending_q && !free_q;
+  // Flush waits until the symbol being sent has left the matrix's output, then
+  // drops everything at once
+  assign drop = flush_busy_q && !sym_valid_q && !sending_q && !free_q && mat_buf_out_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -642,6 +649,7 @@ module gmb_vec_buffer
     end else begin
       flush_drop_pending_q <= flush_drop_pending_q
           + (drop ? DropWidth'(order_fill) : '0)
+          + DropWidth'(mat_buf_flush_drop)
           - DropWidth'(flush_drop_pending_q != '0);
     end
   end
