@@ -19,6 +19,18 @@
 #define QUEUE_SYMBOLS 16
 #define OPEN_SETS 4
 #define CLEAR_CYCLES_MIN GMB_VEC_TONES_MAX
+#define STORED_MAX 64
+
+/* Matrix timing seen at the ports */
+#define TAKE_LEAD 14
+#define READ_AHEAD 12
+#define FREE_DELAY 3
+#define FREE_BEFORE_SHOWN 9
+#define FREE_SPREAD 4
+
+/* Cycles a FLUSH write may take to reach the buffer, in which the matrix can still take a
+   symbol that is then dropped */
+#define FLUSH_REACH 16
 
 enum { KIND_MISSING, KIND_LATE, KIND_SIZE, KIND_SAT, KIND_ERR_DROP, KINDS };
 enum {
@@ -121,6 +133,30 @@ typedef struct symbol {
   struct symbol *next;
 } symbol_t;
 
+/* Storage a symbol holds, kept in arrival order until it is surely given back. While the
+   window is open the symbol is named, and once its releasing read has been sent the window
+   is copied here. */
+typedef struct {
+  int line;
+  int tones;
+  symbol_t *symbol;
+  long long low;
+  long long high;
+} stored_t;
+
+/* The other outcome of a flush that dropped the first member of a set the matrix may
+   have taken: the reference as that set left it and, for a sync set, its table entry */
+typedef struct {
+  int valid;
+  int ref_index;
+  int ref_phase;
+  int ref_count;
+  int entry_valid;
+  int entry_count;
+  int entry_complete;
+  regs_t entry_cfg;
+} taken_t;
+
 typedef struct {
   int used;
   int index;
@@ -135,6 +171,7 @@ typedef struct {
   int sync;
   int count;
   int skipped;
+  int dropped;
   int stall_unsure;
   long long due;
   int due_history;
@@ -162,6 +199,11 @@ typedef struct {
   int ref_index;
   int ref_phase;
   int ref_count;
+  long long commit_cycle;
+  int before_index;
+  int before_phase;
+  int before_count;
+  taken_t taken;
   int coef_addr;
   int pattern_addr;
   int diag_addr;
@@ -174,6 +216,9 @@ typedef struct {
 
   symbol_t *head;
   symbol_t *tail;
+  stored_t stored[STORED_MAX];
+  int stored_count;
+  long long recent_sent[READ_AHEAD];
   set_t sets[SETS_MAX];
   int last_closed_valid;
   int last_closed;
@@ -181,7 +226,6 @@ typedef struct {
   int flush_busy;
   long long flush_cmd;
   long long flush_done;
-  int flush_sending;
   int arriving_valid;
   long long arriving_first;
   int arriving_unknown;
@@ -777,6 +821,7 @@ void gmb_vec_m_reset(long long cycle) {
     regs_reset(&d->regs);
     regs_commit(dir, -NEVER);
     d->flush_done = NEVER;
+    d->commit_cycle = -NEVER;
   }
   memset(globals, 0, sizeof globals);
   for (index = 0; index < 32; index++) {
@@ -929,11 +974,167 @@ static symbol_t *queue_waiting(direction_t *d) {
   return symbol;
 }
 
+/* Storage */
+
+/* Entries surely given back by cycle, behind no entry of their line that may be held */
+static void stored_prune(direction_t *d, long long cycle) {
+  int older_maybe[GMB_VEC_LINES] = {0};
+  int index;
+  int kept = 0;
+  for (index = 0; index < d->stored_count; index++) {
+    stored_t *entry = &d->stored[index];
+    int maybe = entry->symbol || cycle <= entry->high + FREE_SPREAD;
+    if (!maybe && !older_maybe[entry->line]) continue;
+    older_maybe[entry->line] |= maybe;
+    d->stored[kept++] = *entry;
+  }
+  d->stored_count = kept;
+}
+
+static void stored_add(direction_t *d, symbol_t *symbol, long long cycle) {
+  stored_t *entry;
+  stored_prune(d, cycle);
+  if (d->stored_count == STORED_MAX) {
+    complain("%s", "storage list of the model overflowed", cycle);
+    memmove(&d->stored[0], &d->stored[1], sizeof d->stored[0] * (STORED_MAX - 1));
+    d->stored_count--;
+  }
+  entry = &d->stored[d->stored_count++];
+  entry->line = symbol->line;
+  entry->tones = symbol->tones;
+  entry->symbol = symbol;
+  entry->low = NEVER;
+  entry->high = NEVER;
+}
+
+/* Symbol whose last read gives back the storage of symbol, or NULL while its set is open */
+static const symbol_t *releaser_of(direction_t *d, const symbol_t *symbol) {
+  const set_t *set;
+  const symbol_t *last = NULL;
+  int line;
+  if (!symbol->member) return symbol;
+  set = &d->sets[symbol->set];
+  if (set->state == SET_OPEN) return NULL;
+  for (line = 0; line < GMB_VEC_LINES; line++)
+    if (set->members[line] && (!last || set->members[line]->last > last->last))
+      last = set->members[line];
+  return last;
+}
+
+/* Earliest give-back of a releaser from its arrival alone: the matrix takes it after its
+   last tone and reads one tone every two cycles */
+static long long release_after_arrival(const symbol_t *releaser) {
+  return releaser->last + 1 + 2LL * (releaser->tones - 1) + FREE_DELAY;
+}
+
+/* Give-back window of a symbol whose releaser has not ended, with the output progress of
+   the symbol being sent (tones sent before cycle, and the cycle its last tone was shown) */
+static void stored_live_window(direction_t *d, const symbol_t *symbol, long long cycle,
+                               int out_sent, long long out_last_shown, long long *low,
+                               long long *high) {
+  const symbol_t *releaser = releaser_of(d, symbol);
+  int last_tone;
+  *low = NEVER;
+  *high = NEVER;
+  if (!releaser) return;
+  last_tone = releaser->tones - 1;
+  if (!releaser->begun) {
+    /* A short symbol can be read whole before its first tone is shown */
+    if (last_tone < READ_AHEAD) *low = release_after_arrival(releaser);
+    return;
+  }
+  if (last_tone >= READ_AHEAD)
+    *low = out_sent > last_tone - READ_AHEAD ? cycle - 1 : cycle + 2;
+  else
+    *low = cycle - 1;
+  if (*low < release_after_arrival(releaser)) *low = release_after_arrival(releaser);
+  if (out_last_shown > 0) *high = out_last_shown - FREE_BEFORE_SHOWN;
+}
+
+/* Once the releaser has been sent, every symbol it gives back gets its window */
+static void stored_release(direction_t *d, const symbol_t *releaser, long long low,
+                           long long high) {
+  int index;
+  for (index = 0; index < d->stored_count; index++) {
+    stored_t *entry = &d->stored[index];
+    if (!entry->symbol || releaser_of(d, entry->symbol) != releaser) continue;
+    entry->symbol = NULL;
+    entry->low = low;
+    entry->high = high;
+  }
+}
+
+/* Slots and area of line held in cycle, surely and possibly. Slots are counted as given
+   back at the releasing read alone (sure) and in the line's oldest-first order (maybe); the
+   area is always given back oldest first. Entries surely given back are dropped. */
+static void stored_measure(direction_t *d, long long cycle, int line, int out_sent,
+                           long long out_last_shown, int *slots_sure, int *slots_maybe,
+                           int *area_sure, int *area_maybe) {
+  int older_sure[GMB_VEC_LINES] = {0};
+  int older_maybe[GMB_VEC_LINES] = {0};
+  int index;
+  int kept = 0;
+  *slots_sure = *slots_maybe = *area_sure = *area_maybe = 0;
+  for (index = 0; index < d->stored_count; index++) {
+    stored_t *entry = &d->stored[index];
+    long long low = entry->low;
+    long long high = entry->high;
+    int sure;
+    int maybe;
+    if (entry->symbol)
+      stored_live_window(d, entry->symbol, cycle, out_sent, out_last_shown, &low, &high);
+    sure = cycle + 1 < low;
+    maybe = cycle <= high + FREE_SPREAD;
+    if (!maybe && !older_maybe[entry->line] && !entry->symbol) continue;
+    *slots_sure += sure;
+    *slots_maybe += maybe || older_maybe[entry->line];
+    older_sure[entry->line] |= sure;
+    older_maybe[entry->line] |= maybe;
+    if (entry->line == line) {
+      if (older_sure[line]) *area_sure += entry->tones;
+      if (older_maybe[line]) *area_maybe += entry->tones;
+    }
+    d->stored[kept++] = *entry;
+  }
+  d->stored_count = kept;
+}
+
+static void sync_step(const direction_t *d, int index, int *phase, int *count);
+static set_t *set_maybe_taken(direction_t *d, long long cycle);
+
+/* A flush that drops the first member of a set the matrix may have taken keeps the
+   outcome in which it was taken beside the model's own, in which it was not */
+static void flush_taken(int dir, set_t *set) {
+  direction_t *d = &dirs[dir];
+  taken_t *taken = &d->taken;
+  int phase;
+  int count;
+  sync_step(d, set->index, &phase, &count);
+  memset(taken, 0, sizeof *taken);
+  taken->valid = 1;
+  taken->ref_index = set->index;
+  taken->ref_phase = phase;
+  taken->ref_count = count;
+  if (dir == GMB_VEC_DIR_DS && d->regs.sync_period != 0 && phase == 0) {
+    taken->entry_valid = 1;
+    taken->entry_count = count;
+    taken->entry_complete = set->state == SET_COMPLETE;
+    taken->entry_cfg = set->cfg;
+  }
+  if (tracing())
+    printf("VEC TRACE: %s flush drops set 0x%04X that may have left, phase %d count %d\n",
+           dir ? "ds" : "us", set->index, phase, count);
+}
+
 /* Flush: every stored symbol that has not begun is dropped */
 static void flush_drop(int dir, long long cycle) {
   direction_t *d = &dirs[dir];
   symbol_t *symbol = d->head;
+  set_t *maybe_taken = set_maybe_taken(d, d->flush_cmd + FLUSH_REACH);
   int index;
+
+  if (maybe_taken) flush_taken(dir, maybe_taken);
+  d->stored_count = 0;
   while (symbol) {
     symbol_t *next = symbol->next;
     if (!symbol->begun) {
@@ -942,6 +1143,7 @@ static void flush_drop(int dir, long long cycle) {
       if (symbol->member && symbol->set >= 0) {
         /* The set keeps the data, because a member still being sent reads it */
         d->sets[symbol->set].ended++;
+        d->sets[symbol->set].dropped = 1;
       } else {
         free(symbol->re);
         free(symbol->im);
@@ -953,6 +1155,14 @@ static void flush_drop(int dir, long long cycle) {
   for (index = 0; index < SETS_MAX; index++) {
     set_t *set = &d->sets[index];
     if (!set->used) continue;
+
+    /* A sync set that lost a member makes no update and holds back no later one */
+    if (dir == GMB_VEC_DIR_US && set->dropped && update_pending_set == index) {
+      update_pending_set = -1;
+      update_busy = 0;
+      update_context.valid = 0;
+      group_close(update_group, cycle);
+    }
     set->forgotten = 1;
     if (set->state == SET_OPEN) set->state = SET_CLOSED;
     if (set->ended >= members_of(set)) set_free(set);
@@ -1061,10 +1271,8 @@ int gmb_vec_m_in_symbol(int dir, long long first_cycle, long long last_cycle, in
           symbol->set = set_slot(d, set);
           set->members[line] = symbol;
           set->present |= 1 << line;
-          if ((set->present & set->cfg.vec_mask) == set->cfg.vec_mask) {
+          if ((set->present & set->cfg.vec_mask) == set->cfg.vec_mask)
             set->state = SET_COMPLETE;
-            note_closed(d, set->index);
-          }
         }
       }
     }
@@ -1075,6 +1283,7 @@ int gmb_vec_m_in_symbol(int dir, long long first_cycle, long long last_cycle, in
     line_event(dir, KIND_SIZE, line, last_cycle);
 
   queue_append(d, symbol);
+  stored_add(d, symbol, last_cycle);
   advance(dir, last_cycle);
   if (tracing())
     printf("VEC TRACE @%lld: %s in line %d seq 0x%04X set 0x%04X tones %d verdict %d, %d open\n",
@@ -1084,15 +1293,14 @@ int gmb_vec_m_in_symbol(int dir, long long first_cycle, long long last_cycle, in
 
 /* Stalls of the input */
 int gmb_vec_m_in_stall(int dir, long long cycle, int line, int tuser, long long first_cycle,
-                       int tones_taken) {
+                       int tones_taken, int out_sent, long long out_last_shown) {
   direction_t *d = &dirs[dir & 1];
   symbol_t *head;
-  symbol_t *symbol;
   set_t *set;
-  int area_sure = tones_taken;
-  int area_maybe = tones_taken;
-  int queue_sure = 0;
-  int queue_maybe = 0;
+  int slots_sure;
+  int slots_maybe;
+  int area_sure;
+  int area_maybe;
   int sure;
   int maybe;
 
@@ -1106,29 +1314,26 @@ int gmb_vec_m_in_stall(int dir, long long cycle, int line, int tuser, long long 
     }
     return 0;
   }
+  stored_measure(d, cycle, line, out_sent, out_last_shown, &slots_sure, &slots_maybe, &area_sure,
+                 &area_maybe);
   head = queue_waiting(d);
   if (!head || !head->member) return 0;
   set = &d->sets[head->set];
   if (set->state != SET_OPEN) return 0;
 
-  for (symbol = d->head; symbol; symbol = symbol->next) {
-    queue_maybe++;
-    if (!symbol->begun) queue_sure++;
-    if (symbol->line != line) continue;
-    area_maybe += symbol->tones;
-    if (!symbol->begun) area_sure += symbol->tones;
-  }
+  area_sure += tones_taken;
+  area_maybe += tones_taken;
   sure = area_sure >= AREA_TONES;
   maybe = area_maybe >= AREA_TONES;
   if (tracing())
-    printf("VEC TRACE @%lld: %s stall line %d taken %d, area %d to %d, queue %d to %d, %d open\n",
-           cycle, dir ? "ds" : "us", line, tones_taken, area_sure, area_maybe, queue_sure,
-           queue_maybe, open_sets(d));
+    printf("VEC TRACE @%lld: %s stall line %d taken %d, area %d to %d, slots %d to %d, %d open\n",
+           cycle, dir ? "ds" : "us", line, tones_taken, area_sure, area_maybe, slots_sure,
+           slots_maybe, open_sets(d));
   if (tones_taken == 0) {
     const regs_t *regs = regs_at(dir, first_cycle);
     int index = ((tuser & 0xFFFF) - regs->set_offset[line]) & 0xFFFF;
-    sure |= queue_sure >= QUEUE_SYMBOLS;
-    maybe |= queue_maybe >= QUEUE_SYMBOLS;
+    sure |= slots_sure >= QUEUE_SYMBOLS;
+    maybe |= slots_maybe >= QUEUE_SYMBOLS;
     if (((regs->vec_mask >> line) & 1) && !set_find(d, index) && open_sets(d) >= OPEN_SETS)
       sure = maybe = 1;
   }
@@ -1143,26 +1348,59 @@ int gmb_vec_m_in_stall(int dir, long long cycle, int line, int tuser, long long 
   return 0;
 }
 
-/* Sync reference, moved by every set that leaves with a member */
-static void sync_leave(int dir, set_t *set, long long cycle) {
-  direction_t *d = &dirs[dir];
-  int step = (set->index - d->ref_index) & 0xFFFF;
+/* Phase and count a set of index would get from the reference */
+static void sync_step(const direction_t *d, int index, int *phase, int *count) {
   int period = d->regs.sync_period;
-  int phase = d->ref_phase;
-  int count = d->ref_count;
+  int total = d->ref_phase + ((index - d->ref_index) & 0xFFFF);
+  *phase = d->ref_phase;
+  *count = d->ref_count;
+  if (period == 0) return;
+  *phase = total % period;
+  *count = (d->ref_count + total / period) & 0xFFFF;
+}
 
-  if (period != 0) {
-    int total = d->ref_phase + step;
-    phase = total % period;
-    count = (d->ref_count + total / period) & 0xFFFF;
+static void table_write(direction_t *d, int count, int complete, const regs_t *cfg) {
+  sync_entry_t *entry = &d->table[d->table_next];
+  entry->valid = 1;
+  entry->count = count;
+  entry->complete = complete;
+  entry->cfg = *cfg;
+  d->table_next = (d->table_next + 1) % SYNC_TABLE;
+}
+
+/* Sync reference, moved by every set that leaves with a member. taken is the latest cycle
+   in which the matrix can have taken the first member. A SYNC_COUNT commit after that
+   cycle came after the leave, so the set steps from the reference before it and the
+   commit then stands. */
+static void sync_leave(int dir, set_t *set, long long taken, long long cycle) {
+  direction_t *d = &dirs[dir];
+  int period = d->regs.sync_period;
+  int committed_index = d->ref_index;
+  int committed_phase = d->ref_phase;
+  int committed_count = d->ref_count;
+  int after_commit = d->commit_cycle > taken;
+  int phase;
+  int count;
+
+  if (after_commit) {
+    d->ref_index = d->before_index;
+    d->ref_phase = d->before_phase;
+    d->ref_count = d->before_count;
   }
+  sync_step(d, set->index, &phase, &count);
   d->ref_index = set->index;
+  d->ref_phase = phase;
+  d->ref_count = count;
   set->sync = period != 0 && phase == 0;
   set->count = count;
-  if (period != 0) {
-    d->ref_phase = phase;
-    d->ref_count = count;
+  if (after_commit) {
+    d->ref_index = committed_index;
+    d->ref_phase = committed_phase;
+    d->ref_count = committed_count;
   }
+
+  /* Both outcomes of an earlier flush give this set the same step */
+  d->taken.valid = 0;
   if (!set->sync) return;
 
   d->sync_sets++;
@@ -1184,46 +1422,53 @@ static void sync_leave(int dir, set_t *set, long long cycle) {
       }
     }
   } else {
-    sync_entry_t *entry = &d->table[d->table_next];
-    entry->valid = 1;
-    entry->count = count;
-    entry->complete = set->state == SET_COMPLETE;
-    entry->cfg = set->cfg;
-    d->table_next = (d->table_next + 1) % SYNC_TABLE;
+    table_write(d, count, set->state == SET_COMPLETE, &set->cfg);
   }
+}
+
+/* Set of the oldest symbol not shown, when the matrix may already have taken its first
+   member: a member of a set that has closed and not left, arrived whole before cycle */
+static set_t *set_maybe_taken(direction_t *d, long long cycle) {
+  symbol_t *first = queue_waiting(d);
+  set_t *set;
+  if (!first || !first->member || first->last >= cycle) return NULL;
+  set = &d->sets[first->set];
+  if (set->left || set->state == SET_OPEN) return NULL;
+  return set;
 }
 
 int gmb_vec_m_out_begin(int dir, long long cycle, int *line, int *tuser, int *tones) {
   direction_t *d = &dirs[dir & 1];
   symbol_t *head;
   int result = GMB_VEC_OUT_OK;
+  long long taken = cycle - TAKE_LEAD;
 
   dir &= 1;
-  advance(dir, cycle);
+  advance(dir, taken);
   head = queue_waiting(d);
   *line = 0;
   *tuser = 0;
   *tones = 0;
   if (!head) return GMB_VEC_OUT_NONE;
 
-  /* Once a flush is commanded, only the symbol then being sent may go on. A symbol
-     that had not begun may still start if the output was idle, because its first tone
-     can have been offered before the command. */
-  if (d->flush_busy && d->flush_sending && !(d->head && d->head->begun)) {
-    complain("%s", "a symbol started after FLUSH while another was being sent", cycle);
+  /* From the FLUSH write on, only a symbol shown by then may go on */
+  if (d->flush_busy && cycle > d->flush_cmd) {
+    complain("%s", "a symbol was first shown after the FLUSH write", cycle);
     return GMB_VEC_OUT_NONE;
   }
   if (head->member) {
     set_t *set = &d->sets[head->set];
     if (set->state == SET_OPEN) {
       if (!set->stall_unsure) result = GMB_VEC_OUT_EARLY;
-      set_close(dir, set, cycle);
+      set_close(dir, set, taken);
     }
     if (!set->left) {
       set->left = 1;
-      sync_leave(dir, set, cycle);
+      note_closed(d, set->index);
+      sync_leave(dir, set, taken, taken);
     }
   }
+  advance(dir, cycle);
   head->begun = 1;
   head->out_first = cycle;
   if (tracing())
@@ -1277,14 +1522,16 @@ static void matrix_tone(int dir, const set_t *set, int line, int tone, const int
 
 static void us_update(set_t *set, long long cycle);
 
-int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, const int *re_seen,
-                      const int *im_seen, int *re_expected, int *im_expected) {
+int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, long long last_shown,
+                      const int *sent, const int *re_seen, const int *im_seen, int *re_expected,
+                      int *im_expected) {
   direction_t *d = &dirs[dir & 1];
   symbol_t *symbol = d->head;
   set_t *set = NULL;
   int mismatches = 0;
   int tone;
   int width = dir ? 16 : 32;
+  int releases;
 
   dir &= 1;
   advance(dir, last_cycle);
@@ -1308,6 +1555,11 @@ int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, cons
       int pick;
       long long read_first = first_cycle + 2LL * tone - SLACK;
       long long read_last = last_cycle - 2LL * (symbol->tones - 1 - tone);
+      long long credit = tone >= READ_AHEAD ? first_cycle + sent[tone - READ_AHEAD]
+                                            : d->recent_sent[tone];
+
+      /* A tone is read no earlier than the send of the tone 12 places before it */
+      if (credit - 2 < read_first) read_first = credit - 2;
       int64_t best_re = 0;
       int64_t best_im = 0;
       int best_clamped = 0;
@@ -1370,9 +1622,9 @@ int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, cons
         z_re = re_seen[tone];
         z_im = im_seen[tone];
         if (z_re == high || z_re == -high - 1 || z_im == high || z_im == -high - 1)
-          line_event_maybe(dir, KIND_SAT, symbol->line, first_cycle + 2LL * tone);
+          line_event_maybe(dir, KIND_SAT, symbol->line, first_cycle + sent[tone]);
       } else if (best_clamped) {
-        line_event(dir, KIND_SAT, symbol->line, first_cycle + 2LL * tone);
+        line_event(dir, KIND_SAT, symbol->line, first_cycle + sent[tone]);
       }
     } else {
       matched = z_re == re_seen[tone] && z_im == im_seen[tone];
@@ -1396,6 +1648,25 @@ int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, cons
       set->err_im[symbol->line][tone] =
           (int32_t)vec_sat(out_im - (d_re * x_im + d_im * x_re), 32);
     }
+  }
+
+  /* Sends of the last tones, for the reads of the next symbol */
+  for (tone = 0; tone < READ_AHEAD; tone++) {
+    int from_end = READ_AHEAD - tone;
+    d->recent_sent[tone] = from_end <= symbol->tones
+                               ? first_cycle + sent[symbol->tones - from_end]
+                               : d->recent_sent[tone + symbol->tones];
+  }
+
+  /* The last read of a non-member, or of the last member of a set, gives its storage back */
+  releases = !set || (set->ended + 1 >= members_of(set) && set->state != SET_OPEN);
+  if (releases) {
+    int last_tone = symbol->tones - 1;
+    long long low = release_after_arrival(symbol);
+    long long high = (last_shown > 0 ? last_shown : last_cycle) - FREE_BEFORE_SHOWN;
+    if (last_tone >= READ_AHEAD && first_cycle + sent[last_tone - READ_AHEAD] + 1 > low)
+      low = first_cycle + sent[last_tone - READ_AHEAD] + 1;
+    stored_release(d, symbol, low, high);
   }
 
   if (set) {
@@ -1666,8 +1937,90 @@ static void us_update(set_t *set, long long cycle) {
 }
 
 /* Downstream report samples */
+static int sample_rule(const sync_entry_t *entry, int ref_count, int err_age, int line,
+                       int tone, int count) {
+  if (!entry || ((ref_count - count) & 0xFFFF) > err_age) return GMB_VEC_ERR_DROP_AGE;
+  if (!((entry->cfg.adapt_mask >> line) & 1)) return GMB_VEC_ERR_DROP_ADAPT;
+  if (!entry->complete) return GMB_VEC_ERR_DROP_INCOMPLETE;
+  if (tone < entry->cfg.band_lo || tone > entry->cfg.band_hi) return GMB_VEC_ERR_DROP_BAND;
+  return GMB_VEC_ERR_APPLIED;
+}
+
+/* Precoder change of one applied sample. With unknown set, the rows it changes are left
+   unknown, because the sample may not have been applied. */
+static void sample_apply(const regs_t *cfg, long long cycle, int line, int tone, int count,
+                         int e_re, int e_im, int unknown) {
+  direction_t *d = &dirs[GMB_VEC_DIR_DS];
+  int span = 1 << cfg->decim;
+  int scale = d->regs.sync_scale;
+  int shift = scale + 1 + cfg->step[line] - 14;
+  int x_re[GMB_VEC_LINES];
+  int x_im[GMB_VEC_LINES];
+  int column;
+  int target;
+  for (column = 0; column < GMB_VEC_LINES; column++)
+    sync_point(GMB_VEC_DIR_DS, column, tone, count, &x_re[column], &x_im[column]);
+  for (target = tone;
+       target < tone + span && target <= cfg->band_hi && target < GMB_VEC_TONES_MAX; target++) {
+    cell_t *cell = &coef_cells[GMB_VEC_DIR_DS][target * GMB_VEC_LINES + line];
+    row_op_t op;
+    int term;
+    memset(&op, 0, sizeof op);
+    op.kind = OP_SUB;
+    for (term = 0; term < GMB_VEC_LINES - 1; term++) {
+      int j = vec_term_line(line, term);
+      int64_t g_re;
+      int64_t g_im;
+      int64_t delta_re;
+      int64_t delta_im;
+      if (!((cfg->vec_mask >> j) & 1)) continue;
+      g_re = (int64_t)e_re * x_re[j] + (int64_t)e_im * x_im[j];
+      g_im = (int64_t)e_im * x_re[j] - (int64_t)e_re * x_im[j];
+      if (shift <= 0) {
+        delta_re = g_re * ((int64_t)1 << -shift);
+        delta_im = g_im * ((int64_t)1 << -shift);
+      } else {
+        delta_re = vec_round_shift(g_re, shift);
+        delta_im = vec_round_shift(g_im, shift);
+      }
+      op.mask |= 1 << term;
+      op.value[2 * term] = delta_re;
+      op.value[2 * term + 1] = delta_im;
+    }
+    coef_op(GMB_VEC_DIR_DS, line, target, &op, cycle, NEVER, settle_group[1]);
+    if (unknown || !d->pattern_known[tone]) cell->known &= ~op.mask;
+    if (!unknown)
+      vec_d_ds_tone(target, target, line, cfg->vec_mask, cfg->step[line], scale, e_re, e_im, x_re,
+                    x_im);
+  }
+}
+
+static void sample_count(int verdict, int line, long long cycle) {
+  direction_t *d = &dirs[GMB_VEC_DIR_DS];
+  if (verdict == GMB_VEC_ERR_APPLIED) {
+    counter_event_at(&globals[GLOBAL_APPLIED], cycle, NEVER);
+    return;
+  }
+  counter_event_at(&globals[GLOBAL_DROP_AGE + verdict - 1], cycle, NEVER);
+  counter_event_at(&d->counters[KIND_ERR_DROP][line], cycle, NEVER);
+  status_event_at(1, line, cycle, NEVER);
+}
+
+static void sample_count_maybe(int verdict, int line, long long cycle) {
+  direction_t *d = &dirs[GMB_VEC_DIR_DS];
+  status_bit_t *entry = &status[1][line];
+  if (verdict == GMB_VEC_ERR_APPLIED) {
+    globals[GLOBAL_APPLIED].maybe++;
+    return;
+  }
+  globals[GLOBAL_DROP_AGE + verdict - 1].maybe++;
+  d->counters[KIND_ERR_DROP][line].maybe++;
+  if (cycle < entry->maybe) entry->maybe = cycle;
+}
+
 int gmb_vec_m_err_sample(long long cycle, int line, int tuser, int data, int last) {
   direction_t *d = &dirs[GMB_VEC_DIR_DS];
+  const taken_t *taken = &d->taken;
   int tone = tuser & 0xFFF;
   int count = (tuser >> 12) & 0xFFFF;
   int e_re = (int16_t)(data & 0xFFFF);
@@ -1686,70 +2039,34 @@ int gmb_vec_m_err_sample(long long cycle, int line, int tuser, int data, int las
       break;
     }
   }
-  if (!entry || ((d->ref_count - count) & 0xFFFF) > d->regs.err_age)
-    verdict = GMB_VEC_ERR_DROP_AGE;
-  else if (!((entry->cfg.adapt_mask >> line) & 1))
-    verdict = GMB_VEC_ERR_DROP_ADAPT;
-  else if (!entry->complete)
-    verdict = GMB_VEC_ERR_DROP_INCOMPLETE;
-  else if (tone < entry->cfg.band_lo || tone > entry->cfg.band_hi)
-    verdict = GMB_VEC_ERR_DROP_BAND;
-  else
-    verdict = GMB_VEC_ERR_APPLIED;
+  verdict = sample_rule(entry, d->ref_count, d->regs.err_age, line, tone, count);
 
-  if (verdict != GMB_VEC_ERR_APPLIED) {
-    counter_event_at(&globals[GLOBAL_DROP_AGE + verdict - 1], cycle, NEVER);
-    counter_event_at(&d->counters[KIND_ERR_DROP][line], cycle, NEVER);
-    status_event_at(1, line, cycle, NEVER);
-    return verdict;
-  }
-  counter_event_at(&globals[GLOBAL_APPLIED], cycle, NEVER);
-
-  {
-    const regs_t *cfg = &entry->cfg;
-    int span = 1 << cfg->decim;
-    int scale = d->regs.sync_scale;
-    int shift = scale + 1 + cfg->step[line] - 14;
-    int x_re[GMB_VEC_LINES];
-    int x_im[GMB_VEC_LINES];
-    int column;
-    int target;
-    for (column = 0; column < GMB_VEC_LINES; column++)
-      sync_point(GMB_VEC_DIR_DS, column, tone, count, &x_re[column], &x_im[column]);
-    for (target = tone; target < tone + span && target <= cfg->band_hi &&
-                        target < GMB_VEC_TONES_MAX;
-         target++) {
-      row_op_t op;
-      int term;
-      memset(&op, 0, sizeof op);
-      op.kind = OP_SUB;
-      for (term = 0; term < GMB_VEC_LINES - 1; term++) {
-        int j = vec_term_line(line, term);
-        int64_t g_re;
-        int64_t g_im;
-        int64_t delta_re;
-        int64_t delta_im;
-        if (!((cfg->vec_mask >> j) & 1)) continue;
-        g_re = (int64_t)e_re * x_re[j] + (int64_t)e_im * x_im[j];
-        g_im = (int64_t)e_im * x_re[j] - (int64_t)e_re * x_im[j];
-        if (shift <= 0) {
-          delta_re = g_re * ((int64_t)1 << -shift);
-          delta_im = g_im * ((int64_t)1 << -shift);
-        } else {
-          delta_re = vec_round_shift(g_re, shift);
-          delta_im = vec_round_shift(g_im, shift);
-        }
-        op.mask |= 1 << term;
-        op.value[2 * term] = delta_re;
-        op.value[2 * term + 1] = delta_im;
-      }
-      coef_op(GMB_VEC_DIR_DS, line, target, &op, cycle, NEVER, settle_group[1]);
-      if (!d->pattern_known[tone])
-        coef_cells[GMB_VEC_DIR_DS][target * GMB_VEC_LINES + line].known &= ~op.mask;
-      vec_d_ds_tone(target, target, line, cfg->vec_mask, cfg->step[line], scale, e_re, e_im,
-                    x_re, x_im);
+  /* A sync set a flush dropped after the matrix may have taken it may have its own entry */
+  if (taken->entry_valid && taken->entry_count == count) {
+    sync_entry_t other_entry;
+    int other;
+    other_entry.valid = 1;
+    other_entry.count = taken->entry_count;
+    other_entry.complete = taken->entry_complete;
+    other_entry.cfg = taken->entry_cfg;
+    other = sample_rule(&other_entry, taken->valid ? taken->ref_count : d->ref_count,
+                        d->regs.err_age, line, tone, count);
+    if (other != verdict) {
+      sample_count_maybe(verdict, line, cycle);
+      sample_count_maybe(other, line, cycle);
+      if (verdict == GMB_VEC_ERR_APPLIED)
+        sample_apply(&entry->cfg, cycle, line, tone, count, e_re, e_im, 1);
+      if (other == GMB_VEC_ERR_APPLIED)
+        sample_apply(&other_entry.cfg, cycle, line, tone, count, e_re, e_im, 1);
+      if (tracing())
+        printf("VEC TRACE @%lld: sample line %d tone %d count %d is %d or %d\n", cycle, line,
+               tone, count, verdict, other);
+      return verdict;
     }
   }
+  sample_count(verdict, line, cycle);
+  if (verdict == GMB_VEC_ERR_APPLIED)
+    sample_apply(&entry->cfg, cycle, line, tone, count, e_re, e_im, 0);
   return verdict;
 }
 
@@ -1876,7 +2193,51 @@ typedef struct {
   int alt_valid;
   uint32_t accept[ALTERNATIVES];
   int accepts;
+  int error_data_zero;
 } response_t;
+
+/* SYNC_INDEX (field 0), SYNC_PHASE (1) or SYNC_COUNT (2) read: the reference in use. The
+   head's set may have left already, and after a flush that may have dropped a taken first
+   member, a read that tells the outcomes apart settles them. */
+static int sync_field(int field, int index, int phase, int count) {
+  return field == 0 ? index : (field == 1 ? phase : count);
+}
+
+static void sync_read(int dir, int field, long long access, int prdata_seen,
+                      response_t *response) {
+  direction_t *d = &dirs[dir];
+  taken_t *taken = &d->taken;
+  set_t *leaving = set_maybe_taken(d, access);
+  int own = sync_field(field, d->ref_index, d->ref_phase, d->ref_count);
+  int seen = prdata_seen;
+
+  response->rdata = (uint32_t)own;
+  if (leaving) {
+    int phase;
+    int count;
+    sync_step(d, leaving->index, &phase, &count);
+    response->accept[response->accepts++] = (uint32_t)sync_field(field, leaving->index, phase,
+                                                                 count);
+  }
+  if (!taken->valid) return;
+  {
+    int other = sync_field(field, taken->ref_index, taken->ref_phase, taken->ref_count);
+    if (other == own) return;
+    if (seen == other) {
+      d->ref_index = taken->ref_index;
+      d->ref_phase = taken->ref_phase;
+      d->ref_count = taken->ref_count;
+      if (taken->entry_valid)
+        table_write(d, taken->entry_count, taken->entry_complete, &taken->entry_cfg);
+      response->rdata = (uint32_t)other;
+      memset(taken, 0, sizeof *taken);
+    } else if (seen == own) {
+      memset(taken, 0, sizeof *taken);
+    } else {
+      response->accept[response->accepts++] = (uint32_t)other;
+    }
+  }
+}
 
 static void read_counter(response_t *response, const counter_t *counter, long long cycle) {
   counter_range(counter, cycle, &response->range_low, &response->range_high);
@@ -2036,9 +2397,8 @@ static int direction_access(int dir, long long setup, long long access, int writ
   switch (offset) {
     case 0x000:
       if (!write) {
-        response->rdata = 0;
-        response->pslverr_either = 1;
-        return APB_OK;
+        response->error_data_zero = 1;
+        return APB_ERROR;
       }
       if ((wdata & 0xF2) && d->clear_busy) {
         if (clear_certainly_busy(dir, access) || pslverr_seen) {
@@ -2051,7 +2411,6 @@ static int direction_access(int dir, long long setup, long long access, int writ
       if ((wdata & 1) && !d->flush_busy) {
         d->flush_busy = 1;
         d->flush_cmd = access;
-        d->flush_sending = d->head && d->head->begun;
       }
       if (wdata & 0xF2) clear_start(dir, (wdata >> 1) & 1, (wdata >> 4) & 0xF, access);
       return APB_OK;
@@ -2134,32 +2493,31 @@ static int direction_access(int dir, long long setup, long long access, int writ
         response->rdata = (uint32_t)regs->sync_period;
       break;
     case 0x020:
-      if (write) {
+      if (write)
         d->stage_index = (int)(wdata & 0xFFFF);
-      } else {
-        response->rdata = (uint32_t)d->ref_index;
-        response->rdata_alt = (uint32_t)d->stage_index;
-        response->alt_valid = 1;
-      }
+      else
+        sync_read(dir, 0, access, prdata_seen, response);
       break;
     case 0x024:
-      if (write) {
+      if (write)
         d->stage_phase = (int)(wdata & 0x1FF);
-      } else {
-        response->rdata = (uint32_t)d->ref_phase;
-        response->rdata_alt = (uint32_t)d->stage_phase;
-        response->alt_valid = 1;
-      }
+      else
+        sync_read(dir, 1, access, prdata_seen, response);
       break;
     case 0x028:
       if (!write) {
-        response->rdata = (uint32_t)d->ref_count;
+        sync_read(dir, 2, access, prdata_seen, response);
         break;
       }
       if (d->stage_phase >= regs->sync_period) return APB_ERROR;
+      d->before_index = d->ref_index;
+      d->before_phase = d->ref_phase;
+      d->before_count = d->ref_count;
+      d->commit_cycle = access;
       d->ref_index = d->stage_index;
       d->ref_phase = d->stage_phase;
       d->ref_count = (int)(wdata & 0xFFFF);
+      d->taken.valid = 0;
       break;
     case 0x02C:
       if (!write) {
@@ -2361,6 +2719,7 @@ int gmb_vec_m_apb(long long setup_cycle, long long access_cycle, int write, int 
   *pslverr_expected = error;
   *prdata_expected = error || write ? 0 : (int)response.rdata;
   if (!response.pslverr_either && (pslverr_seen != 0) != error) result |= 1;
+  if (error && !write && response.error_data_zero && pslverr_seen && prdata_seen != 0) result |= 2;
   if (!write && !error && !pslverr_seen) {
     uint32_t seen = (uint32_t)prdata_seen;
     int good;

@@ -29,12 +29,18 @@ extern "C" {
  *   live VEC_MASK at its first tone. A late symbol counts in LATE only, even
  *   with the wrong size, but a cut symbol always counts once in SIZE.
  * - The last closed index is the newest, in half-range order, of the sets
- *   that completed, closed or left.
- * - A symbol holds its area and queue entry until its last tone has been
- *   sent. A set holds a set-table entry while it is open. A stall can close
- *   the head's set only where that accounting leaves no room, and a stall
- *   where the accounting cannot tell is remembered and accepts the closure
- *   if the design then sends the set early.
+ *   that closed or left. A set leaves when the matrix takes its first
+ *   member, which the model places 14 cycles before that member's first
+ *   tone is shown, the latest the specification allows.
+ * - A symbol holds its slot and area from its first tone until 3 cycles
+ *   after the matrix reads its last tone, and a member until that read of
+ *   the last member of its set. At the ports the read falls after the send
+ *   of the tone 12 places before, and the storage is back at least 9 cycles
+ *   before that last tone is shown. A line gives its area back oldest first,
+ *   and slots are taken as given back either at the read or in that order.
+ *   A stall can close the head's set only where that accounting surely
+ *   leaves no room, and a stall where it cannot tell is remembered and
+ *   accepts the closure if the design then sends the set early.
  * - An upstream sync set that closed incomplete makes no update and leaves
  *   the update unit idle. It is still counted in US_SYNC_SKIP when it leaves
  *   while an update runs. An update tone updates C_ij only for i in both the
@@ -43,9 +49,13 @@ extern "C" {
  *   when the update is formed and downstream when a sample arrives. An update
  *   or sample at a tone whose pattern byte, or upstream whose D, was never
  *   written or cleared since power-up leaves the rows it changes unknown.
- * - SYNC_INDEX and SYNC_PHASE read either the reference or the staged value,
- *   and the STEP word of the downstream block reads DSTEP as written or as 0.
- *   A CTRL read returns 0 with or without PSLVERR. Both are accepted.
+ * - The STEP word of the downstream block reads DSTEP as written or as 0.
+ * - A FLUSH that drops the first member of a set the matrix may have taken
+ *   (the oldest symbol not shown, of a set that had closed) keeps both
+ *   outcomes for the reference and the downstream sync table. A SYNC_*
+ *   read that tells them apart settles them. A report sample whose verdict
+ *   differs between them counts as possible in both, and leaves the rows it
+ *   may change unknown.
  * - With SYNC_PERIOD at 0 every SYNC_COUNT commit is refused, since no phase
  *   is below the period.
  * - A report sample names the newest table entry of its count.
@@ -115,25 +125,31 @@ int gmb_vec_m_in_symbol(int dir, long long first_cycle, long long last_cycle, in
 /* The first cycle of every run of cycles in which the input holds TVALID
    with TREADY low. line, tuser and first_cycle are those of the symbol that
    is arriving, and tones_taken the tones of it taken so far (0 at its first
-   tone). Returns 1 when the model closed the head's set, 2 when it cannot
-   tell whether the input was full, 0 otherwise. */
+   tone). out_sent is the number of tones of the output symbol in progress of
+   the same direction sent before cycle, and out_last_shown the cycle its
+   last tone was first shown (0 if not yet). Returns 1 when the model closed
+   the head's set, 2 when it cannot tell whether the input was full, 0
+   otherwise. */
 int gmb_vec_m_in_stall(int dir, long long cycle, int line, int tuser, long long first_cycle,
-                       int tones_taken);
+                       int tones_taken, int out_sent, long long out_last_shown);
 
-/* The first tone of an output symbol, in the cycle it transfers. Returns the
-   next expected symbol's line, TUSER and tone count, with TLAST due on its
-   last tone. GMB_VEC_OUT_NONE means no symbol was due, GMB_VEC_OUT_EARLY
-   that its set was still open by the model's timing (the model then closes
-   it to stay in step). */
+/* The first tone of an output symbol, in the first cycle it is shown on
+   TVALID, taken or not. Returns the next expected symbol's line, TUSER and
+   tone count, with TLAST due on its last tone. GMB_VEC_OUT_NONE means no
+   symbol was due, GMB_VEC_OUT_EARLY that its set was still open 14 cycles
+   before by the model's timing (the model then closes it to stay in step). */
 int gmb_vec_m_out_begin(int dir, long long cycle, int *line, int *tuser, int *tones);
 
-/* The last tone of that output symbol, with every TDATA seen. Returns the
-   number of tones that match none of the values the specification allows
-   (0 is a pass), or -1 when no symbol had begun. re_expected and
-   im_expected get the matching value, or the newest allowed one where none
-   matched. */
-int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, const int *re_seen,
-                      const int *im_seen, int *re_expected, int *im_expected);
+/* The last tone of that output symbol, with every TDATA seen. first_cycle
+   and last_cycle are the transfers of its first and last tones, last_shown
+   the cycle its last tone was first shown, and sent[k] the transfer cycle
+   of tone k less first_cycle. Returns the number of tones that match none
+   of the values the specification allows (0 is a pass), or -1 when no
+   symbol had begun. re_expected and im_expected get the matching value, or
+   the newest allowed one where none matched. */
+int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, long long last_shown,
+                      const int *sent, const int *re_seen, const int *im_seen, int *re_expected,
+                      int *im_expected);
 
 /* One sample taken on s_err. data and tuser are the whole TDATA and TUSER.
    Returns GMB_VEC_ERR_*. */

@@ -47,14 +47,17 @@ package gmb_vec_tb_agents_pkg;
     bit              last;
   } gmb_vec_beat_t;
 
-  // One symbol as seen at a port
+  // One symbol as seen at a port. Outputs also keep the cycle each tone was sent and the
+  // cycles their first and last tones were first shown.
   class gmb_vec_symbol;
     int              line;
     int              user;
     longint unsigned data        [$];
+    longint          sent        [$];
     longint          first_cycle;
     longint          last_cycle;
     longint          start_seen;
+    longint          last_shown;
 
     function new(int line = 0, int user = 0);
       this.line   = line;
@@ -62,6 +65,7 @@ package gmb_vec_tb_agents_pkg;
       first_cycle = 0;
       last_cycle  = 0;
       start_seen  = 0;
+      last_shown  = 0;
     endfunction
 
     function int tones();
@@ -80,7 +84,8 @@ package gmb_vec_tb_agents_pkg;
     pure virtual function void reset_seen(longint cycle);
     pure virtual function void reset_done(longint cycle);
     pure virtual function void input_stall(int dir, longint cycle, int line, int user,
-                                           longint first_cycle, int tones_taken);
+                                           longint first_cycle, int tones_taken, int out_sent,
+                                           longint out_last_shown);
     pure virtual function void irq_seen(longint cycle, bit value);
   endclass
 
@@ -387,6 +392,9 @@ package gmb_vec_tb_agents_pkg;
 
     // Output handshake state of the previous edge
     bit              out_waiting      [2];
+    longint          out_shown        [2];
+    bit              out_started      [2];
+    longint          out_last_shown   [2];
     longint unsigned out_data         [2];
     int              out_id           [2];
     int              out_user         [2];
@@ -404,28 +412,38 @@ package gmb_vec_tb_agents_pkg;
         out_tones[dir] = 0;
         out_symbols[dir] = 0;
         out_waiting[dir] = 0;
+        out_shown[dir] = 0;
+        out_started[dir] = 0;
+        out_last_shown[dir] = 0;
         in_stalled[dir] = 0;
       end
     endfunction
 
     function void forget_partial();
       for (int dir = 0; dir < 2; dir++) begin
-        in_symbol[dir]   = null;
-        out_symbol[dir]  = null;
-        out_waiting[dir] = 0;
+        in_symbol[dir]      = null;
+        out_symbol[dir]     = null;
+        out_waiting[dir]    = 0;
+        out_started[dir]    = 0;
+        out_last_shown[dir] = 0;
       end
     endfunction
 
-    // First cycle of every run in which an input holds TVALID with TREADY low
+    // First cycle of every run in which an input holds TVALID with TREADY low, with the
+    // progress of the output of the same direction up to the edge before
     function void watch_stall(int dir, bit valid, bit ready, int id, int user);
       bit stalled;
-      stalled = valid && !ready;
+      int out_sent;
+      stalled  = valid && !ready;
+      out_sent = out_symbol[dir] == null ? 0 : out_symbol[dir].tones();
       if (stalled && !in_stalled[dir] && observer != null) begin
         if (in_symbol[dir] == null)
-          observer.input_stall(dir, state.now(), id, user, state.now(), 0);
+          observer.input_stall(dir, state.now(), id, user, state.now(), 0, out_sent,
+                               out_last_shown[dir]);
         else
           observer.input_stall(dir, state.now(), in_symbol[dir].line, in_symbol[dir].user,
-                               in_symbol[dir].first_cycle, in_symbol[dir].tones());
+                               in_symbol[dir].first_cycle, in_symbol[dir].tones(), out_sent,
+                               out_last_shown[dir]);
       end
       in_stalled[dir] = stalled;
     endfunction
@@ -447,11 +465,23 @@ package gmb_vec_tb_agents_pkg;
       end
     endfunction
 
+    // A symbol starts when its first tone is shown, taken or not
+    function void show_output(int dir, bit valid, int id, int user, bit last);
+      if (!valid) return;
+      if (!out_waiting[dir]) out_shown[dir] = state.now();
+      if (out_symbol[dir] == null && !out_started[dir]) begin
+        out_started[dir] = 1;
+        if (observer != null) observer.output_start(dir, id, user, out_shown[dir]);
+      end
+      if (last) out_last_shown[dir] = out_shown[dir];
+    endfunction
+
     function void take_output(int dir, longint unsigned data, int id, int user, bit last);
       if (out_symbol[dir] == null) begin
         out_symbol[dir] = new(id, user);
         out_symbol[dir].first_cycle = state.now();
-        if (observer != null) observer.output_start(dir, id, user, state.now());
+        out_symbol[dir].start_seen = out_shown[dir];
+        out_started[dir] = 0;
       end else if (out_symbol[dir].line != id || out_symbol[dir].user != user) begin
         gmb_vec_log::error($sformatf(
                            "%s output changed TID or TUSER inside a symbol (%0d/0x%0x to %0d/0x%0x)",
@@ -465,9 +495,12 @@ package gmb_vec_tb_agents_pkg;
                            ));
       end
       out_symbol[dir].data.push_back(data);
+      out_symbol[dir].sent.push_back(state.now());
       out_tones[dir]++;
       if (last || out_symbol[dir].data.size() > 4096) begin
         out_symbol[dir].last_cycle = state.now();
+        out_symbol[dir].last_shown = out_shown[dir];
+        out_last_shown[dir] = 0;
         out_symbols[dir]++;
         if (!last)
           gmb_vec_log::error($sformatf("%s output symbol longer than 4,096 tones", dir_name(dir)));
@@ -645,6 +678,8 @@ package gmb_vec_tb_agents_pkg;
 
         // Outputs
         for (int dir = 0; dir < 2; dir++) begin
+          show_output(dir, pins.out_valid[dir] === 1'b1, pins.out_id[dir], pins.out_user[dir],
+                      pins.out_last[dir] === 1'b1);
           check_hold(dir, pins.out_valid[dir] === 1'b1, pins.out_ready[dir] === 1'b1,
                      pins.out_data[dir], pins.out_id[dir], pins.out_user[dir], pins.out_last[dir]);
           if (pins.out_valid[dir] === 1'b1 && $isunknown(

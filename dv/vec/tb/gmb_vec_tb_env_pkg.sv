@@ -28,9 +28,11 @@ package gmb_vec_tb_env_pkg;
     bit            irq_hold;
     longint        irq_checked;
 
-    // Set latency: the last input tone to the first tone of an output that was waiting for it
+    // Set latency: the last input tone to the first tone sent of an output that was waiting
+    // for it
     longint        last_input_cycle [2];
     longint        last_output_end  [2];
+    longint        latency_from     [2];
     longint        latency          [2] [$];
 
     function new(gmb_vec_ref ref_model, gmb_vec_state state);
@@ -48,6 +50,7 @@ package gmb_vec_tb_env_pkg;
         tones_compared[dir] = 0;
         last_input_cycle[dir] = 0;
         last_output_end[dir] = 0;
+        latency_from[dir] = -1;
       end
     endfunction
 
@@ -71,8 +74,10 @@ package gmb_vec_tb_env_pkg;
     endfunction
 
     virtual function void input_stall(int dir, longint cycle, int line, int user,
-                                      longint first_cycle, int tones_taken);
-      ref_model.input_stall(dir, cycle, line, user, first_cycle, tones_taken);
+                                      longint first_cycle, int tones_taken, int out_sent,
+                                      longint out_last_shown);
+      ref_model.input_stall(dir, cycle, line, user, first_cycle, tones_taken, out_sent,
+                            out_last_shown);
       gmb_vec_cover::hit($sformatf("%s_input_stall", dir_name(dir)));
     endfunction
 
@@ -82,8 +87,7 @@ package gmb_vec_tb_env_pkg;
 
     virtual function void output_start(int dir, int line, int user, longint cycle);
       ref_model.output_start(dir, line, user, cycle);
-      if (last_output_end[dir] < last_input_cycle[dir])
-        latency[dir].push_back(cycle - last_input_cycle[dir]);
+      latency_from[dir] = last_output_end[dir] < last_input_cycle[dir] ? last_input_cycle[dir] : -1;
     endfunction
 
     virtual function void output_symbol(int dir, gmb_vec_symbol symbol);
@@ -136,6 +140,9 @@ package gmb_vec_tb_env_pkg;
           end
         end
       end
+
+      if (latency_from[dir] >= 0) latency[dir].push_back(symbol.first_cycle - latency_from[dir]);
+      latency_from[dir] = -1;
 
       // Every tone against the model
       bad_tones = ref_model.output_end(dir, symbol, first_bad, seen, expected);

@@ -70,7 +70,9 @@ package gmb_vec_tb_model_pkg;
     input int     line,
     input int     tuser,
     input longint first_cycle,
-    input int     tones_taken
+    input int     tones_taken,
+    input int     out_sent,
+    input longint out_last_shown
   );
   import "DPI-C" function int gmb_vec_m_out_begin(
     input  int     dir,
@@ -83,6 +85,8 @@ package gmb_vec_tb_model_pkg;
     input  int     dir,
     input  longint first_cycle,
     input  longint last_cycle,
+    input  longint last_shown,
+    input  int     sent       [ModelTones],
     input  int     re_seen    [ModelTones],
     input  int     im_seen    [ModelTones],
     output int     re_expected[ModelTones],
@@ -369,9 +373,10 @@ package gmb_vec_tb_model_pkg;
     endfunction
 
     function void input_stall(int dir, longint cycle, int line, int user, longint first_cycle,
-                              int tones_taken);
+                              int tones_taken, int out_sent, longint out_last_shown);
       int verdict;
-      verdict = gmb_vec_m_in_stall(dir, cycle, line, user, first_cycle, tones_taken);
+      verdict = gmb_vec_m_in_stall(dir, cycle, line, user, first_cycle, tones_taken, out_sent,
+                                   out_last_shown);
       if (debug && (verdict != 0 || tones_taken == 0))
         $display(
             "GMB-DEBUG %s stall cycle %0d line %0d tag 0x%0x taken %0d verdict %0d",
@@ -447,6 +452,7 @@ package gmb_vec_tb_model_pkg;
       int im_seen[ModelTones];
       int re_expected[ModelTones];
       int im_expected[ModelTones];
+      int sent[ModelTones];
       int bad;
       first_bad = -1;
       seen = 0;
@@ -466,11 +472,23 @@ package gmb_vec_tb_model_pkg;
       for (int tone = 0; tone < ModelTones; tone++) begin
         re_seen[tone] = 0;
         im_seen[tone] = 0;
+        sent[tone] = 0;
       end
-      for (int tone = 0; tone < symbol.tones() && tone < ModelTones; tone++)
-      split(dir, symbol.data[tone], re_seen[tone], im_seen[tone]);
-      bad = gmb_vec_m_out_end(dir, symbol.first_cycle, symbol.last_cycle, re_seen, im_seen,
-                              re_expected, im_expected);
+      for (int tone = 0; tone < symbol.tones() && tone < ModelTones; tone++) begin
+        split(dir, symbol.data[tone], re_seen[tone], im_seen[tone]);
+        sent[tone] = int'(symbol.sent[tone] - symbol.first_cycle);
+      end
+      bad = gmb_vec_m_out_end(
+          dir,
+          symbol.first_cycle,
+          symbol.last_cycle,
+          symbol.last_shown,
+          sent,
+          re_seen,
+          im_seen,
+          re_expected,
+          im_expected
+      );
       if (bad > 0) begin
         for (int tone = 0; tone < symbol.tones() && tone < ModelTones; tone++)
         if (re_seen[tone] != re_expected[tone] || im_seen[tone] != im_expected[tone]) begin

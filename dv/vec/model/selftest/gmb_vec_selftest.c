@@ -74,6 +74,7 @@ static void apb_read_check(int addr, int seen, int seen_error, const char *what)
 
 static int base(int dir) { return dir == US ? 0x400 : 0x800; }
 
+
 static void write_coef(int dir, int tone, int row, int column, int re, int im) {
   apb_write(base(dir) + 0x0C0, tone | (row << 16) | (column << 20), 0);
   apb_write(base(dir) + 0x0C4, (re & 0xFFFF) | (im << 16), 0);
@@ -183,6 +184,19 @@ static int seen_im[TONES];
 static int expected_re[TONES];
 static int expected_im[TONES];
 
+/* Transfer offsets of an output that sends one tone every two cycles */
+static int sent_offsets[TONES];
+
+static void pace_offsets(void) {
+  int tone;
+  for (tone = 0; tone < TONES; tone++) sent_offsets[tone] = 2 * tone;
+}
+
+static int end_symbol(int dir, long long first, long long last) {
+  return gmb_vec_m_out_end(dir, first, last, last, sent_offsets, seen_re, seen_im, expected_re,
+                           expected_im);
+}
+
 static void random_coefficients(int dir, int tones) {
   int tone;
   int row;
@@ -275,7 +289,7 @@ static int receive_symbol(int dir, int line, int tuser, int tones, int mask, int
     *clamps += clamped;
   }
   cycle += 2 * tones;
-  mismatches = gmb_vec_m_out_end(dir, first, cycle, seen_re, seen_im, expected_re, expected_im);
+  mismatches = end_symbol(dir, first, cycle);
   cycle += 1;
   return mismatches;
 }
@@ -334,7 +348,7 @@ static void test_matrix(int dir) {
                      &clamped);
     seen_im[50] ^= 1;
     cycle += 2 * tones;
-    expect(gmb_vec_m_out_end(dir, first, cycle, seen_re, seen_im, expected_re, expected_im) == 1,
+    expect(end_symbol(dir, first, cycle) == 1,
            "a changed tone is caught", dir);
   }
   printf("matrix %s: %d clamped tones, all tones match\n", dir == US ? "upstream" : "downstream",
@@ -499,6 +513,29 @@ static void test_registers(void) {
   apb_write(0x0404, 0, 1);
   apb_write(0x04DC, 0, 1);
   apb_read_check(0x0402, 0, 1, "unaligned read");
+  apb_read_check(0x0400, 0, 1, "CTRL read refused with data 0");
+  {
+    int prdata, pslverr;
+    expect(gmb_vec_m_apb(cycle, cycle + 1, 0, 0x0400, 0, 0, 0, 0, &prdata, &pslverr) == 1,
+           "a CTRL read without PSLVERR is caught", 0);
+    expect(gmb_vec_m_apb(cycle, cycle + 1, 0, 0x0400, 0, 0, 5, 1, &prdata, &pslverr) == 2,
+           "CTRL read data other than 0 is caught", 0);
+    cycle += 2;
+  }
+  apb_write(0x0420, 77, 0);
+  apb_write(0x0424, 3, 0);
+  apb_read_check(0x0420, 0, 0, "SYNC_INDEX reads the reference, not the staged write");
+  apb_read_check(0x0424, 0, 0, "SYNC_PHASE reads the reference");
+  {
+    int prdata, pslverr;
+    expect(gmb_vec_m_apb(cycle, cycle + 1, 0, 0x0420, 0, 0, 77, 0, &prdata, &pslverr) == 2,
+           "a staged SYNC_INDEX read back is caught", 0);
+    cycle += 2;
+  }
+  apb_write(0x0428, 9, 0);
+  apb_read_check(0x0420, 77, 0, "SYNC_INDEX after the commit");
+  apb_read_check(0x0424, 3, 0, "SYNC_PHASE after the commit");
+  apb_read_check(0x0428, 9, 0, "SYNC_COUNT after the commit");
   apb_read_check(0x0030, 0, 1, "unmapped global");
   apb_read_check(0x0C00, 0, 1, "unmapped block");
   apb_read_check(0x0580, 0, 1, "past the pilots");
@@ -898,6 +935,7 @@ static void test_membership(void) {
   expect(send_symbol(US, 1, 9, tones) == GMB_VEC_SYM_LATE, "older than the last closed", 1);
   receive_symbol(US, 1, 9, tones, -1, 0, 0, &clamps);
 
+
   /* Time-out closes a set, its late member passes */
   expect(send_symbol(US, 0, 11, tones) == GMB_VEC_SYM_MEMBER, "member", 0);
   cycle += 3000;
@@ -914,8 +952,20 @@ static void test_membership(void) {
   }
   expect(send_symbol(US, 1, 11, tones) == GMB_VEC_SYM_LATE, "member after the time-out", 1);
   receive_symbol(US, 1, 11, tones, -1, 0, 0, &clamps);
+
+  /* A complete set that has not left does not make older indexes late */
+  expect(send_symbol(US, 0, 14, tones) == GMB_VEC_SYM_MEMBER, "member", 0);
+  expect(send_symbol(US, 1, 14, tones) == GMB_VEC_SYM_MEMBER, "completes", 1);
+  expect(send_symbol(US, 0, 13, tones) == GMB_VEC_SYM_MEMBER, "older set behind a complete one", 0);
+  expect(send_symbol(US, 1, 13, tones) == GMB_VEC_SYM_MEMBER, "older set completes", 1);
+  receive_symbol(US, 0, 14, tones, 0x3, 0, 255, &clamps);
+  receive_symbol(US, 1, 14, tones, 0x3, 0, 255, &clamps);
+  receive_symbol(US, 0, 13, tones, 0x3, 0, 255, &clamps);
+  receive_symbol(US, 1, 13, tones, 0x3, 0, 255, &clamps);
+  expect(send_symbol(US, 0, 12, tones) == GMB_VEC_SYM_LATE, "older than a set that left", 0);
+  receive_symbol(US, 0, 12, tones, -1, 0, 0, &clamps);
   expect(gmb_vec_m_counter(0x0464) == 1, "MISSING of line 1", gmb_vec_m_counter(0x0464));
-  expect(gmb_vec_m_counter(0x0470) == 1, "LATE of line 0", gmb_vec_m_counter(0x0470));
+  expect(gmb_vec_m_counter(0x0470) == 2, "LATE of line 0", gmb_vec_m_counter(0x0470));
   expect(gmb_vec_m_counter(0x0474) == 2, "LATE of line 1", gmb_vec_m_counter(0x0474));
   expect(gmb_vec_m_counter(0x0480) == 1, "SIZE of line 0", gmb_vec_m_counter(0x0480));
   cycle += 200;
@@ -970,7 +1020,7 @@ static void test_flush(void) {
       reference_tone(US, 0, tone, 0x3, 0, 255, &seen_re[tone], &seen_im[tone], &clamped);
     }
     cycle += 2 * tones;
-    expect(gmb_vec_m_out_end(US, first, cycle, seen_re, seen_im, expected_re, expected_im) == 0,
+    expect(end_symbol(US, first, cycle) == 0,
            "member being sent finishes", 0);
     expect(gmb_vec_m_out_begin(US, cycle + 1, &out_line, &out_tuser, &out_tones) ==
                GMB_VEC_OUT_NONE,
@@ -982,7 +1032,126 @@ static void test_flush(void) {
     expect(gmb_vec_m_counter(0x04B0) == 3, "FLUSH_DROP after the second flush",
            gmb_vec_m_counter(0x04B0));
   }
+
+  /* With the output idle, a symbol first shown after the write is a fault too */
+  expect(send_symbol(US, 2, 22, tones) == GMB_VEC_SYM_PASS, "pass", 2);
+  expect(send_symbol(US, 2, 23, tones) == GMB_VEC_SYM_PASS, "pass", 2);
+  cycle += 100;
+  apb_write(0x0400, 1, 0);
+  expect(gmb_vec_m_out_begin(US, cycle, &out_line, &out_tuser, &out_tones) == GMB_VEC_OUT_NONE,
+         "no symbol starts after FLUSH from an idle output", 2);
+  complaints_expected++;
+  expect(gmb_vec_m_checks() == complaints_expected, "the model reports the start", 2);
+  cycle += 10;
+  expect(gmb_vec_m_event(GMB_VEC_EV_FLUSH_DONE, US, cycle) == 0, "third flush done", 0);
+  expect(gmb_vec_m_counter(0x04B0) == 5, "both stored symbols counted", gmb_vec_m_counter(0x04B0));
+
+  /* A symbol shown in the cycle of the write goes on, and only the other is dropped */
+  expect(send_symbol(US, 2, 24, tones) == GMB_VEC_SYM_PASS, "pass", 2);
+  expect(send_symbol(US, 2, 25, tones) == GMB_VEC_SYM_PASS, "pass", 2);
+  cycle += 100;
+  {
+    int prdata, pslverr;
+    expect(gmb_vec_m_apb(cycle - 1, cycle, 1, 0x0400, 1, 0xF, 0, 0, &prdata, &pslverr) == 0,
+           "flush write", 0);
+  }
+  expect(receive_symbol(US, 2, 24, tones, -1, 0, 0, &clamps) == 0, "shown with the write", 2);
+  cycle += 10;
+  expect(gmb_vec_m_event(GMB_VEC_EV_FLUSH_DONE, US, cycle) == 0, "fourth flush done", 0);
+  expect(gmb_vec_m_counter(0x04B0) == 6, "one stored symbol counted", gmb_vec_m_counter(0x04B0));
   printf("flush: stored symbols dropped and counted, sets forgotten\n");
+}
+
+/* A flush that drops the first member of a set the matrix may have taken */
+static void test_flush_taken(void) {
+  int tones = 256;
+  int clamps = 0;
+  int line;
+  int round;
+  for (round = 0; round < 3; round++) {
+    int prdata, pslverr;
+    gmb_vec_m_reset(cycle);
+    cycle += 3;
+    clear_all(DS);
+    setup_direction(DS, 9, 0x3, 0x3, 0, 255);
+    apb_write(0x081C, 4, 0);
+    cycle += 100;
+    for (line = 0; line < LINES; line++) random_symbol(DS, line, tones);
+    expect(send_symbol(DS, 0, 30, tones) == GMB_VEC_SYM_MEMBER, "member", 0);
+    expect(send_symbol(DS, 1, 30, tones) == GMB_VEC_SYM_MEMBER, "member", 1);
+    cycle += 40;
+    apb_write(0x0800, 1, 0);
+    cycle += 10;
+    expect(gmb_vec_m_event(GMB_VEC_EV_FLUSH_DONE, DS, cycle) == 0, "flush done", round);
+    expect(gmb_vec_m_counter(0x08B0) == 2, "both members dropped", gmb_vec_m_counter(0x08B0));
+    if (round == 0) {
+      /* The set left: index 30, phase 2, and a later set steps on from it */
+      apb_read_check(0x0820, 30, 0, "SYNC_INDEX of the taken set");
+      expect(gmb_vec_m_apb(cycle, cycle + 1, 0, 0x0824, 0, 0, 0, 0, &prdata, &pslverr) == 2,
+             "the settled outcome refuses the other phase", round);
+      cycle += 2;
+      apb_read_check(0x0824, 2, 0, "SYNC_PHASE of the taken set");
+    } else if (round == 1) {
+      apb_read_check(0x0820, 0, 0, "SYNC_INDEX of the set not taken");
+      expect(gmb_vec_m_apb(cycle, cycle + 1, 0, 0x0820, 0, 0, 30, 0, &prdata, &pslverr) == 2,
+             "the settled outcome refuses the other index", round);
+      cycle += 2;
+    } else {
+      /* Sync set 32 leaves with the same count either way */
+      int count;
+      int complete;
+      expect(send_symbol(DS, 0, 32, tones) == GMB_VEC_SYM_MEMBER, "member", 0);
+      expect(send_symbol(DS, 1, 32, tones) == GMB_VEC_SYM_MEMBER, "member", 1);
+      receive_symbol(DS, 0, 32, tones, 0x3, 0, 255, &clamps);
+      receive_symbol(DS, 1, 32, tones, 0x3, 0, 255, &clamps);
+      expect(gmb_vec_m_sync_sets(DS, &count, &complete) == 1 && count == 8, "sync count 8",
+             count);
+      apb_read_check(0x0820, 32, 0, "SYNC_INDEX after a later set");
+      apb_read_check(0x0824, 0, 0, "SYNC_PHASE after a later set");
+    }
+  }
+  printf("flush of a set that may have left: both outcomes until a read tells them apart\n");
+}
+
+/* Storage: a member holds its area until the last member of its set is read */
+static int storage_round(long long stall_offset, int out_sent, long long last_shown_offset) {
+  int tones = 4096;
+  int clamps = 0;
+  int line;
+  int out_line, out_tuser, out_tones;
+  long long shown;
+  int verdict;
+  gmb_vec_m_reset(cycle);
+  cycle += 3;
+  clear_all(US);
+  setup_direction(US, 13, 0x3, 0, 0, 4095);
+  cycle += 100;
+  for (line = 0; line < LINES; line++) random_symbol(US, line, tones);
+  expect(send_symbol(US, 0, 40, tones) == GMB_VEC_SYM_MEMBER, "member", 0);
+  expect(send_symbol(US, 1, 40, tones) == GMB_VEC_SYM_MEMBER, "member", 1);
+  expect(send_symbol(US, 0, 41, tones) == GMB_VEC_SYM_MEMBER, "member of an open set", 0);
+  receive_symbol(US, 0, 40, tones, 0x3, 0, 4095, &clamps);
+  shown = cycle;
+  expect(gmb_vec_m_out_begin(US, shown, &out_line, &out_tuser, &out_tones) == GMB_VEC_OUT_OK,
+         "last member of set 40 begins", 1);
+  verdict = gmb_vec_m_in_stall(US, shown + stall_offset, 0, 42, shown + stall_offset, 0, out_sent,
+                               last_shown_offset ? shown + last_shown_offset : 0);
+  cycle = shown + 2 * tones + 100;
+  return verdict;
+}
+
+static void test_storage(void) {
+  /* Line 0 holds set 40's member and set 41's: its area is full while line 1 is read */
+  expect(storage_round(100, 40, 0) == 1, "a read member still holds its area", 0);
+  expect(gmb_vec_m_counter(0x0464) == 1, "MISSING of line 1 at the stall closure",
+         gmb_vec_m_counter(0x0464));
+
+  /* The tone 12 places before the last has been sent: the area may be back */
+  expect(storage_round(8000, 4090, 0) == 2, "give-back may have happened", 0);
+
+  /* The last tone was shown long enough ago: the area is surely back */
+  expect(storage_round(8200, 4096, 8180) == 0, "area given back", 0);
+  printf("storage: members hold their area until the last member of their set is read\n");
 }
 
 /* A sync set that leaves while the update runs is skipped */
@@ -1018,6 +1187,7 @@ static void test_skip(void) {
 int main(int argc, char **argv) {
   (void)argc;
   (void)argv;
+  pace_offsets();
   test_reciprocal();
   test_registers();
   test_matrix(US);
@@ -1030,6 +1200,8 @@ int main(int argc, char **argv) {
   test_upstream_update();
   test_membership();
   test_flush();
+  test_flush_taken();
+  test_storage();
   test_skip();
   printf("%d checks, %d failed, %d model complaints (%d provoked)\n", checks, failures,
          gmb_vec_m_checks(), complaints_expected);
