@@ -17,7 +17,7 @@ We made the model transaction-level because the specification fixes what
 leaves the block but leaves much of the timing free. Where an outcome depends
 on a timing the specification does not state, the model keeps every outcome
 that is allowed, and the testbench passes what it saw so that the model can
-check it against that list and then go on from what the design did. Three
+check it against that list and then go on from what the design did. Four
 cases need this:
 
 * A coefficient row changed by an update, a clear or an APB write can be read
@@ -38,6 +38,10 @@ cases need this:
   command or a ``VEC_MASK`` write while a clear may just have finished, accept
   both answers once the clear has run for 4,096 cycles, and the model adopts
   the one seen.
+* The matrix takes a symbol and gives storage back at times seen only
+  indirectly at the ports. The model works out a window for each from the
+  output (see `Storage and the matrix's timing`_), and where a stall closure
+  or a flush depends on a time inside it, it accepts both outcomes.
 
 Calls
 ~~~~~
@@ -64,13 +68,17 @@ sample is judged after the table entry of a leaving sync set is written.
      - the last tone of every input symbol, with its first and last cycles
      - member, pass, late, size or flushed
    * - ``gmb_vec_m_in_stall``
-     - the first cycle of every run of TVALID with TREADY low
+     - the first cycle of every run of TVALID with TREADY low, with the tones
+       of the same direction's output symbol sent so far and the cycle its
+       last tone was shown
      - whether the head's set closed
    * - ``gmb_vec_m_out_begin``
-     - the first tone of every output symbol
+     - the first cycle in which the first tone of an output symbol is shown,
+       taken or not
      - line, TUSER and tone count expected
    * - ``gmb_vec_m_out_end``
-     - the last tone of every output symbol, with every TDATA seen
+     - the last tone of every output symbol, with every TDATA seen, the cycle
+       each tone was sent and the cycle the last tone was first shown
      - the number of tones that match no allowed value
    * - ``gmb_vec_m_err_sample``
      - every sample taken on ``s_err``
@@ -81,6 +89,65 @@ sample is judged after the table entry of a leaving sync set is written.
    * - ``gmb_vec_m_irq``
      - any cycle
      - 0, 1, or 2 when either level is allowed
+
+Storage and the matrix's timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification ties two internal events to the ports. A set leaves when
+the matrix takes its first member, at the latest 14 cycles before that
+member's first tone is shown. Storage comes back 3 cycles after the matrix
+reads the last tone that frees it, which for a member is the last tone of
+the last member of its set. The model places each from what the output
+shows, using these facts about the matrix: it takes the next symbol no
+earlier than its last read of the current one, reads one tone every two
+cycles, reads at most 12 tones ahead of the output, and a tone read in
+cycle t is shown in cycle t + 12 at the earliest.
+
+For every stored symbol the model keeps a window in which its storage can
+come back. The window opens 3 cycles after the earliest possible read, which
+is after the send of the tone 12 places before the freeing tone, and never
+less than two cycles per tone after the symbol arrived. It closes 9 cycles
+before the freeing tone is shown, with 4 cycles more because a line gives
+back one symbol per cycle. A line's area comes back oldest first. For the
+16 symbol places the model counts a place as surely held up to its own
+window and possibly held up to the windows of the older symbols of its line,
+so both readings of the order are accepted. For example, with four lines
+at N = 8,192 a member of line 0 that has been sent still fills half of
+line 0's area while the member of line 3 is read. A symbol of line 0 that
+arrives behind one more member of line 0 then stalls, and the stall closes
+the head's set, as in ``vec_random`` seed 2.
+
+A set leaves in the model at the latest cycle, 14 cycles before its first
+member is shown. A ``SYNC_COUNT`` commit after that cycle came after the
+leave, so the set steps from the reference before the commit, and the commit
+then stands. A ``SYNC_*`` read while the oldest symbol not yet shown is the
+first member of a set that has closed also accepts the reference as that set
+would leave it.
+
+A flush drops every symbol not shown by the cycle of the ``CTRL`` write,
+exactly. Any symbol that starts to show after that cycle is a fault, and so
+is any ``FLUSH_DROP`` count other than the symbols stored plus the one that
+was arriving. The oldest symbol not shown may still be the first member of a
+set the matrix had taken, when its set had closed and it had arrived whole.
+The model then keeps both outcomes for the reference and the downstream sync
+table. A ``SYNC_INDEX``, ``SYNC_PHASE`` or ``SYNC_COUNT`` read that tells them
+apart settles them, and a later set that leaves gives the reference the
+same value in both. A report sample whose verdict differs between them counts
+as possible in both verdicts and leaves the rows it may change unknown.
+Upstream neither outcome makes an update or counts in ``US_SYNC_DONE`` or
+``US_SYNC_SKIP``, and a sync set that loses a member to a flush after it left
+makes no update and no longer holds back later sets.
+
+Some meetings are still judged at the model's own instant and would need
+both outcomes if a test made them. A symbol of an older index that arrives
+between the take of a complete set and 14 cycles before that set shows is
+judged as if the set had not left. A ``SYNC_COUNT`` commit in the few cycles
+in which a set may be leaving is taken as first. A report sample taken while
+its sync set may be leaving is judged in the order the testbench sees it.
+The tests make none of these meetings.
+
+Events the model cannot time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The model cannot see when the upstream update, a clear or a flush ends, so
 the testbench passes the cycle in which it observes each of them (an interrupt
@@ -131,11 +198,12 @@ and a test that reaches one of them should be read with it in mind.
      - counted in ``LATE`` only, but a cut symbol always counts once in
        ``SIZE``, late or not
    * - last closed set
-     - the newest index, in half-range order, of the sets that completed,
-       closed or left, forgotten by a flush
+     - the newest index, in half-range order, of the sets that closed or
+       left, forgotten by a flush. A complete set that has not left does not
+       count
    * - buffer room
-     - a symbol holds its area and queue entry until its last tone has been
-       sent, and a set holds its table entry while it is open
+     - as in `Storage and the matrix's timing`_, and a set holds its table
+       entry while it is open
    * - incomplete upstream sync set
      - makes no update and does not make the update busy, but is counted in
        ``US_SYNC_SKIP`` when it leaves while an update runs
@@ -150,13 +218,11 @@ and a test that reaches one of them should be read with it in mind.
        whose D, was never written or cleared since power-up makes the rows it
        changes unknown, so they are not checked until they are written or
        cleared again
-   * - staged registers
-     - ``SYNC_INDEX`` and ``SYNC_PHASE`` may read the reference or the staged
-       value, and both are accepted
    * - ``STEP`` downstream
      - the DSTEP field may read as written or as 0
-   * - ``CTRL`` read
-     - reads 0, with or without PSLVERR
+   * - sync set that lost a member to a flush after it left
+     - makes no update and does not keep the update unit busy, as for a set
+       whose taken first member was dropped
    * - ``SYNC_PERIOD`` of 0
      - every ``SYNC_COUNT`` commit is refused, because no phase is below 0
    * - duplicate sync counts
@@ -228,8 +294,10 @@ Model checks
        count one index at a time; line clears of rows and columns; the four
        report drop rules and the precoder update; the upstream sync errors,
        canceller and direct-path update against a direct computation;
-       membership, time-out, flush and sync skip
-     - passed, 853,098 checks in 0.5 s
+       membership, lateness against sets that left, time-out, flush, both
+       outcomes of a flush that may drop a taken set, stall closures from
+       the storage windows, register reads and sync skip
+     - passed, 853,230 checks in 0.5 s
    * - ``vec_zf``
      - the binder's first-order and full zero-forcing solutions and residuals
        against NumPy for two seeds and two masks, and the double path run in
