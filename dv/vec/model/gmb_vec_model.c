@@ -1401,6 +1401,10 @@ static void sync_leave(int dir, set_t *set, long long taken, long long cycle) {
 
   /* Both outcomes of an earlier flush give this set the same step */
   d->taken.valid = 0;
+  if (tracing())
+    printf("VEC TRACE @%lld: %s set 0x%04X leaves, phase %d count %d, %s, update %s\n", taken,
+           dir ? "ds" : "us", set->index, phase, count,
+           set->state == SET_COMPLETE ? "complete" : "incomplete", update_busy ? "busy" : "idle");
   if (!set->sync) return;
 
   d->sync_sets++;
@@ -1413,6 +1417,8 @@ static void sync_leave(int dir, set_t *set, long long taken, long long cycle) {
       status_event(1, IRQ2_SYNC_SKIP, cycle);
     } else if (set->state == SET_COMPLETE) {
       int line;
+      if (update_pending_set >= 0)
+        complain("%s", "a sync set left before the previous update was formed", cycle);
       update_busy = 1;
       update_group = group_new();
       update_pending_set = set_slot(d, set);
@@ -1676,6 +1682,7 @@ int gmb_vec_m_out_end(int dir, long long first_cycle, long long last_cycle, long
           !set->forgotten && update_pending_set == set_slot(d, set)) {
         update_formed = last_cycle;
         us_update(set, symbol->out_first);
+        if (!update_busy) update_context.valid = 0;
       }
       set_free(set);
     }
@@ -2130,12 +2137,25 @@ int gmb_vec_m_event(int kind, int dir, long long cycle) {
 
   switch (kind) {
     case GMB_VEC_EV_UPDATE_DONE:
+      if (tracing())
+        printf("VEC TRACE @%lld: us update done seen, %s, set %s\n", cycle,
+               update_busy ? "busy" : "idle", update_pending_set >= 0 ? "pending" : "formed");
       if (!update_busy) {
         return 1;
       }
+      /* A short update can end while the last tones of the set's last member are still on
+         their way out, so it is formed when that member ends */
       if (update_pending_set >= 0) {
-        complain("%s", "update done before its sync set had left", cycle);
-        update_pending_set = -1;
+        const set_t *set = &dirs[GMB_VEC_DIR_US].sets[update_pending_set];
+        const symbol_t *last = NULL;
+        int line;
+        for (line = 0; line < GMB_VEC_LINES; line++)
+          if (set->members[line] && (!last || set->members[line]->last > last->last))
+            last = set->members[line];
+        if (!last || !last->begun) {
+          complain("%s", "update done before the last member of its sync set was shown", cycle);
+          update_pending_set = -1;
+        }
       }
       update_finished(cycle);
       return 0;
@@ -2175,8 +2195,10 @@ int gmb_vec_m_event(int kind, int dir, long long cycle) {
 
 /* An update the testbench did not report ends where a read shows it has */
 static void update_seen_done(long long cycle) {
-  if (update_busy && update_pending_set < 0 && cycle > update_formed + SLACK)
+  if (update_busy && update_pending_set < 0 && cycle > update_formed + SLACK) {
+    if (tracing()) printf("VEC TRACE @%lld: us update end seen in a read\n", cycle);
     update_finished(cycle);
+  }
 }
 
 #define APB_ERROR 1

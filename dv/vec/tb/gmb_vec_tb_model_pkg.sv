@@ -516,6 +516,9 @@ package gmb_vec_tb_model_pkg;
 
     function void final_check();
       $display("GMB-TB model checks %0d, updates %0d", gmb_vec_m_checks(), gmb_vec_m_updates());
+      if (gmb_vec_m_checks() > 0)
+        gmb_vec_log::error($sformatf(
+                           "the model reported %0d faults (VEC MODEL lines)", gmb_vec_m_checks()));
       for (int dir = 0; dir < 2; dir++)
       $display(
           "GMB-TB %s verdicts: pass %0d member %0d late %0d size %0d flushed %0d, early starts %0d",
