@@ -161,8 +161,13 @@ pending until the testbench declares them settled, for example after
 ``s_err`` has been idle for a while. Until then the outputs that read a
 pending row accept either version.
 
+Besides the responses it checks, the model reports faults of its own, such as
+a symbol shown after a flush or an update that ends too early, as lines that
+begin with ``VEC MODEL``. The testbench fails the test when there is any.
+
 With ``GMB_VEC_MODEL_TRACE`` set in the environment, the model prints every
-symbol verdict, stall decision and output start with the number of open sets,
+symbol verdict, stall decision, output start and set leaving with the number
+of open sets,
 which is usually the quickest way to see where the design and the model part.
 ``GMB_VEC_MODEL_TRACE_TONE=k`` adds, for tone k, every upstream update (D,
 reciprocal and other orders of each line, then each row's error, value before
@@ -220,6 +225,11 @@ and a test that reaches one of them should be read with it in mind.
        cleared again
    * - ``STEP`` downstream
      - the DSTEP field may read as written or as 0
+   * - upstream update end
+     - may come once the set's last member has been shown, before its last
+       tones are sent, because the matrix forms the errors as it reads. The
+       model forms the update when that member ends, and lands it by the end
+       it was given
    * - sync set that lost a member to a flush after it left
      - makes no update and does not keep the update unit busy, as for a set
        whose taken first member was dropped
