@@ -16,6 +16,10 @@ TESTS_VEC := \
 	vec_err_queue:1 \
 	vec_flush_reset:1 \
 	vec_flush_reset:2 \
+	vec_flush_tail:1 \
+	vec_flush_tail:2 \
+	vec_flush_due:1 \
+	vec_flush_due:2 \
 	vec_regs:1 \
 	vec_rate:1 \
 	vec_random:1 \

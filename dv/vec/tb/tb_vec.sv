@@ -7,6 +7,7 @@ module tb_vec;
   import gmb_vec_tb_agents_pkg::*;
   import gmb_vec_tb_env_pkg::*;
   import gmb_vec_tb_tests_pkg::*;
+  import gmb_vec_tb_flush_tests_pkg::*;
 
   // 388.608 MHz
   localparam int HalfPeriodHigh = 1287;
@@ -86,6 +87,7 @@ module tb_vec;
     $display("GMB-TB test %s seed %0d", test_name, seed);
     env  = new(bus, seed);
     test = make_test(test_name, env);
+    if (test == null) test = make_flush_test(test_name, env);
     if (test == null) begin
       $display("GMB-RESULT FAIL %s: no such test", test_name);
       $fatal(1, "unknown test");

@@ -1,0 +1,817 @@
+// Flush tests of the vectoring block, judged by our own record of every symbol
+
+package gmb_vec_tb_flush_tests_pkg;
+
+  timeunit 1ps; timeprecision 1ps;
+  import gmb_vec_tb_util_pkg::*;
+  import gmb_vec_tb_agents_pkg::*;
+  import gmb_vec_tb_model_pkg::*;
+  import gmb_vec_tb_env_pkg::*;
+  import gmb_vec_tb_tests_pkg::*;
+
+  // Write instants around a symbol's last output tone
+  localparam int TailOffsetMin = -20;
+  localparam int TailOffsetMax = 20;
+  localparam int TailBatch = 10;
+  localparam int TailRandomFlushes = 60;
+  localparam int TailRetryPasses = 3;
+
+  // Write instants around the last input tone of a lone symbol
+  localparam int DueOffsetMin = -3;
+  localparam int DueOffsetMax = 10;
+
+  // Cycle limits of the waits
+  localparam int ShowLimit = 20000;
+  localparam int FlushLimit = 20000;
+  localparam int IdleLimit = 20000;
+
+  // One symbol as taken at the input, and what became of it at the output
+  class gmb_vec_flush_entry;
+    int              line;
+    int              user;
+    longint unsigned data        [$];
+    longint          first_in;
+    longint          last_in;
+    bit              complete;
+    longint          shown;
+    longint          sent;
+    bit              dropped;
+    longint          dropped_by;
+    bit              after_write;
+    bit              unknown;
+
+    function new(int line, int user);
+      this.line   = line;
+      this.user   = user;
+      first_in    = -1;
+      last_in     = -1;
+      complete    = 0;
+      shown       = -1;
+      sent        = -1;
+      dropped     = 0;
+      dropped_by  = -1;
+      after_write = 0;
+      unknown     = 0;
+    endfunction
+
+    function string name();
+      return $sformatf("line %0d tag 0x%0x (%0d tones)", line, user, data.size());
+    endfunction
+  endclass
+
+  // What one flush saw when its write completed
+  class gmb_vec_flush_record;
+    int                 dir;
+    longint             write_cycle;
+    longint             done_cycle;
+    gmb_vec_flush_entry being_sent;
+    gmb_vec_flush_entry dropped     [$];
+    bit                 arriving;
+
+    function new(int dir, longint write_cycle);
+      this.dir         = dir;
+      this.write_cycle = write_cycle;
+      done_cycle       = -1;
+      being_sent       = null;
+      arriving         = 0;
+    endfunction
+  endclass
+
+  // Our own monitor: symbols in input order, the cycle each is first shown, every output tone
+  class gmb_vec_flush_watch;
+    gmb_vec_vif_t       vif;
+    gmb_vec_state       state;
+
+    gmb_vec_flush_entry arriving   [2];
+    gmb_vec_flush_entry waiting    [2]      [$];
+    gmb_vec_flush_entry dropped    [2]      [$];
+    gmb_vec_flush_entry sending    [2];
+    gmb_vec_flush_entry finished   [2]      [$];
+    gmb_vec_flush_entry shown_log  [2]      [$];
+    gmb_vec_flush_entry by_tag     [2][int];
+    int                 tone_index [2];
+    longint             symbols_out[2];
+    longint             tones_out  [2];
+
+    // Flush between its write and the FLUSH_DROP read
+    bit                 flush_open [2];
+    longint             flush_write[2];
+    gmb_vec_flush_entry late       [2];
+    int                 late_count [2];
+
+    function new(gmb_vec_vif_t vif, gmb_vec_state state);
+      this.vif   = vif;
+      this.state = state;
+      for (int dir = 0; dir < 2; dir++) begin
+        arriving[dir]    = null;
+        sending[dir]     = null;
+        tone_index[dir]  = 0;
+        symbols_out[dir] = 0;
+        tones_out[dir]   = 0;
+        flush_open[dir]  = 0;
+        flush_write[dir] = -1;
+        late[dir]        = null;
+        late_count[dir]  = 0;
+      end
+    endfunction
+
+    function bit idle(int dir);
+      return arriving[dir] == null && waiting[dir].size() == 0 && sending[dir] == null;
+    endfunction
+
+    function void take_input(int dir, longint cycle, longint unsigned data, int id, int user,
+                             bit last);
+      gmb_vec_flush_entry entry;
+      if (arriving[dir] == null) begin
+        entry = new(id, user);
+        entry.first_in = cycle;
+        if (flush_open[dir] && cycle > flush_write[dir]) begin
+          entry.after_write = 1;
+          late[dir] = entry;
+          late_count[dir]++;
+        end
+        waiting[dir].push_back(entry);
+        arriving[dir] = entry;
+        by_tag[dir][user] = entry;
+      end
+      arriving[dir].data.push_back(data);
+      if (last) begin
+        arriving[dir].last_in  = cycle;
+        arriving[dir].complete = 1;
+        arriving[dir]          = null;
+      end
+    endfunction
+
+    function gmb_vec_flush_entry find_dropped(int dir, int id, int user);
+      for (int index = dropped[dir].size() - 1; index >= 0; index--)
+      if (dropped[dir][index].line == id && dropped[dir][index].user == user)
+        return dropped[dir][index];
+      return null;
+    endfunction
+
+    // First tone of a symbol on TVALID, taken or not
+    function void first_show(int dir, longint cycle, int id, int user);
+      gmb_vec_flush_entry entry;
+      int position;
+      position = -1;
+      for (int index = 0; index < waiting[dir].size(); index++)
+      if (waiting[dir][index].line == id && waiting[dir][index].user == user) begin
+        position = index;
+        break;
+      end
+      entry = find_dropped(dir, id, user);
+      if (position == 0) begin
+        entry = waiting[dir].pop_front();
+      end else if (entry != null) begin
+        gmb_vec_log::error($sformatf(
+                           "%s %s was dropped by the flush written in cycle %0d, but its first tone is shown in cycle %0d",
+                           dir_name(
+                               dir
+                           ),
+                           entry.name(),
+                           entry.dropped_by,
+                           cycle
+                           ));
+      end else if (position > 0) begin
+        // Skipped symbols are reported once and forgotten, so one fault does not repeat
+        gmb_vec_log::error($sformatf(
+                           "%s output shows %s in cycle %0d, skipping %0d symbols from %s",
+                           dir_name(
+                               dir
+                           ),
+                           waiting[dir][position].name(),
+                           cycle,
+                           position,
+                           waiting[dir][0].name()
+                           ));
+        repeat (position) void'(waiting[dir].pop_front());
+        entry = waiting[dir].pop_front();
+      end else begin
+        gmb_vec_log::error($sformatf(
+                           "%s output shows line %0d tag 0x%0x in cycle %0d, which no input explains",
+                           dir_name(
+                               dir
+                           ),
+                           id,
+                           user,
+                           cycle
+                           ));
+        entry = new(id, user);
+        entry.unknown = 1;
+      end
+      if (!entry.unknown && !entry.complete)
+        gmb_vec_log::error($sformatf(
+                           "%s %s is shown in cycle %0d before its last tone was taken",
+                           dir_name(
+                               dir
+                           ),
+                           entry.name(),
+                           cycle
+                           ));
+      entry.shown = cycle;
+      sending[dir] = entry;
+      tone_index[dir] = 0;
+      shown_log[dir].push_back(entry);
+    endfunction
+
+    function void take_output(int dir, longint cycle, longint unsigned data, int id, int user,
+                              bit last);
+      gmb_vec_flush_entry entry;
+      int index;
+      bit last_expected;
+      entry = sending[dir];
+      index = tone_index[dir];
+      if (!entry.unknown) begin
+        if (index >= entry.data.size()) begin
+          gmb_vec_log::error(
+              $sformatf(
+              "%s %s sends tone %0d in cycle %0d", dir_name(dir), entry.name(), index, cycle));
+        end else begin
+          last_expected = index == entry.data.size() - 1;
+          gmb_vec_log::check(
+              data == entry.data[index] && id == entry.line && user == entry.user &&
+                             last == last_expected,
+              $sformatf(
+              "%s %s tone %0d in cycle %0d: data 0x%016x TID %0d TUSER 0x%0x TLAST %0b, expected 0x%016x TID %0d TUSER 0x%0x TLAST %0b",
+              dir_name(
+                  dir
+              ),
+              entry.name(),
+              index,
+              cycle,
+              data,
+              id,
+              user,
+              last,
+              entry.data[index],
+              entry.line,
+              entry.user,
+              last_expected
+              ));
+        end
+      end
+      tone_index[dir]++;
+      tones_out[dir]++;
+      if (last) begin
+        entry.sent   = cycle;
+        sending[dir] = null;
+        symbols_out[dir]++;
+        finished[dir].push_back(entry);
+        if (finished[dir].size() > 16) void'(finished[dir].pop_front());
+      end
+    endfunction
+
+    // Every symbol taken by the write is dropped unless its first tone was shown by then
+    function gmb_vec_flush_record flush_at(int dir, longint write_cycle);
+      gmb_vec_flush_record record;
+      gmb_vec_flush_entry keep[$];
+      record = new(dir, write_cycle);
+      record.being_sent = sending[dir];
+      record.arriving = arriving[dir] != null;
+      for (int index = 0; index < waiting[dir].size(); index++) begin
+        if (waiting[dir][index].first_in <= write_cycle) begin
+          waiting[dir][index].dropped = 1;
+          waiting[dir][index].dropped_by = write_cycle;
+          record.dropped.push_back(waiting[dir][index]);
+          dropped[dir].push_back(waiting[dir][index]);
+        end else keep.push_back(waiting[dir][index]);
+      end
+      waiting[dir] = keep;
+      flush_open[dir] = 1;
+      flush_write[dir] = write_cycle;
+      late[dir] = null;
+      late_count[dir] = 0;
+      return record;
+    endfunction
+
+    function void drop_late(int dir);
+      gmb_vec_flush_entry keep[$];
+      for (int index = 0; index < waiting[dir].size(); index++)
+      if (waiting[dir][index] != late[dir]) keep.push_back(waiting[dir][index]);
+      waiting[dir] = keep;
+      late[dir].dropped = 1;
+      late[dir].dropped_by = flush_write[dir];
+      dropped[dir].push_back(late[dir]);
+    endfunction
+
+    // Pins at each rising edge, judged a picosecond later as the bench's own monitor does
+    task automatic run();
+      logic          in_valid [2];
+      logic          in_ready [2];
+      logic   [63:0] in_data  [2];
+      logic   [ 1:0] in_id    [2];
+      logic   [20:0] in_user  [2];
+      logic          in_last  [2];
+      logic          out_valid[2];
+      logic          out_ready[2];
+      logic   [63:0] out_data [2];
+      logic   [ 1:0] out_id   [2];
+      logic   [20:0] out_user [2];
+      logic          out_last [2];
+      longint        cycle;
+      forever begin
+        @(posedge vif.clk);
+        in_valid[0]  = vif.s_us_tvalid;
+        in_ready[0]  = vif.s_us_tready;
+        in_data[0]   = vif.s_us_tdata;
+        in_id[0]     = vif.s_us_tid;
+        in_user[0]   = vif.s_us_tuser;
+        in_last[0]   = vif.s_us_tlast;
+        in_valid[1]  = vif.s_ds_tvalid;
+        in_ready[1]  = vif.s_ds_tready;
+        in_data[1]   = 64'(vif.s_ds_tdata);
+        in_id[1]     = vif.s_ds_tid;
+        in_user[1]   = 21'(vif.s_ds_tuser);
+        in_last[1]   = vif.s_ds_tlast;
+        out_valid[0] = vif.m_us_tvalid;
+        out_ready[0] = vif.m_us_tready;
+        out_data[0]  = vif.m_us_tdata;
+        out_id[0]    = vif.m_us_tid;
+        out_user[0]  = vif.m_us_tuser;
+        out_last[0]  = vif.m_us_tlast;
+        out_valid[1] = vif.m_ds_tvalid;
+        out_ready[1] = vif.m_ds_tready;
+        out_data[1]  = 64'(vif.m_ds_tdata);
+        out_id[1]    = vif.m_ds_tid;
+        out_user[1]  = 21'(vif.m_ds_tuser);
+        out_last[1]  = vif.m_ds_tlast;
+        #1;
+        if (!state.ports_live()) continue;
+        cycle = state.now();
+        for (int dir = 0; dir < 2; dir++) begin
+          if (in_valid[dir] === 1'b1 && in_ready[dir] === 1'b1)
+            take_input(dir, cycle, in_data[dir], in_id[dir], in_user[dir], in_last[dir] === 1'b1);
+          if (out_valid[dir] === 1'b1 && sending[dir] == null)
+            first_show(dir, cycle, out_id[dir], out_user[dir]);
+          if (out_valid[dir] === 1'b1 && out_ready[dir] === 1'b1)
+            take_output(dir, cycle, out_data[dir], out_id[dir], out_user[dir],
+                        out_last[dir] === 1'b1);
+        end
+      end
+    endtask
+  endclass
+
+  // Common steps of the flush tests
+  class gmb_vec_flush_test extends gmb_vec_test;
+    gmb_vec_flush_watch watch;
+    int                 next_seq       [2];
+    int                 drop_count     [2];
+    int                 flushes        [2];
+    int                 symbols_dropped[2];
+    int                 offset_hits    [2][int];
+
+    function new(gmb_vec_env env, string name);
+      super.new(env, name);
+      watch = new(env.vif, env.state);
+      for (int dir = 0; dir < 2; dir++) begin
+        next_seq[dir] = 0;
+        drop_count[dir] = 0;
+        flushes[dir] = 0;
+        symbols_dropped[dir] = 0;
+      end
+    endfunction
+
+    task start();
+      int value;
+      fork
+        watch.run();
+      join_none
+
+      // The flushes make the scoreboard's own order record useless, so we keep our own
+      env.sb.order_check = 0;
+      for (int dir = 0; dir < 2; dir++) begin
+        env.read_dir(dir, RegFlushDrop, value);
+        drop_count[dir] = value & 'hFFFF;
+      end
+    endtask
+
+    // A plain symbol of random tones on a random line, with a tag of its own
+    function int give_symbol(int dir, int tones);
+      longint unsigned data[$];
+      int user;
+      for (int tone = 0; tone < tones; tone++)
+      data.push_back(dir == DirUs ? env.rng.next() : (env.rng.next() & 64'hFFFF_FFFF));
+      user = next_seq[dir] & 'hFFFF;
+      next_seq[dir]++;
+      if (dir == DirUs) user |= env.rng.range(0, 31) << 16;
+      env.src[dir].push_symbol(env.rng.range(0, 3), user, data);
+      return user;
+    endfunction
+
+    // Mostly 8 to 40 tones, sometimes 1 to 7
+    function int tail_length();
+      return env.rng.chance(80) ? env.rng.range(8, 40) : env.rng.range(1, 7);
+    endfunction
+
+    task until_cycle(longint cycle);
+      while (env.state.now() < cycle) @(posedge env.vif.clk);
+    endtask
+
+    // The write's setup phase is two edges after the call, so it completes in write_cycle
+    task automatic flush_write_at(int dir, longint write_cycle, output gmb_vec_flush_record record);
+      bit slverr;
+      gmb_vec_log::check(env.state.now() <= write_cycle - 2, $sformatf(
+                         "%s flush planned for cycle %0d, too late in cycle %0d",
+                         dir_name(
+                             dir
+                         ),
+                         write_cycle,
+                         env.state.now()
+                         ));
+      until_cycle(write_cycle - 2);
+      env.sb.irq_hold = 1;
+      env.apb.no_gaps = 1;
+      env.apb.write(dir_base(dir) + RegCtrl, CtrlFlush, slverr);
+      env.apb.no_gaps = 0;
+      gmb_vec_log::check(!slverr, $sformatf("%s FLUSH write refused", dir_name(dir)));
+      gmb_vec_log::check(env.apb.last_done_cycle == write_cycle, $sformatf(
+                         "%s flush write completed in cycle %0d, planned for %0d",
+                         dir_name(
+                             dir
+                         ),
+                         env.apb.last_done_cycle,
+                         write_cycle
+                         ));
+      record = watch.flush_at(dir, env.apb.last_done_cycle);
+
+      // Nothing new is given until the flush is over, so at most one symbol starts after the write
+      env.src[dir].clear();
+      flushes[dir]++;
+    endtask
+
+    // FLUSH_BUSY until the drop, which comes only after the symbol being sent has left
+    task automatic wait_flush_done(gmb_vec_flush_record record);
+      int status;
+      longint start;
+      longint read_cycle;
+      gmb_vec_flush_entry sent;
+      start = env.state.now();
+      sent  = record.being_sent;
+      do begin
+        env.cycles(2);
+        env.read_dir(record.dir, RegStatus, status);
+        read_cycle = env.apb.last_done_cycle;
+        if ((status & 1) == 0 && sent != null)
+          gmb_vec_log::check(sent.sent >= 0 && sent.sent < read_cycle, $sformatf(
+                             "%s FLUSH_BUSY reads clear in cycle %0d while %s, shown in cycle %0d before the write in cycle %0d, has not sent its last tone",
+                             dir_name(
+                                 record.dir
+                             ),
+                             read_cycle,
+                             sent.name(),
+                             sent.shown,
+                             record.write_cycle
+                             ));
+      end while ((status & 1) != 0 && env.state.now() - start < FlushLimit);
+      gmb_vec_log::check((status & 1) == 0, $sformatf(
+                         "%s FLUSH_BUSY still set %0d cycles after the write in cycle %0d",
+                         dir_name(
+                             record.dir
+                         ),
+                         FlushLimit,
+                         record.write_cycle
+                         ));
+      record.done_cycle = read_cycle;
+      void'(env.ref_model.event_seen(EventFlushDone, record.dir, env.state.now()));
+      env.sb.irq_hold = 0;
+    endtask
+
+    // Cycles from the last output tones of the symbols around the write
+    function void note_offsets(gmb_vec_flush_record record, int low, int high);
+      int offset;
+      int dir;
+      dir = record.dir;
+      for (int index = 0; index < watch.finished[dir].size(); index++) begin
+        offset = int'(record.write_cycle - watch.finished[dir][index].sent);
+        if (offset >= low && offset <= high) begin
+          if (offset_hits[dir].exists(offset)) offset_hits[dir][offset]++;
+          else offset_hits[dir][offset] = 1;
+        end
+      end
+    endfunction
+
+    // Drop count against our record, FLUSH_DONE, and the fate of a symbol taken after the write
+    task automatic finish_flush(gmb_vec_flush_record record);
+      int dir;
+      int value;
+      int grown;
+      int expected;
+      int sent_anyway;
+      longint start;
+      gmb_vec_flush_entry late;
+      dir = record.dir;
+      wait_flush_done(record);
+
+      // The rest of an arriving symbol is taken and dropped up to its TLAST
+      start = env.state.now();
+      while ((!env.src[dir].idle() || watch.arriving[dir] != null) &&
+             env.state.now() - start < IdleLimit)
+        @(negedge env.vif.clk);
+      gmb_vec_log::check(
+          env.src[dir].idle() && watch.arriving[dir] == null, $sformatf(
+          "%s input still holds a symbol %0d cycles after the flush", dir_name(dir), IdleLimit));
+      env.cycles(8);
+      env.read_dir(dir, RegFlushDrop, value);
+      grown = (value - drop_count[dir]) & 'hFFFF;
+      drop_count[dir] = value & 'hFFFF;
+
+      // One symbol may start after the write. It is dropped only if it came before the drop.
+      expected = record.dropped.size();
+      late = watch.late[dir];
+      gmb_vec_log::check(watch.late_count[dir] <= 1, $sformatf(
+                         "%s input took %0d symbols between the flush write and the drop",
+                         dir_name(
+                             dir
+                         ),
+                         watch.late_count[dir]
+                         ));
+      sent_anyway = 0;
+      for (int index = 0; index < record.dropped.size(); index++)
+        if (record.dropped[index].shown >= 0) sent_anyway++;
+      if (late != null && late.shown < 0 && late.first_in <= record.done_cycle &&
+          grown == expected - sent_anyway + 1) begin
+        watch.drop_late(dir);
+        expected++;
+        gmb_vec_cover::hit($sformatf("%s_flush_late_dropped", dir_name(dir)));
+      end else if (late != null) gmb_vec_cover::hit($sformatf("%s_flush_late_sent", dir_name(dir)));
+      watch.flush_open[dir] = 0;
+      gmb_vec_log::check(grown == expected, $sformatf(
+                         "%s FLUSH_DROP grew by %0d for the flush written in cycle %0d, expected %0d (%0d stored or arriving%s%s)",
+                         dir_name(
+                             dir
+                         ),
+                         grown,
+                         record.write_cycle,
+                         expected,
+                         record.dropped.size(),
+                         record.being_sent != null ? $sformatf(
+                             ", %s being sent", record.being_sent.name()
+                         ) : "",
+                         late != null ? $sformatf(
+                             ", %s taken after the write", late.name()
+                         ) : ""
+                         ));
+      symbols_dropped[dir] += expected;
+      gmb_vec_log::note($sformatf(
+                        "%s flush written in cycle %0d, busy read clear in %0d: %s, %0d dropped%s, FLUSH_DROP +%0d",
+                        dir_name(
+                            dir
+                        ),
+                        record.write_cycle,
+                        record.done_cycle,
+                        record.being_sent == null ? "nothing being sent" : $sformatf(
+                            "%s shown in %0d sent by %0d",
+                            record.being_sent.name(),
+                            record.being_sent.shown,
+                            record.being_sent.sent
+                        ),
+                        expected,
+                        late == null ? "" : $sformatf(
+                            ", %s taken from %0d to %0d after the write",
+                            late.name(),
+                            late.first_in,
+                            late.last_in
+                        ),
+                        grown
+                        ));
+
+      // FLUSH_DONE, then cleared
+      env.read(RegIrqStatus2, value);
+      gmb_vec_log::check(value[6+dir], $sformatf(
+                         "%s FLUSH_DONE not set after the flush written in cycle %0d",
+                         dir_name(
+                             dir
+                         ),
+                         record.write_cycle
+                         ));
+      env.write(RegIrqStatus2, 1 << (6 + dir));
+
+      if (record.being_sent != null)
+        gmb_vec_cover::hit($sformatf("%s_flush_being_sent", dir_name(dir)));
+      if (record.arriving) gmb_vec_cover::hit($sformatf("%s_flush_arriving", dir_name(dir)));
+      if (record.dropped.size() > 0)
+        gmb_vec_cover::hit($sformatf("%s_flush_stored", dir_name(dir)));
+    endtask
+
+    task automatic wait_idle(int dir, string what);
+      longint start;
+      start = env.state.now();
+      while ((!env.src[dir].idle() || !watch.idle(
+          dir
+      )) && env.state.now() - start < IdleLimit)
+        @(negedge env.vif.clk);
+      gmb_vec_log::check(env.src[dir].idle() && watch.idle(dir), $sformatf(
+                         "%s: %0d symbols still due %0d cycles %s",
+                         dir_name(
+                             dir
+                         ),
+                         watch.waiting[dir].size() + (watch.sending[dir] != null),
+                         IdleLimit,
+                         what
+                         ));
+    endtask
+
+    // New symbols flow whole once the flushes are over
+    task automatic flow_after(int dir, int count);
+      for (int index = 0; index < count; index++) void'(give_symbol(dir, tail_length()));
+      wait_idle(dir, "after the last flush");
+      env.cycles(50);
+    endtask
+
+    function void summary(int dir, int low, int high, string what);
+      string missing;
+      missing = "";
+      for (int offset = low; offset <= high; offset++)
+      if (!offset_hits[dir].exists(offset)) missing = {missing, $sformatf(" %0d", offset)};
+      $display("GMB-TB %s %s: %0d flushes, %0d symbols dropped, %0d sent, offsets %0d to %0d%s",
+               dir_name(dir), name, flushes[dir], symbols_dropped[dir], watch.symbols_out[dir],
+               low, high, missing == "" ? " all reached" : {" missing", missing});
+      gmb_vec_log::check(missing == "", $sformatf(
+                         "%s %s: no flush written at offsets%s", dir_name(dir), what, missing));
+    endfunction
+  endclass
+
+  // FLUSH around the last tones of a symbol leaving, with stored symbols behind it
+  class gmb_vec_flush_tail_test extends gmb_vec_flush_test;
+    function new(gmb_vec_env env);
+      super.new(env, "vec_flush_tail");
+    endfunction
+
+    task automatic wait_show(int dir, output gmb_vec_flush_entry entry);
+      longint start;
+      start = env.state.now();
+      entry = null;
+      while (watch.shown_log[dir].size() == 0 && env.state.now() - start < ShowLimit) begin
+        @(posedge env.vif.clk);
+        #2;
+        if (env.src[dir].idle())
+          for (int index = 0; index < TailBatch; index++) void'(give_symbol(dir, tail_length()));
+      end
+      if (watch.shown_log[dir].size() > 0) entry = watch.shown_log[dir].pop_front();
+      else
+        gmb_vec_log::error($sformatf("%s no symbol shown for %0d cycles", dir_name(dir), ShowLimit
+                           ));
+    endtask
+
+    // One flush. Aimed: the write lands offset cycles from the last tone of a symbol at full
+    // rate (one tone every two cycles). Otherwise a random instant while a symbol is shown.
+    task automatic tail_flush(int dir, bit aimed, int offset);
+      gmb_vec_flush_entry entry;
+      gmb_vec_flush_record record;
+      longint write_cycle;
+      int skip;
+      int tones;
+      watch.shown_log[dir].delete();
+      for (int index = 0; index < TailBatch; index++) void'(give_symbol(dir, tail_length()));
+      skip = env.rng.range(0, 2);
+      forever begin
+        wait_show(dir, entry);
+        if (entry == null) return;
+        if (skip > 0) begin
+          skip--;
+          continue;
+        end
+        tones = entry.data.size();
+        if (aimed) write_cycle = entry.shown + 2 * (tones - 1) + offset;
+        else write_cycle = entry.shown + env.rng.range(2, 3 * tones + TailOffsetMax);
+        if (write_cycle >= env.state.now() + 2) break;
+      end
+      flush_write_at(dir, write_cycle, record);
+      finish_flush(record);
+      note_offsets(record, TailOffsetMin, TailOffsetMax);
+    endtask
+
+    task automatic direction(int dir);
+      int order[$];
+      int pass;
+
+      // Full rate, every offset once, then again for those the design's own pace moved
+      env.ready[dir].ready_percent = 100;
+      for (int offset = TailOffsetMin; offset <= TailOffsetMax; offset++) order.push_back(offset);
+      order.shuffle();
+      foreach (order[index]) tail_flush(dir, 1, order[index]);
+      for (pass = 0; pass < TailRetryPasses; pass++)
+        for (int offset = TailOffsetMin; offset <= TailOffsetMax; offset++)
+          if (!offset_hits[dir].exists(offset)) tail_flush(dir, 1, offset);
+      summary(dir, TailOffsetMin, TailOffsetMax, "at full rate");
+
+      // Random backpressure
+      env.ready[dir].ready_percent = 70;
+      env.ready[dir].stall_max = 8;
+      for (int index = 0; index < TailRandomFlushes; index++) tail_flush(dir, 0, 0);
+      flow_after(dir, 8);
+      env.ready[dir].ready_percent = 100;
+    endtask
+
+    virtual task run();
+      start();
+      direction(DirUs);
+      direction(DirDs);
+      env.read_counters();
+    endtask
+  endclass
+
+  // FLUSH of an idle block around the last input tone of one symbol
+  class gmb_vec_flush_due_test extends gmb_vec_flush_test;
+    int due_hits[2][int];
+
+    function new(gmb_vec_env env);
+      super.new(env, "vec_flush_due");
+    endfunction
+
+    // The source presents from the falling edge after the push, so with TREADY high the first
+    // tone is taken in push_cycle + 1 and the last in push_cycle + tones
+    task automatic due_flush(int dir, int tones, int offset);
+      gmb_vec_flush_record record;
+      gmb_vec_flush_entry entry;
+      longint write_cycle;
+      longint push_cycle;
+      int tag;
+      int reached;
+      wait_idle(dir, "before the next flush");
+      env.cycles(env.rng.range(4, 12));
+      write_cycle = env.state.now() + tones + 16;
+      push_cycle  = write_cycle - tones - offset;
+      fork
+        flush_write_at(dir, write_cycle, record);
+        begin
+          until_cycle(push_cycle);
+          tag = give_symbol(dir, tones);
+        end
+      join
+      finish_flush(record);
+
+      // The input may stall from the cycle after the write, which moves a last tone planned
+      // for two or three cycles after it later still. Those runs are counted together.
+      if (watch.by_tag[dir].exists(tag) && watch.by_tag[dir][tag].complete) begin
+        entry   = watch.by_tag[dir][tag];
+        reached = int'(write_cycle - entry.last_in);
+        if (reached < -2) reached = -2;
+        if (due_hits[dir].exists(tones * 100 + reached)) due_hits[dir][tones*100+reached]++;
+        else due_hits[dir][tones*100+reached] = 1;
+      end else
+        gmb_vec_log::error($sformatf(
+                           "%s symbol of %0d tones planned %0d cycles before the write was never taken whole",
+                           dir_name(
+                               dir
+                           ),
+                           tones,
+                           -offset
+                           ));
+      wait_idle(dir, "after the flush");
+
+      // The block takes and sends a new symbol
+      void'(give_symbol(dir, env.rng.range(1, 40)));
+      wait_idle(dir, "for the symbol after the flush");
+    endtask
+
+    task automatic direction(int dir);
+      int lengths[4] = '{1, 2, 8, 40};
+      int offsets[$];
+      string missing;
+      env.ready[dir].ready_percent = 100;
+      env.src[dir].sustained();
+      foreach (lengths[index]) begin
+        offsets.delete();
+        for (int offset = DueOffsetMin; offset <= DueOffsetMax; offset++) offsets.push_back(offset);
+        offsets.shuffle();
+        foreach (offsets[position]) due_flush(dir, lengths[index], offsets[position]);
+      end
+      missing = "";
+      foreach (lengths[index])
+        for (int offset = -2; offset <= DueOffsetMax; offset++)
+          if (!due_hits[dir].exists(lengths[index] * 100 + offset))
+            missing = {missing, $sformatf(" %0d/%0d", lengths[index], offset)};
+      $display("GMB-TB %s %s: %0d flushes, %0d symbols dropped, %0d sent%s", dir_name(dir), name,
+               flushes[dir], symbols_dropped[dir], watch.symbols_out[dir],
+               missing == "" ? ", every length and offset reached" : {", missing", missing});
+      gmb_vec_log::check(missing == "", $sformatf(
+                         "%s: tones/offset never reached:%s", dir_name(dir), missing));
+      flow_after(dir, 4);
+    endtask
+
+    virtual task run();
+      start();
+      direction(DirUs);
+      direction(DirDs);
+      env.read_counters();
+    endtask
+  endclass
+
+  function automatic gmb_vec_test make_flush_test(string name, gmb_vec_env env);
+    gmb_vec_flush_tail_test tail;
+    gmb_vec_flush_due_test  due;
+    case (name)
+      "vec_flush_tail": begin
+        tail = new(env);
+        return tail;
+      end
+      "vec_flush_due": begin
+        due = new(env);
+        return due;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
