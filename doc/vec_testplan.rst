@@ -35,6 +35,8 @@ at least one check ran. A run that hits the watchdog prints
      - scoreboard, environment, set-up and binder helpers
    * - ``gmb_vec_tb_tests_pkg.sv``
      - the tests
+   * - ``gmb_vec_tb_flush_tests_pkg.sv``
+     - the flush tests and their own monitor
    * - ``tb_vec.sv``
      - top module
 
@@ -104,6 +106,41 @@ G = (I + C) H upstream and G = diag(H)^-1 H (I + P) downstream, and print it
 beside the model's figures for its own coefficients, for the double-precision
 adaptation, for the first-order solution (C_ij = -H_ij / H_jj upstream,
 P_ij = -H_ij / H_ii downstream) and for no canceller.
+
+Flush record
+~~~~~~~~~~~~
+
+The flush tests judge each flush by their own record rather than by the
+model, following section Flush of the interface specification. A monitor in
+the test package samples the pins like the bench's own. It keeps every
+symbol taken at the input, in order, notes the cycle the first tone of each
+output symbol is shown on ``m_tvalid`` (taken or not), and compares every
+output tone with the input tone (TDATA, TID, TUSER and TLAST). ``VEC_MASK``
+stays clear, so every tone must pass unchanged.
+
+The test places the ``CTRL.FLUSH`` write itself, with no idle cycle before
+its setup phase, so it knows the cycle W in which the write completes. From
+there the record asks for the following:
+
+* A symbol whose first tone was shown in or before W and whose last tone had
+  not been sent is being sent. It must send every tone, and ``FLUSH_BUSY``
+  must not read clear before its last tone has been sent, because the drop
+  comes after it finishes.
+* Every other symbol with a tone taken by W is dropped. None of its tones may
+  be shown after W.
+* ``FLUSH_DROP`` must grow by the number of dropped symbols, with a symbol
+  that was still arriving counted once. It is read after the input has taken
+  the arriving symbol's TLAST.
+* ``FLUSH_DONE`` must be set in ``IRQ_STATUS2`` once ``FLUSH_BUSY`` reads
+  clear. It is then cleared.
+* Symbols given after the flush must come out whole and in order.
+
+The source queue is emptied behind the symbol it is presenting when the write
+completes, so at most one symbol can start after W. The specification does
+not say in which cycle the input stalls, so that symbol may be dropped as the
+arriving one or sent as a new one. ``FLUSH_DROP`` tells which, and the output
+must agree with it. A symbol whose first tone is taken after ``FLUSH_BUSY``
+reads clear must be sent.
 
 Tests
 -----
@@ -183,6 +220,22 @@ Symbols are 256 tones (N = 512) except where a test needs N = 8,192.
        cycle the ports are live, and an APB read set up in that cycle must
        complete in its first access cycle. Pass-through after reset, then
        vectoring again.
+   * - ``vec_flush_tail``
+     - In each direction, bursts of plain symbols of 1 to 40 tones (most of 8
+       to 40) on random lines, given back to back with ``VEC_MASK`` clear.
+       With ``m_tready`` high, the write completes at every offset from 20
+       cycles before to 20 cycles after the last tone of a leaving symbol,
+       aimed from the first tone at one tone every two cycles. Offsets that
+       the design's pace moved are tried again, and every one must be
+       reached. Then 60 flushes at random instants under random
+       backpressure. Judged by the flush record.
+   * - ``vec_flush_due``
+     - In each direction, an idle block and one plain symbol at a time, of
+       1, 2, 8 or 40 tones. The write completes at every offset from 3 cycles
+       before to 10 cycles after the symbol's last input tone is planned to
+       be taken. After each flush a new symbol must be taken and sent. Judged
+       by the flush record, with the bound checkers on (an offer of the head
+       in the cycle the command reaches the buffer is the case to watch).
    * - ``vec_regs``
      - Reset values, read/write registers, reserved bits, read-only and
        unmapped addresses, registers of the other direction, partial strobes,
@@ -269,6 +322,9 @@ Every test prints its cover points as ``GMB-COVER name count``.
      - ``vec_members``, ``vec_steady_*``, ``vec_random``
    * - ``*_flushed``
      - ``vec_flush_reset``
+   * - ``*_flush_being_sent``, ``*_flush_stored``, ``*_flush_arriving``,
+       ``*_flush_late_sent``, ``*_flush_late_dropped``
+     - ``vec_flush_tail``, ``vec_flush_due``
    * - ``us_input_stall``, ``ds_input_stall``, ``*_stall_closure``
      - ``vec_members`` and every test with backpressure
    * - ``us_sync_set``, ``ds_sync_set``, ``us_update_done``
@@ -544,3 +600,12 @@ Where the specification leaves a choice to the testbench, we made these:
   ``DIAG_*``) are not read for reset values, because they show SRAM contents
   or a snapshot that reset does not define.
 * A counter reaching 0xFFFF is not exercised, because it takes 65,535 events.
+* In ``vec_flush_due`` the input stalls from the cycle after the write, so a
+  last tone planned for two or three cycles after the write lands later
+  still. Those runs are counted together as two or more cycles after. Every
+  other offset, from a last tone one cycle after the write to one ten cycles
+  before it, must be reached exactly for each length.
+* A lone symbol's first tone is shown 17 cycles after its last input
+  tone, so every flush of ``vec_flush_due`` comes before it and must drop
+  the symbol. A symbol being sent at the write is covered by
+  ``vec_flush_tail``.

@@ -714,6 +714,8 @@ package gmb_vec_tb_flush_tests_pkg;
   // FLUSH of an idle block around the last input tone of one symbol
   class gmb_vec_flush_due_test extends gmb_vec_flush_test;
     int due_hits[2][int];
+    int latency_min[2] = '{1000000, 1000000};
+    int latency_max[2] = '{0, 0};
 
     function new(gmb_vec_env env);
       super.new(env, "vec_flush_due");
@@ -761,8 +763,13 @@ package gmb_vec_tb_flush_tests_pkg;
       wait_idle(dir, "after the flush");
 
       // The block takes and sends a new symbol
-      void'(give_symbol(dir, env.rng.range(1, 40)));
+      tag = give_symbol(dir, env.rng.range(1, 40));
       wait_idle(dir, "for the symbol after the flush");
+      if (watch.by_tag[dir].exists(tag) && watch.by_tag[dir][tag].shown >= 0) begin
+        reached = int'(watch.by_tag[dir][tag].shown - watch.by_tag[dir][tag].last_in);
+        if (reached < latency_min[dir]) latency_min[dir] = reached;
+        if (reached > latency_max[dir]) latency_max[dir] = reached;
+      end
     endtask
 
     task automatic direction(int dir);
@@ -782,9 +789,11 @@ package gmb_vec_tb_flush_tests_pkg;
         for (int offset = -2; offset <= DueOffsetMax; offset++)
           if (!due_hits[dir].exists(lengths[index] * 100 + offset))
             missing = {missing, $sformatf(" %0d/%0d", lengths[index], offset)};
-      $display("GMB-TB %s %s: %0d flushes, %0d symbols dropped, %0d sent%s", dir_name(dir), name,
-               flushes[dir], symbols_dropped[dir], watch.symbols_out[dir],
-               missing == "" ? ", every length and offset reached" : {", missing", missing});
+      $display(
+          "GMB-TB %s %s: %0d flushes, %0d symbols dropped, %0d sent, first tone shown %0d to %0d cycles after the last input tone%s",
+          dir_name(dir), name, flushes[dir], symbols_dropped[dir], watch.symbols_out[dir],
+          latency_min[dir], latency_max[dir],
+          missing == "" ? ", every length and offset reached" : {", missing", missing});
       gmb_vec_log::check(missing == "", $sformatf(
                          "%s: tones/offset never reached:%s", dir_name(dir), missing));
       flow_after(dir, 4);
