@@ -402,6 +402,21 @@ made and then reverted. While that change was in, ``vec_row_meet`` read
      - pass
      - pass (earlier)
      -
+   * - ``vec_flush_tail`` seeds 1 and 2
+     - fails
+     - not run
+     - a symbol taken before the write and not shown by it is sent after
+       the flush, and ``FLUSH_DROP`` grows by one less than the symbols
+       dropped. ``FLUSH_BUSY`` reads clear, and the input takes a new symbol,
+       while the symbol being sent still has tones to send. The bound
+       assertion ``a_buffer_head_offered`` fails
+   * - ``vec_flush_due`` seeds 1 and 2
+     - fails
+     - not run
+     - with the write 2 cycles after the last input tone, the bound
+       assertion ``a_buffer_head_offered`` fails in each direction and at
+       every length. With the write 3 to 10 cycles after it, the symbol is
+       sent after the flush and ``FLUSH_DROP`` does not count it
 
 These were the causes of the failures seen before this commit:
 

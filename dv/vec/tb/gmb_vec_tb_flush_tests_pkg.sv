@@ -748,6 +748,15 @@ package gmb_vec_tb_flush_tests_pkg;
       if (watch.by_tag[dir].exists(tag) && watch.by_tag[dir][tag].complete) begin
         entry   = watch.by_tag[dir][tag];
         reached = int'(write_cycle - entry.last_in);
+        gmb_vec_log::note($sformatf(
+                          "%s lone symbol of %0d tones, write planned %0d and reached %0d cycles after its last input tone",
+                          dir_name(
+                              dir
+                          ),
+                          tones,
+                          offset,
+                          reached
+                          ));
         if (reached < -2) reached = -2;
         if (due_hits[dir].exists(tones * 100 + reached)) due_hits[dir][tones*100+reached]++;
         else due_hits[dir][tones*100+reached] = 1;
