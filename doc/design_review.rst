@@ -285,3 +285,84 @@ test plan.
        reports of an incomplete sync count are dropped and counted.
      - ``vec_sync_drop`` (a sync set with one member dropped in each
        direction, no coefficient change, the drop counted).
+
+Flush of the vectoring block
+----------------------------
+
+A symbol that the matrix had taken but not yet shown left the output after a
+flush, and ``FLUSH_DROP`` was one short. The fix (the matrix drops every
+symbol not shown by the write and ends the read of the one it is reading) had
+the same review before its RTL was written, by a reviewer who had only the
+requirements, the plan and the documents. Six faults were shown, and a
+seventh came from the first run of the new top-level test. The fix carries
+every one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - VR-6
+     - Upstream, a flush killed the first member of a complete sync set while
+       the output was ready. Its reads from before the command still wrote
+       errors, which opened the update unit's error window, and the set's done
+       never came, so ``UPDATE_BUSY`` stayed high and every later sync set was
+       skipped until reset. The same followed when the buffer dropped the
+       later members of a sync set.
+     - hang of the adaptation
+     - At a flush every sync set that can get no further member sends a
+       closing done, incomplete and with its skip flag, after the killed
+       reads have left the pipeline, and every slot is freed.
+     - ``vec_matrix`` unit testbench, flush phases on a first member that
+       started a hold and on the last member of a held set, with the update
+       unit's error window modelled.
+   * - VR-7
+     - ``m_tvalid`` was to be gated by the command in its cycle, which would
+       drop TVALID under a tone of the symbol being sent that waited on
+       ``m_tready``.
+     - protocol violation
+     - Only a head that belongs to no shown symbol is hidden.
+     - ``vec_matrix`` unit testbench, command at a full FIFO with the output
+       stalled; checker assertion that ``m_tvalid`` never falls without a
+       transfer.
+   * - VR-8
+     - A sync slot kept after a flush shared its set index with a set opened
+       after the drop, so a later member could find two slots.
+     - wrong sync state
+     - A flush frees every slot, after the closing dones.
+     - ``vec_matrix`` unit testbench, flush phases.
+   * - VR-9
+     - A skipped sync set whose last member a flush killed sent no done, so
+       ``US_SYNC_SKIP`` missed it.
+     - wrong count
+     - The closing done of VR-6 carries the skip flag.
+     - ``vec_matrix`` unit testbench, flush phases.
+   * - VR-10
+     - A one-tone symbol whose only read fell in the command cycle would have
+       got a second last read, shown after the write as a bogus symbol.
+     - data corruption
+     - The abort takes the place of the next read only while reads remain,
+       and the checker allows one last read per take.
+     - ``vec_matrix`` unit testbench, short symbols at the command;
+       ``vec_flush_tail`` (symbols of 1 to 40 tones).
+   * - VR-11
+     - A ``FLUSH`` write whose pulse reached the buffer in its drop cycle was
+       ignored there, and the control unit's pending flag was never cleared,
+       so ``STATUS.FLUSH_BUSY`` read 1 until the next flush.
+     - wrong status
+     - A done clears the pending flag in any cycle after the write, the pulse's
+       own included.
+     - ``vec_ctl`` unit testbench, a second pulse one cycle before, in and
+       after the drop.
+   * - VR-12
+     - The buffer dropped once the matrix had read the symbol being sent,
+       while its last tones were still in the pipeline, so ``FLUSH_BUSY``
+       cleared and the input took a new symbol before that symbol had left.
+     - wrong status
+     - The drop also waits for ``mat_buf_out_idle`` from the matrix.
+     - ``vec_flush_tail`` (busy read against the last tone sent);
+       ``vec_buffer`` unit testbench with a draining matrix.
