@@ -224,11 +224,20 @@ typedef struct {
   int last_closed;
 
   int flush_busy;
+  int flush_inferred;
   long long flush_cmd;
   long long flush_done;
   int arriving_valid;
   long long arriving_first;
   int arriving_unknown;
+
+  int stall_on;
+  long long stall_start;
+  long long stall_end;
+  int stall_line;
+  int stall_tuser;
+  long long stall_first;
+  int stall_taken;
 
   int clear_busy;
   int clear_lines;
@@ -1201,12 +1210,23 @@ int gmb_vec_m_in_symbol(int dir, long long first_cycle, long long last_cycle, in
   line &= 3;
   advance(dir, last_cycle - 1);
 
+  /* The input stalls from the second cycle after the FLUSH write until the drop, so a tone
+     taken after that shows that the drop has come. A new symbol is judged after it. */
+  if (d->flush_busy && last_cycle >= d->flush_cmd + 2) {
+    flush_drop(dir, first_cycle >= d->flush_cmd + 2 ? first_cycle : last_cycle);
+    d->flush_inferred = 1;
+    if (tracing())
+      printf("VEC TRACE @%lld: %s flush drop inferred from the input\n", d->flush_done,
+             dir ? "ds" : "us");
+  }
+
   /* Flushed on arrival */
   if (d->arriving_unknown) {
     d->arriving_unknown = 0;
     if (d->flush_drop.maybe > 0) d->flush_drop.maybe--;
   }
-  if (first_cycle < d->flush_done && last_cycle >= d->flush_done) {
+  if (first_cycle <= d->flush_cmd + 1 && first_cycle < d->flush_done &&
+      last_cycle >= d->flush_done) {
     if (!d->arriving_valid || d->arriving_first != first_cycle)
       counter_event(&d->flush_drop, d->flush_done);
     d->arriving_valid = 0;
@@ -1292,39 +1312,23 @@ int gmb_vec_m_in_symbol(int dir, long long first_cycle, long long last_cycle, in
 }
 
 /* Stalls of the input */
-int gmb_vec_m_in_stall(int dir, long long cycle, int line, int tuser, long long first_cycle,
-                       int tones_taken, int out_sent, long long out_last_shown) {
-  direction_t *d = &dirs[dir & 1];
-  symbol_t *head;
-  set_t *set;
+
+/* Whether the stalled tone surely or possibly finds no room in cycle */
+static void stall_full(int dir, long long cycle, int line, int tuser, long long first_cycle,
+                       int tones_taken, int out_sent, long long out_last_shown, int *sure,
+                       int *maybe) {
+  direction_t *d = &dirs[dir];
   int slots_sure;
   int slots_maybe;
   int area_sure;
   int area_maybe;
-  int sure;
-  int maybe;
 
-  dir &= 1;
-  line &= 3;
-  advance(dir, cycle);
-  if (d->flush_busy) {
-    if (tones_taken > 0) {
-      d->arriving_valid = 1;
-      d->arriving_first = first_cycle;
-    }
-    return 0;
-  }
   stored_measure(d, cycle, line, out_sent, out_last_shown, &slots_sure, &slots_maybe, &area_sure,
                  &area_maybe);
-  head = queue_waiting(d);
-  if (!head || !head->member) return 0;
-  set = &d->sets[head->set];
-  if (set->state != SET_OPEN) return 0;
-
   area_sure += tones_taken;
   area_maybe += tones_taken;
-  sure = area_sure >= AREA_TONES;
-  maybe = area_maybe >= AREA_TONES;
+  *sure = area_sure >= AREA_TONES;
+  *maybe = area_maybe >= AREA_TONES;
   if (tracing())
     printf("VEC TRACE @%lld: %s stall line %d taken %d, area %d to %d, slots %d to %d, %d open\n",
            cycle, dir ? "ds" : "us", line, tones_taken, area_sure, area_maybe, slots_sure,
@@ -1332,11 +1336,45 @@ int gmb_vec_m_in_stall(int dir, long long cycle, int line, int tuser, long long 
   if (tones_taken == 0) {
     const regs_t *regs = regs_at(dir, first_cycle);
     int index = ((tuser & 0xFFFF) - regs->set_offset[line]) & 0xFFFF;
-    sure |= slots_sure >= QUEUE_SYMBOLS;
-    maybe |= slots_maybe >= QUEUE_SYMBOLS;
+    *sure |= slots_sure >= QUEUE_SYMBOLS;
+    *maybe |= slots_maybe >= QUEUE_SYMBOLS;
     if (((regs->vec_mask >> line) & 1) && !set_find(d, index) && open_sets(d) >= OPEN_SETS)
-      sure = maybe = 1;
+      *sure = *maybe = 1;
   }
+}
+
+int gmb_vec_m_in_stall(int dir, long long cycle, int line, int tuser, long long first_cycle,
+                       int tones_taken, int out_sent, long long out_last_shown) {
+  direction_t *d = &dirs[dir & 1];
+  symbol_t *head;
+  set_t *set;
+  int sure;
+  int maybe;
+
+  dir &= 1;
+  line &= 3;
+  advance(dir, cycle);
+  d->stall_on = 1;
+  d->stall_start = cycle;
+  d->stall_end = NEVER;
+  d->stall_line = line;
+  d->stall_tuser = tuser;
+  d->stall_first = first_cycle;
+  d->stall_taken = tones_taken;
+  if (d->flush_busy) {
+    if (tones_taken > 0) {
+      d->arriving_valid = 1;
+      d->arriving_first = first_cycle;
+    }
+    return 0;
+  }
+  head = queue_waiting(d);
+  if (!head || !head->member) return 0;
+  set = &d->sets[head->set];
+  if (set->state != SET_OPEN) return 0;
+
+  stall_full(dir, cycle, line, tuser, first_cycle, tones_taken, out_sent, out_last_shown, &sure,
+             &maybe);
   if (sure) {
     set_close(dir, set, cycle);
     return 1;
@@ -1346,6 +1384,57 @@ int gmb_vec_m_in_stall(int dir, long long cycle, int line, int tuser, long long 
     return 2;
   }
   return 0;
+}
+
+void gmb_vec_m_in_stall_end(int dir, long long cycle) {
+  direction_t *d = &dirs[dir & 1];
+  if (d->stall_on && d->stall_end == NEVER) d->stall_end = cycle;
+}
+
+/* The head moves on when the matrix takes the symbol that begun shows. While the input
+   stays stalled for room, a new head that is a member of an open set closes it too. */
+static void stall_rejudge(int dir, const symbol_t *begun, long long cycle) {
+  direction_t *d = &dirs[dir];
+  symbol_t *head = queue_waiting(d);
+  set_t *set;
+  long long moved_latest = cycle - TAKE_LEAD;
+  long long moved_earliest = begun->last + 1;
+  long long held_until = moved_latest;
+  long long stalled_last;
+  long long point;
+  int sure = 0;
+  int maybe = 0;
+
+  if (!d->stall_on || d->flush_busy) return;
+  if (!head || !head->member) return;
+  set = &d->sets[head->set];
+  if (set->state != SET_OPEN) return;
+
+  /* The new head is surely the head from the latest take of begun until its last read,
+     which a symbol longer than the read-ahead cannot reach before its first tone is sent */
+  if (begun->tones - 1 >= READ_AHEAD)
+    held_until = cycle + 2LL * (begun->tones - 1 - READ_AHEAD) + 2;
+  stalled_last = d->stall_end == NEVER ? cycle : d->stall_end - 1;
+  if (stalled_last > cycle) stalled_last = cycle;
+
+  /* Earliest possible moment first, because the storage list forgets what it sees given back */
+  point = moved_earliest > d->stall_start ? moved_earliest : d->stall_start;
+  if (point <= stalled_last)
+    stall_full(dir, point, d->stall_line, d->stall_tuser, d->stall_first, d->stall_taken, 0, 0,
+               &sure, &maybe);
+  if (!maybe) return;
+  point = stalled_last < held_until - 1 ? stalled_last : held_until - 1;
+  sure = 0;
+  if (point >= moved_latest && point >= d->stall_start) {
+    int maybe_late;
+    stall_full(dir, point, d->stall_line, d->stall_tuser, d->stall_first, d->stall_taken, 0, 0,
+               &sure, &maybe_late);
+  }
+  if (tracing())
+    printf("VEC TRACE @%lld: %s stall goes on to head line %d set 0x%04X, %s\n", cycle,
+           dir ? "ds" : "us", head->line, set->index, sure ? "closed" : "may close");
+  if (sure) set_close(dir, set, point);
+  else set->stall_unsure = 1;
 }
 
 /* Phase and count a set of index would get from the reference */
@@ -1477,6 +1566,7 @@ int gmb_vec_m_out_begin(int dir, long long cycle, int *line, int *tuser, int *to
   advance(dir, cycle);
   head->begun = 1;
   head->out_first = cycle;
+  stall_rejudge(dir, head, cycle);
   if (tracing())
     printf("VEC TRACE @%lld: %s out line %d tuser 0x%X result %d\n", cycle, dir ? "ds" : "us",
            head->line, head->tuser, result);
@@ -2167,6 +2257,10 @@ int gmb_vec_m_event(int kind, int dir, long long cycle) {
       return 0;
     case GMB_VEC_EV_FLUSH_DONE:
       if (!d->flush_busy) {
+        if (d->flush_inferred) {
+          d->flush_inferred = 0;
+          return 0;
+        }
         return 1;
       }
       flush_drop(dir_index, cycle);
@@ -2432,6 +2526,7 @@ static int direction_access(int dir, long long setup, long long access, int writ
       }
       if ((wdata & 1) && !d->flush_busy) {
         d->flush_busy = 1;
+        d->flush_inferred = 0;
         d->flush_cmd = access;
       }
       if (wdata & 0xF2) clear_start(dir, (wdata >> 1) & 1, (wdata >> 4) & 0xF, access);

@@ -133,6 +133,10 @@ int gmb_vec_m_in_symbol(int dir, long long first_cycle, long long last_cycle, in
 int gmb_vec_m_in_stall(int dir, long long cycle, int line, int tuser, long long first_cycle,
                        int tones_taken, int out_sent, long long out_last_shown);
 
+/* The first cycle after such a run, in which the input takes a tone or
+   drops TVALID. */
+void gmb_vec_m_in_stall_end(int dir, long long cycle);
+
 /* The first tone of an output symbol, in the first cycle it is shown on
    TVALID, taken or not. Returns the next expected symbol's line, TUSER and
    tone count, with TLAST due on its last tone. GMB_VEC_OUT_NONE means no
