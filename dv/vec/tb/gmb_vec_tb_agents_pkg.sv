@@ -86,6 +86,7 @@ package gmb_vec_tb_agents_pkg;
     pure virtual function void input_stall(int dir, longint cycle, int line, int user,
                                            longint first_cycle, int tones_taken, int out_sent,
                                            longint out_last_shown);
+    pure virtual function void input_stall_end(int dir, longint cycle);
     pure virtual function void irq_seen(longint cycle, bit value);
   endclass
 
@@ -430,7 +431,7 @@ package gmb_vec_tb_agents_pkg;
     endfunction
 
     // First cycle of every run in which an input holds TVALID with TREADY low, with the
-    // progress of the output of the same direction up to the edge before
+    // progress of the output of the same direction up to the edge before, and the cycle after
     function void watch_stall(int dir, bit valid, bit ready, int id, int user);
       bit stalled;
       int out_sent;
@@ -445,6 +446,10 @@ package gmb_vec_tb_agents_pkg;
                                in_symbol[dir].first_cycle, in_symbol[dir].tones(), out_sent,
                                out_last_shown[dir]);
       end
+
+      // A stall that goes on is judged again at each new head, so the model needs its end
+      if (!stalled && in_stalled[dir] && observer != null)
+        observer.input_stall_end(dir, state.now());
       in_stalled[dir] = stalled;
     endfunction
 

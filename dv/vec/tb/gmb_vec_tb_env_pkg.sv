@@ -81,6 +81,10 @@ package gmb_vec_tb_env_pkg;
       gmb_vec_cover::hit($sformatf("%s_input_stall", dir_name(dir)));
     endfunction
 
+    virtual function void input_stall_end(int dir, longint cycle);
+      ref_model.input_stall_end(dir, cycle);
+    endfunction
+
     virtual function void err_sample(gmb_vec_beat_t beat, longint cycle);
       ref_model.err_sample(beat, cycle);
     endfunction

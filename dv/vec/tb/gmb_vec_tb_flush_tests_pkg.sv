@@ -25,6 +25,9 @@ package gmb_vec_tb_flush_tests_pkg;
   localparam int FlushLimit = 20000;
   localparam int IdleLimit = 20000;
 
+  // FLUSH_DROP may count the last dropped symbol this many cycles after the drop
+  localparam int DropCountCycles = 32;
+
   // One symbol as taken at the input, and what became of it at the output
   class gmb_vec_flush_entry;
     int              line;
@@ -496,7 +499,6 @@ package gmb_vec_tb_flush_tests_pkg;
       int value;
       int grown;
       int expected;
-      int sent_anyway;
       longint start;
       gmb_vec_flush_entry late;
       dir = record.dir;
@@ -510,12 +512,14 @@ package gmb_vec_tb_flush_tests_pkg;
       gmb_vec_log::check(
           env.src[dir].idle() && watch.arriving[dir] == null, $sformatf(
           "%s input still holds a symbol %0d cycles after the flush", dir_name(dir), IdleLimit));
-      env.cycles(8);
+      // The drop came by the read that showed FLUSH_BUSY clear
+      until_cycle(record.done_cycle + DropCountCycles);
       env.read_dir(dir, RegFlushDrop, value);
       grown = (value - drop_count[dir]) & 'hFFFF;
       drop_count[dir] = value & 'hFFFF;
 
-      // One symbol may start after the write. It is dropped only if it came before the drop.
+      // One symbol may start after the write. The input stalls from the second cycle after the
+      // write until the drop, so only a symbol that started in the first was taken before it.
       expected = record.dropped.size();
       late = watch.late[dir];
       gmb_vec_log::check(watch.late_count[dir] <= 1, $sformatf(
@@ -525,11 +529,15 @@ package gmb_vec_tb_flush_tests_pkg;
                          ),
                          watch.late_count[dir]
                          ));
-      sent_anyway = 0;
-      for (int index = 0; index < record.dropped.size(); index++)
-        if (record.dropped[index].shown >= 0) sent_anyway++;
-      if (late != null && late.shown < 0 && late.first_in <= record.done_cycle &&
-          grown == expected - sent_anyway + 1) begin
+      if (late != null && late.first_in <= record.write_cycle + 1) begin
+        gmb_vec_log::check(late.shown < 0, $sformatf(
+                           "%s %s started in the cycle after the flush write but is shown in cycle %0d",
+                           dir_name(
+                               dir
+                           ),
+                           late.name(),
+                           late.shown
+                           ));
         watch.drop_late(dir);
         expected++;
         gmb_vec_cover::hit($sformatf("%s_flush_late_dropped", dir_name(dir)));

@@ -74,6 +74,10 @@ package gmb_vec_tb_model_pkg;
     input int     out_sent,
     input longint out_last_shown
   );
+  import "DPI-C" function void gmb_vec_m_in_stall_end(
+    input int     dir,
+    input longint cycle
+  );
   import "DPI-C" function int gmb_vec_m_out_begin(
     input  int     dir,
     input  longint cycle,
@@ -390,6 +394,10 @@ package gmb_vec_tb_model_pkg;
             verdict
         );
       if (verdict == 1) gmb_vec_cover::hit($sformatf("%s_stall_closure", dir_name(dir)));
+    endfunction
+
+    function void input_stall_end(int dir, longint cycle);
+      gmb_vec_m_in_stall_end(dir, cycle);
     endfunction
 
     function void err_sample(gmb_vec_beat_t beat, longint cycle);
