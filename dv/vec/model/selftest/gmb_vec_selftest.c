@@ -1113,6 +1113,96 @@ static void test_flush_taken(void) {
   printf("flush of a set that may have left: both outcomes until a read tells them apart\n");
 }
 
+/* The input stalls from the second cycle after the write until the drop, so a symbol that
+   arrives later shows the drop before the testbench reports it */
+static void test_flush_input(void) {
+  int tones = 256;
+  int clamps = 0;
+  long long write;
+  int verdict;
+  gmb_vec_m_reset(cycle);
+  cycle += 3;
+  clear_all(US);
+  setup_direction(US, 9, 0x3, 0, 0, 255);
+  cycle += 100;
+  random_symbol(US, 2, tones);
+
+  /* Stored, then one begun in the cycle after the write whose rest follows the stall */
+  expect(send_symbol(US, 2, 60, tones) == GMB_VEC_SYM_PASS, "stored before the flush", 2);
+  apb_write(0x0400, 1, 0);
+  write = cycle - 1;
+  cycle = write + 2 * tones;
+  verdict = gmb_vec_m_in_symbol(US, write + 1, cycle, 2, 61, tones, symbol_re[2], symbol_im[2]);
+  expect(verdict == GMB_VEC_SYM_FLUSHED, "a symbol begun before the stall is dropped", verdict);
+  expect(gmb_vec_m_counter(0x04B0) == 2, "stored and arriving counted", gmb_vec_m_counter(0x04B0));
+  cycle += 3;
+  expect(send_symbol(US, 2, 62, tones) == GMB_VEC_SYM_PASS, "a symbol after the drop", 2);
+  expect(gmb_vec_m_event(GMB_VEC_EV_FLUSH_DONE, US, cycle) == 0, "FLUSH_DONE reported late", 0);
+  expect(receive_symbol(US, 2, 62, tones, -1, 0, 0, &clamps) == 0, "it is sent", 2);
+
+  /* Nothing stored: a symbol begun two cycles after the write came after the drop */
+  apb_write(0x0400, 1, 0);
+  write = cycle - 1;
+  cycle = write + 2;
+  expect(send_symbol(US, 2, 63, tones) == GMB_VEC_SYM_PASS, "first tone after the stall", 2);
+  expect(receive_symbol(US, 2, 63, tones, -1, 0, 0, &clamps) == 0, "sent before FLUSH_DONE", 2);
+  expect(gmb_vec_m_event(GMB_VEC_EV_FLUSH_DONE, US, cycle) == 0, "FLUSH_DONE reported late", 1);
+  expect(gmb_vec_m_counter(0x04B0) == 2, "nothing more counted", gmb_vec_m_counter(0x04B0));
+  printf("flush: the drop is known from the input stall\n");
+}
+
+/* Line 0 holds two members of two open sets and fills its area, and the next line 0 symbol
+   stalls. The stall closes the head's set and, while it goes on, the next head's set too. */
+static int stall_head_round(int stall, int stall_cycles) {
+  int tones = 4096;
+  int clamps = 0;
+  int line;
+  int out_line, out_tuser, out_tones;
+  long long stall_cycle;
+  gmb_vec_m_reset(cycle);
+  cycle += 3;
+  clear_all(US);
+  setup_direction(US, 13, 0x3, 0, 0, 4095);
+  cycle += 100;
+  for (line = 0; line < LINES; line++) random_symbol(US, line, tones);
+  expect(send_symbol(US, 0, 40, tones) == GMB_VEC_SYM_MEMBER, "member", 0);
+  expect(send_symbol(US, 0, 41, tones) == GMB_VEC_SYM_MEMBER, "member of the next set", 0);
+  stall_cycle = cycle;
+  if (stall) {
+    expect(gmb_vec_m_in_stall(US, stall_cycle, 0, 42, stall_cycle, 0, 0, 0) == 1,
+           "the stall closes the head's set", 0);
+    if (stall_cycles > 0) gmb_vec_m_in_stall_end(US, stall_cycle + stall_cycles);
+  }
+  cycle = stall_cycle + 40;
+  if (stall) {
+    expect(receive_symbol(US, 0, 40, tones, -1, 0, 0, &clamps) == 0, "head member sent", 0);
+  } else {
+    /* Without a stall the head's set is still open and leaves early */
+    long long first = cycle;
+    int tone;
+    expect(gmb_vec_m_out_begin(US, cycle, &out_line, &out_tuser, &out_tones) == GMB_VEC_OUT_EARLY,
+           "early head", 0);
+    for (tone = 0; tone < tones; tone++) {
+      seen_re[tone] = symbol_re[0][tone];
+      seen_im[tone] = symbol_im[0][tone];
+    }
+    cycle += 2 * tones;
+    expect(end_symbol(US, first, cycle) == 0, "early head sent", 0);
+    cycle += 1;
+  }
+  return gmb_vec_m_out_begin(US, cycle, &out_line, &out_tuser, &out_tones);
+}
+
+static void test_stall_head(void) {
+  expect(stall_head_round(1, 0) == GMB_VEC_OUT_OK, "a stall that goes on closes the next set",
+         0);
+  expect(gmb_vec_m_counter(0x0464) == 2, "MISSING of line 1 for both sets",
+         gmb_vec_m_counter(0x0464));
+  expect(stall_head_round(1, 1) == GMB_VEC_OUT_OK, "a stall of one cycle may close it", 0);
+  expect(stall_head_round(0, 0) == GMB_VEC_OUT_EARLY, "no stall leaves it open", 0);
+  printf("stall: each new head is judged against a stall that goes on\n");
+}
+
 /* Storage: a member holds its area until the last member of its set is read */
 static int storage_round(long long stall_offset, int out_sent, long long last_shown_offset) {
   int tones = 4096;
@@ -1201,7 +1291,9 @@ int main(int argc, char **argv) {
   test_membership();
   test_flush();
   test_flush_taken();
+  test_flush_input();
   test_storage();
+  test_stall_head();
   test_skip();
   printf("%d checks, %d failed, %d model complaints (%d provoked)\n", checks, failures,
          gmb_vec_m_checks(), complaints_expected);
