@@ -72,6 +72,9 @@ sample is judged after the table entry of a leaving sync set is written.
        of the same direction's output symbol sent so far and the cycle its
        last tone was shown
      - whether the head's set closed
+   * - ``gmb_vec_m_in_stall_end``
+     - the first cycle after such a run
+     -
    * - ``gmb_vec_m_out_begin``
      - the first cycle in which the first tone of an output symbol is shown,
        taken or not
@@ -117,6 +120,18 @@ line 0's area while the member of line 3 is read. A symbol of line 0 that
 arrives behind one more member of line 0 then stalls, and the stall closes
 the head's set, as in ``vec_random`` seed 2.
 
+A stall is judged against the head at its first cycle, and again at each
+output begin while it goes on, because the head then moves on to the next
+symbol. The new head is surely the head from the latest take of the symbol
+that begins (14 cycles before it is shown) until that symbol's last read,
+and possibly from the cycle after its last input tone. When the stall
+covers a cycle in which the new head is surely the head and the room is
+surely full, a new head that is a member of an open set closes its set. When
+the stall only overlaps the possible window and the room may be full, both
+outcomes are accepted. For example, in ``vec_flush_reset`` seed 1 all 16
+places are held, the stall closes the head's set, and once its single member
+begins the next head's set closes too, while the input still stalls.
+
 A set leaves in the model at the latest cycle, 14 cycles before its first
 member is shown. A ``SYNC_COUNT`` commit after that cycle came after the
 leave, so the set steps from the reference before the commit, and the commit
@@ -125,7 +140,12 @@ first member of a set that has closed also accepts the reference as that set
 would leave it.
 
 A flush drops every symbol not shown by the cycle of the ``CTRL`` write,
-exactly. Any symbol that starts to show after that cycle is a fault, and so
+exactly. The input stalls from the second cycle after the write until the
+drop, so a symbol with a tone taken after that cycle tells the model that the
+drop has come, and the model drops there if the testbench has not yet
+reported the end. Only a symbol whose first tone was taken by the cycle after
+the write is flushed on arrival, and a symbol that begins later is a new one,
+even when ``FLUSH_BUSY`` had not yet been seen clear. Any symbol that starts to show after that cycle is a fault, and so
 is any ``FLUSH_DROP`` count other than the symbols stored plus the one that
 was arriving. The oldest symbol not shown may still be the first member of a
 set the matrix had taken, when its set had closed and it had arrived whole.
@@ -151,7 +171,8 @@ Events the model cannot time
 
 The model cannot see when the upstream update, a clear or a flush ends, so
 the testbench passes the cycle in which it observes each of them (an interrupt
-status bit, a counter or ``STATUS``). Where the testbench passes no update
+status bit, a counter or ``STATUS``). A flush end that the input has already
+shown (see above) is accepted as well. Where the testbench passes no update
 end, a read of ``STATUS``, ``US_SYNC_DONE`` or ``IRQ_STATUS2`` that shows it
 is taken as the end. A sync set that leaves before the model knows the end is
 judged as skipped, so a test whose sync sets come close together must watch
@@ -305,9 +326,10 @@ Model checks
        report drop rules and the precoder update; the upstream sync errors,
        canceller and direct-path update against a direct computation;
        membership, lateness against sets that left, time-out, flush, both
-       outcomes of a flush that may drop a taken set, stall closures from
-       the storage windows, register reads and sync skip
-     - passed, 853,230 checks in 0.5 s
+       outcomes of a flush that may drop a taken set, a flush drop learned
+       from the input, stall closures from the storage windows and of the
+       next head while a stall goes on, register reads and sync skip
+     - passed, 853,290 checks in 0.8 s
    * - ``vec_zf``
      - the binder's first-order and full zero-forcing solutions and residuals
        against NumPy for two seeds and two masks, and the double path run in
