@@ -70,8 +70,9 @@ Scoreboard
 ~~~~~~~~~~
 
 The scoreboard passes the model every input symbol at its last tone, every
-report sample, the first cycle of every input stall, every APB access at its
-completion, and the first cycle the ports are live after a reset. For each
+report sample, the first cycle of every input stall and the first cycle
+after it, every APB access at its completion, and the first cycle the ports
+are live after a reset. For each
 output symbol it asks the model at the first tone which line, tag and tone
 count are due, and at the last tone compares every tone. Besides the model,
 it keeps its own record of the input order and checks TID, TUSER and the tone
@@ -130,17 +131,19 @@ there the record asks for the following:
   be shown after W.
 * ``FLUSH_DROP`` must grow by the number of dropped symbols, with a symbol
   that was still arriving counted once. It is read after the input has taken
-  the arriving symbol's TLAST.
+  the arriving symbol's TLAST, and no earlier than 32 cycles after the read
+  that showed ``FLUSH_BUSY`` clear, because the last count may come 32 cycles
+  after the drop.
 * ``FLUSH_DONE`` must be set in ``IRQ_STATUS2`` once ``FLUSH_BUSY`` reads
   clear. It is then cleared.
 * Symbols given after the flush must come out whole and in order.
 
 The source queue is emptied behind the symbol it is presenting when the write
-completes, so at most one symbol can start after W. The specification does
-not say in which cycle the input stalls, so that symbol may be dropped as the
-arriving one or sent as a new one. ``FLUSH_DROP`` tells which, and the output
-must agree with it. A symbol whose first tone is taken after ``FLUSH_BUSY``
-reads clear must be sent.
+completes, so at most one symbol can start after W. The input stalls from
+W + 2 until the drop, so that symbol is dropped (as stored or arriving) when
+its first tone was taken in W + 1, and it is a new symbol that must be sent
+when its first tone was taken later. ``FLUSH_DROP`` and the output must both
+agree with this.
 
 Tests
 -----
@@ -356,14 +359,10 @@ different stimulus for one seed. The simulator passes its ``--seed`` to the
 testbench, while Verilator gets ``+SEED``, and the RAMs start with other
 contents in each.
 
-The table gives the results with the testbench and model of this commit.
-Every simulator run was made on the RTL of the branch at this commit. The
-Verilator runs were made on the RTL from shortly before, which differs only in
-the control window, where a change that registered the store responses was
-made and then reverted. While that change was in, ``vec_row_meet`` read
-``COEF_DATA`` as 0 where the model allows only nonzero values and
-``vec_flush_reset`` seed 1 sent a downstream symbol early. Results marked
-"earlier" were last run before the model changes of this commit.
+The table gives the results with the testbench and model of this commit, on
+the RTL of the branch with the flush fix. Every simulator run was made on it.
+In Verilator the flush tests and ``vec_random`` seed 2 were run on it, and
+the results marked "earlier" come from the RTL before the flush fix.
 
 .. list-table::
    :header-rows: 1
@@ -371,201 +370,19 @@ made and then reverted. While that change was in, ``vec_row_meet`` read
    * - Test
      - Simulator
      - Verilator
-     - Cause of a failure
+   * - ``vec_flush_tail`` seeds 1 and 2, ``vec_flush_due`` seeds 1 and 2,
+       ``vec_flush_reset`` seeds 1 and 2, ``vec_random`` seed 2
+     - pass
+     - pass
    * - ``vec_smoke``, ``vec_steady_us``, ``vec_steady_ds``,
-       ``vec_converge_us``, ``vec_err_queue``, ``vec_seq_wrap``
-     - pass
-     - pass
-     -
-   * - ``vec_converge_ds``
-     - pass
-     - pass (earlier)
-     -
-   * - ``vec_members`` seeds 1 and 2, ``vec_join_leave``, ``vec_row_meet``,
-       ``vec_random`` seed 1, ``vec_flush_reset`` seed 1
-     - pass
-     - pass
-     -
-   * - ``vec_random`` seed 2
-     - pass
-     - fails
-     - the input stalls at the first tone of a symbol of an open set while
-       only two sets are open, and the head's set closes before its time-out,
-       as if complete sets still held set-table entries
-   * - ``vec_flush_reset`` seed 2
-     - pass
-     - fails
-     - line 0 of a stored set starts to leave 82 cycles after ``FLUSH``,
-       when the symbol being sent has finished, where the specification
-       drops every stored symbol
-   * - ``vec_regs``, ``vec_mixed_n``, ``vec_rate``, ``vec_sync_drop``
+       ``vec_converge_us``, ``vec_err_queue``, ``vec_seq_wrap``,
+       ``vec_members`` seeds 1 and 2, ``vec_join_leave``, ``vec_row_meet``,
+       ``vec_random`` seed 1, ``vec_converge_ds``, ``vec_regs``,
+       ``vec_mixed_n``, ``vec_rate``, ``vec_sync_drop``
      - pass
      - pass (earlier)
-     -
-   * - ``vec_flush_tail`` seeds 1 and 2
-     - fails
-     - not run
-     - a symbol taken before the write and not shown by it is sent after
-       the flush, and ``FLUSH_DROP`` grows by one less than the symbols
-       dropped. ``FLUSH_BUSY`` reads clear, and the input takes a new symbol,
-       while the symbol being sent still has tones to send. The bound
-       assertion ``a_buffer_head_offered`` fails
-   * - ``vec_flush_due`` seeds 1 and 2
-     - fails
-     - not run
-     - with the write 2 cycles after the last input tone, the bound
-       assertion ``a_buffer_head_offered`` fails in each direction and at
-       every length. With the write 3 to 10 cycles after it, the symbol is
-       sent after the flush and ``FLUSH_DROP`` does not count it
 
-These were the causes of the failures seen before this commit:
-
-* ``vec_join_leave``. After ``VEC_MASK`` drops line 1, the design takes line
-  1's symbols as members of the sets that were already open, as the
-  membership rule asks (the set's vectored mask). The model used the live
-  mask, and now uses the set's own.
-* ``vec_members``. A symbol that is both late and cut at 4,096 tones counts in
-  both ``LATE`` and ``SIZE``. The model already counted both.
-* ``vec_row_meet``. A clear or a D write that overtakes the update's walk
-  leaves D at the update's change alone, and the next update is formed from
-  that D. The test now reads every D back after each meeting, so the model
-  takes the design's order before the next sync set. A window read of one
-  term also keeps every other order that agrees on that term.
-* ``vec_random``. The test wrote only 64 pattern bytes while its bands reached
-  tone 300, so the design read power-up RAM contents where the model read 0.
-  The signs of the sync points then differed, and with them the sign of every
-  large update, which drove coefficients to the opposite rail. The test now
-  loads 512 pattern bytes in its first phase, and the model no longer checks
-  rows updated from pattern bytes or D that were never written.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Test
-     - Meaning
-   * - ``residual_us``, ``residual_ds``
-     - ``vec_converge_*``
-     - residual crosstalk of the design's coefficients after 40 sync sets (dB)
-   * - ``residual_model_*``, ``residual_double_*``
-     - ``vec_converge_*``
-     - the same for the model's coefficients and the double-precision adaptation
-   * - ``residual_first_order_*``, ``residual_full_zf_*``, ``residual_raw_*``
-     - ``vec_converge_*``
-     - first-order solution, full zero forcing and no canceller
-   * - ``residual_vs_first_order_*``
-     - ``vec_converge_*``
-     - design against the first-order solution (dB)
-   * - ``sync_to_converge_us``, ``sync_to_converge_ds``
-     - ``vec_converge_*``
-     - sync sets until the residual stays within 1 dB of its final value
-   * - ``sync_to_20db_us``, ``sync_to_20db_ds``
-     - ``vec_converge_*``
-     - sync sets until the residual stays 20 dB below the raw crosstalk
-   * - ``residual_join_us``, ``sync_to_converge_join_us``
-     - ``vec_join_leave``
-     - the same after line 3 joins the adapt mask
-   * - ``residual_after_drop_*``
-     - ``vec_sync_drop``
-     - residual four sync sets after the incomplete one
-   * - ``rate_us``, ``rate_ds``
-     - ``vec_rate``
-     - tones per cycle over the output symbols, from first to last tone
-   * - ``rate_worst_symbol_*``
-     - ``vec_rate``
-     - the slowest symbol
-   * - ``set_latency_us``, ``set_latency_ds``
-     - ``vec_rate``
-     - worst cycles from the last member's last tone to the set's first tone
-   * - ``apb_window_worst``
-     - ``vec_rate``
-     - worst window access during the run, from setup to completion (cycles)
-
-Cover points
-------------
-
-Every test prints its cover points as ``GMB-COVER name count``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover point
-     - Reached by
-   * - ``us_member``, ``ds_member``, ``*_pass``, ``*_late``, ``*_size``
-     - ``vec_members``, ``vec_steady_*``, ``vec_random``
-   * - ``*_flushed``
-     - ``vec_flush_reset``
-   * - ``us_input_stall``, ``ds_input_stall``, ``*_stall_closure``
-     - ``vec_members`` and every test with backpressure
-   * - ``us_sync_set``, ``ds_sync_set``, ``us_update_done``
-     - the binder tests
-   * - ``sync_before_wrap``, ``sync_after_wrap``
-     - ``vec_seq_wrap``
-   * - ``err_verdict_0`` to ``err_verdict_4`` (applied and each drop reason)
-     - ``vec_err_queue``, ``vec_random``
-   * - ``err_queue_full``
-     - ``vec_err_queue``
-   * - ``apb_window_wait``, ``apb_during_us_update``
-     - ``vec_row_meet``, ``vec_rate``
-   * - ``apb_started_in_reset``, ``apb_setup_first_cycle``,
-       ``us_transfer_first_cycle``, ``ds_transfer_first_cycle``,
-       ``reset_in_traffic``
-     - ``vec_flush_reset``
-   * - ``irq_high``
-     - ``vec_members``, ``vec_regs``, ``vec_random``
-
-Results
--------
-
-The last runs were made on the RTL of the branch as it stood at this commit,
-in the simulator from a random two-state start with the bound checkers, as
-``make test`` runs it, and in Verilator from random initial values. Outputs
-in reset are judged from the second edge of a reset, because from a random
-start the synchronized reset can be low from time 0 and the flops then clear
-only at the first edge.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result
-     - Cause of a failure
-   * - ``vec_smoke``, ``vec_steady_us``, ``vec_steady_ds``, ``vec_regs``,
-       ``vec_converge_us``, ``vec_converge_ds``, ``vec_mixed_n``,
-       ``vec_seq_wrap``, ``vec_sync_drop``, ``vec_err_queue``, ``vec_rate``
-     - pass in both
-     -
-   * - ``vec_random`` seed 1
-     - pass in the simulator, fails in Verilator
-     - a few downstream tones differ after coefficient changes in flight,
-       not yet traced
-   * - ``vec_random`` seed 2
-     - fails in both
-     - with random tones the upstream deltas grow very large, and the
-       design's coefficients then saturate to the opposite rail of the
-       model's
-   * - ``vec_join_leave``
-     - fails in the simulator, passes in Verilator
-     - after ``VEC_MASK`` drops line 1, the design takes line 1's symbols as
-       members of the sets that were already open, as the membership rule
-       asks (the set's vectored mask), and the model does not
-   * - ``vec_members``
-     - fails in both
-     - the design counts ``SIZE`` for a symbol that is both late and cut at
-       4,096 tones, as the cut rule asks, where the model counts only
-       ``LATE``
-   * - ``vec_flush_reset``
-     - fails in both
-     - a symbol stored at the ``FLUSH`` command still leaves, and
-       ``FLUSH_DROP`` exceeds the model's count by one
-   * - ``vec_row_meet``
-     - fails in both
-     - the design's outcomes of reports, writes and clears meeting one row
-       fall outside the orders the model allows. Our own check of the written
-       term finds the report-and-write outcomes in an allowed order, and a
-       row zeroed by a clear whose walk reached it after the write is also
-       allowed, since a clear's change of a row is accepted when its walk
-       gets there
+The simulator runs gave these figures.
 
 .. list-table::
    :header-rows: 1
@@ -621,6 +438,6 @@ Where the specification leaves a choice to the testbench, we made these:
   other offset, from a last tone one cycle after the write to one ten cycles
   before it, must be reached exactly for each length.
 * A lone symbol's first tone is shown 17 cycles after its last input
-  tone, so every flush of ``vec_flush_due`` comes before it and must drop
-  the symbol. A symbol being sent at the write is covered by
+  tone, so every flush of ``vec_flush_due`` comes before it is shown, and it
+  must drop the symbol unless the symbol's first tone was taken after W + 1. A symbol being sent at the write is covered by
   ``vec_flush_tail``.
