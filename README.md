@@ -70,8 +70,8 @@ and the checks that were not run.
 
 | Feature | State |
 |---|---|
-| Buffers, both directions: per-line areas of 8,192 tones, global arrival order, sets by set index with the configuration captured at opening, completion, closure by time-out and by a stalled input, missing members as zero, late, duplicate, wrong-size and cut symbols passed and counted, flush | built, tested at the top level, arrival order and head offer proved for 12 cycles from reset |
-| Matrices, both directions: unit diagonal and 12 off-diagonal Q2.14 terms per tone, band, one tone every two cycles with two complex lanes, rounding and saturation with SAT, pass-through of everything else; upstream sync errors e = z - D x without a multiplier | built, bit for bit against the model at the top level |
+| Buffers, both directions: per-line areas of 8,192 tones, global arrival order, sets by set index with the configuration captured at opening, completion, closure by time-out and by a stalled input, missing members as zero, late, duplicate, wrong-size and cut symbols passed and counted, flush that lets the symbol being sent finish and drops every other, including one the matrix has begun to compute | built, tested at the top level, arrival order and head offer proved for 12 cycles from reset |
+| Matrices, both directions: unit diagonal and 12 off-diagonal Q2.14 terms per tone, band, one tone every two cycles with two complex lanes, rounding and saturation with SAT, pass-through of everything else; upstream sync errors e = z - D x without a multiplier; at a flush, symbols taken but not shown are dropped and counted, the one being read ends at once, and sync sets cut short end the update unit's error window | built, bit for bit against the model at the top level, flush cases in its own testbench |
 | Sync: reference of set index, superframe phase and sync count moved by the step in set index, pilot sequences up to 256 per line, sync pattern, sync scale, downstream sync table | built, tested across the seq wrap and a lost sync set, phase and count proved against a step-by-step count |
 | Coefficient stores: one row per word, read-modify-writes behind a pending list so that APB writes, updates and clears that meet on a row all land in acceptance order, APB windows with a bounded wait, clears per direction and per line, refusal of a vectored-mask change that meets a clear; upstream direct-path store with a pipelined reciprocal | built, tested at the top level and in its own testbench, row order proved |
 | Update unit: downstream reports with a 64-sample queue and backpressure, decimation, age, adapt, incomplete-set and band drops, all counted; upstream walk after each complete sync set with Newton-scaled steps, diagonal-only adaptation of a joining line, columns held until R is valid | built, bit for bit at the top level, every report sample's fate proved |
@@ -157,12 +157,12 @@ are far past 40,000 cells, so `make pnr` lays them out unit by unit from one
 | Line and branch coverage of every vectoring unit | 90% of lines and branches, every cover point | per unit 98.6% to 100% of lines and 96.3% to 99.3% of branches, 99.2% and 98.0% over the block, 20 of 20 vectoring cover points, over 17 of the 19 runs (the two known failures in Verilator leave no data) | `make coverage` |
 | Formal proofs of the vectoring block | every set proved, bounded depths stated | sync tracker (k-induction), every report sample's fate (PDR), coefficient row order (k-induction) and the bank write queue (PDR) proved; buffer arrival order and head offer bounded at 12 cycles from reset | `make formal` |
 | Mutant rows of the vectoring block (deliberate test bugs) | every row killed or proved equivalent, half in control logic, no new waiver | 10 rows m042 to m051, 7 in control logic: 9 killed by their tests, m046 proved equivalent by eqy, none waived | `make mutants` |
-| Clock, whole block, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | missed by 110 ps on the upstream matrix's 49-bit complex sum; -881 ps before buffering, from the upstream store's pending-list decode through its answer into the control's `prdata` (see known issues) | `make synth-vec` |
-| Layout of each vectoring unit (8 parameter sets), every net routed, no router DRC violation, setup (WC) and hold (BC and WC) | no negative slack | 8 of 8 met, on the RTL as it stood before the units' last fixes (see known issues) | `make pnr-vec` |
+| Clock, whole block, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | missed by 141 ps on the upstream matrix's 49-bit complex sum; -838 ps before buffering, from the upstream store's pending-list decode through its answer into the control's `prdata` (see known issues) | `make synth-vec` |
+| Layout of each vectoring unit (8 parameter sets), every net routed, no router DRC violation, setup (WC) and hold (BC and WC) | no negative slack | 8 of 8 met on the current RTL, worst setup 85 ps (upstream buffer, WC), worst hold 2 ps (control, BC) | `make pnr-vec` |
 | Equivalence of each routed vectoring unit with its RTL | proved | 8 of 8 proved, on the same RTL | `make pnr-vec` (`eq-vec-UNIT`) |
 | Gate level of the vectoring block | passes a top-level test and leaves reset from X with every control output known | `vec_smoke` passes on the netlist, every control output known from the second cycle of reset | `make gate-vec` |
 
-`make synth-vec` gives 169,961 cells and 494,581 um2 with 140 macros for the
+`make synth-vec` gives 208,013 cells and 499,944 um2 with 140 macros for the
 whole vectoring block, per unit in `syn/README.rst`.
 
 ## Known issues
@@ -176,15 +176,15 @@ whole vectoring block, per unit in `syn/README.rst`.
 | Tables in flops | in the line card the TEQ coefficient banks (4,608 bits, every tap of a group read in every cycle) and the correlator's accumulators (7,680 bits, a read-modify-write for every item) stay in flops, because a one-port macro behind the RAM wrapper cannot serve them without a redesign |
 | Formal bounds | the line-card TEQ bank-done latency is proved for 32 cycles only, the bound of a held TEQ bank write for one line only, and the FEQ's progress while it waits for a timing record is not proved |
 | Untested at the top level | a wrap of SEQ during the REFERENCE wait, because SEQ cannot be set and 65,536 periods take over 100 million cycles. The model cannot time a REFERENCE time-out when a period starts within 8 samples of the request, because it has no cycle count to place the block's request 36 cycles after its own, so the tests avoid that case |
+| Tracker request at the end of a correlation job | the interface specification leaves free whether a tracker request made for the period start that ends a job's last pass is carried out. The model carries it out, which the CPE always does. In the line card the last pass's write-back can wait behind other lines' clears, and a run in which the block then drops the request would fail on the model; no test makes that case |
+| Specification figures not measured | the take of a reference symbol can come up to 7 cycles before its first beat on `m_fft`, and a period start accepted 19 to 51 cycles (line card 14 to 46) before a TRACK write may or may not count toward arming. Both outer figures come from reading the RTL. Runs of the existing tests showed 4 cycles for reference symbols and input FIFO waits of at most 2 cycles |
 | Drop test | `track_drops` accepts one more dropped beat than the unmeasured symbols account for, because the symbol open at the read may hold the burst's last dropped beat. The checker's assertions judge every record |
 | Mutant table | two rows stay waived with their reasons (m013, m014) |
 | Vectoring residual crosstalk | after 40 sync sets the residual is -81.3 dB upstream and -78.1 dB downstream, where the target is within 3 dB of the double-precision first-order solution (-98.0 and -99.6 dB). Each update is rounded to the Q2.14 coefficient, so a coefficient stops moving within about 2^(STEP-1) of its last bit (2^-14, -84 dB) from its target. Reaching the target needs guard bits below the stored coefficient, which the 96-bit row does not have. The convergence tests check 20 dB below the raw crosstalk and agreement with the model's own coefficients within 1 dB |
-| Vectoring clock, whole-block estimate | `make synth-vec` misses 2,573 ps by 110 ps on the upstream matrix's 49-bit complex sum, and by 881 ps before buffering on the upstream store's pending-list decode, through its answer to the APB window, into the control's `prdata`. Registering the answer in the control moved every window access one cycle later, which the model times from the answer, and it was taken out. Each unit's own layout meets its port budgets |
-| Vectoring layouts | the 8 layouts and equivalence proofs ran on the RTL as it stood before the last fixes of the buffer, control, update unit and matrix, and were not run again. The downstream buffer holds at the fast corner with 1 ps to spare |
+| Vectoring clock, whole-block estimate | `make synth-vec` misses 2,573 ps by 141 ps on the upstream matrix's 49-bit complex sum, and by 838 ps before buffering on the upstream store's pending-list decode, through its answer to the APB window, into the control's `prdata`. Registering the answer in the control moved every window access one cycle later, which the model times from the answer, and it was taken out. Each unit's own layout meets its port budgets |
 | Vectoring descriptor budget | a line card line retraining at N = 512 and CE = 0 beside three vectored lines at 8,192 fills all 8 of the FEQ's descriptors, because its short symbols wait in the canceller behind each set of 24,576 cycles, so the framer finds no free slot (`vec_int_retrain_512_ce0`, a known failure; nothing is dropped or skipped). At CE = 64 the peak is 7. The vectoring plan makes the line card's descriptor FIFO deeper in that case, which was not done |
-| Vectoring proofs | the buffer has no size parameter, so its arrival order and head offer are bounded at 12 cycles from reset with symbols of up to 8 tones, and its head bound of 36 cycles is checked in simulation only. The update unit's proof covers the downstream reports only, and a sample's eventual exit, which waits on the store, is not proved |
-| Vectoring model | the model keeps every outcome the specification allows when changes meet on a row, and adopts the one a read or an output shows, but it does not combine the direct-path outcomes of two lines in the updates that follow, so a test that lets a D write or a clear meet an update reads D back first. The model does not close an open set without members when four sets fill the table and none holds the head, which the buffer does to avoid a hang; no test reaches it. The update unit raises UPDATE_BUSY also for a sync set that then closes incomplete, where the model does not; no test reads it then |
+| Vectoring proofs | the matrix's flush handling (symbols pending and killed, the abort read, closing dones, the empty output) is checked by bound assertions and its unit testbench, whose flush phases use members of 32 to 48 tones, and not by a proof. The buffer has no size parameter, so its arrival order and head offer are bounded at 12 cycles from reset with symbols of up to 8 tones, and its head bound of 36 cycles is checked in simulation only. The update unit's proof covers the downstream reports only, and a sample's eventual exit, which waits on the store, is not proved |
+| Vectoring model | the model keeps every outcome the specification allows when changes meet on a row, and adopts the one a read or an output shows, but it does not combine the direct-path outcomes of two lines in the updates that follow, so a test that lets a D write or a clear meet an update reads D back first. The model does not close an open set without members when four sets fill the table and none holds the head, which the buffer does to avoid a hang; no test reaches it. The update unit raises UPDATE_BUSY also for a sync set that then closes incomplete, where the model does not; no test reads it then. Three meetings are judged at the model's own instant rather than with both outcomes kept: a symbol of an older index arriving while a complete set is taken, a `SYNC_COUNT` commit in the cycles a set may be leaving, and a report sample taken while its sync set may be leaving; no test makes them. The storage windows and the window in which a flushed first member may have been taken are wider than the design's, so they cannot fail a good design but can miss a narrow fault |
 | Sequencer lock test in Verilator | `tseq_lock` on the CPE build fails in the coverage run, whose stimulus for a seed differs from the simulator's: a STATUS read 1.65 ms into the run shows SLIP_PENDING set where the model has it clear. It passed in Verilator before the tracker's arming and acquisition changes, and passes in the simulator. The cause was not found, and the run is listed as a known failure |
-| Vectoring buffer in Verilator's stimulus | two coverage runs fail in Verilator, whose stimulus for a seed differs from the simulator's, and both are known failures (`vec_random` seed 2, `vec_flush_reset` seed 2; both pass in the simulator). In the first, all 16 symbol slots are held while only two sets are open, because members keep their storage until the last member of their set has been read, and the input stall then closes a set that the model keeps open; the specification does not yet say whether members of a partly sent set count in the 16 symbols. In the second, the matrix takes the next stored symbol at the last read of the one before, while that one is still leaving the output, so a FLUSH in those cycles finds it begun and it leaves, where the model drops it. The coverage figures leave these two runs out |
 | CI time | the whole CI run with both blocks takes about 31.5 minutes on 8 cores, past the half hour it aims at; the coverage chain (models, then the longest Verilator runs) sets it |
 | Vectoring header | `sw/gmb_vec_regs.h` and the model's DPI header both define `GMB_VEC_LINES` and the names of the report counters, so one C file cannot include both |
