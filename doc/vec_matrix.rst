@@ -380,11 +380,11 @@ Ports and timing
    * - output FIFO depth
      - 12 tones
 
-Synthesis of each instance alone, at the slow corner with the block's
-constraints, gave these figures. Both meet the 2,573 ps clock, and the
-critical path is a lane's complex sum (upstream) or a lane multiply
-(downstream). They were taken before the flush handling was added and have
-not been rerun since.
+The whole-block synthesis at the slow corner (``make synth-vec``) gives these
+figures for the two instances, with the flush handling in. Their layouts meet
+the 2,573 ps clock with 249 ps (upstream) and 530 ps (downstream) of setup
+slack at the slow corner, and the upstream critical path is a lane's complex
+sum.
 
 .. list-table::
    :header-rows: 1
@@ -393,11 +393,11 @@ not been rerun since.
      - Cells
      - Flops
    * - upstream (32-bit parts)
-     - 20,628
-     - 4,633
+     - 22,407
+     - 4,721
    * - downstream (16-bit parts)
-     - 14,126
-     - 3,817
+     - 15,730
+     - 3,844
 
 Downstream keeps no set state, because only the first member of a sync set
 needs its sync state there, for the table entry.
