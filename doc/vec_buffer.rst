@@ -387,14 +387,12 @@ queue stays nearly empty. A set takes 4 x 4,096 tones and 32,768 read cycles,
 well within the 90,112 cycles of a symbol period, and each line needs at most
 two symbols of area, the one being read and the next.
 
-The upstream instance alone was synthesized at the slow corner with the
-project's constraints (a quarter of the period on every port). It has 22,675
-cells, 4,780 of them flops, besides the 32 bank macros, and meets the
-2,573 ps period by an estimated 48 ps. The latest path runs from ``s_tid``
-through the set lookup and the size check of a one-tone symbol to the SIZE
-event flop. These figures are for the table of eight entries. The table of
-20 adds twelve entries and widens the lookup on this path, and it has not
-been synthesized yet.
+In the whole-block synthesis at the slow corner (``make synth-vec``) the
+upstream instance has 41,942 cells, 6,906 of them flops, besides the 32 bank
+macros, and the downstream one 40,110 cells with 6,309 flops and 16 macros.
+Their layouts meet the 2,573 ps period with 85 ps (upstream) and 152 ps
+(downstream) of setup slack at the slow corner, and hold with 6 ps at the fast
+corner.
 
 Checker
 -------
