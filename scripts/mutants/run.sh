@@ -111,7 +111,7 @@ done
 # Shared products are built once before the tests start side by side
 if [[ ${#to_run[@]} -gt 0 ]]; then
   make -C "$work/baseline" --no-print-directory "$work/baseline/build/model/libgmb_model.so" \
-    > "$work/baseline-model.log" 2>&1 || true
+    "$work/baseline/build/model/libgmb_vec_model.so" > "$work/baseline-model.log" 2>&1 || true
   for build in $(printf '%s\n' "${to_run[@]}" | sed -n 's#^\([a-z]*\)/.*#\1#p' | sort -u); do
     make -C "$work/baseline" --no-print-directory "sim-elab-$build" > "$work/baseline-$build.log" 2>&1 || true
   done
