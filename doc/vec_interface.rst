@@ -100,10 +100,10 @@ Streams
 -------
 
 Every symbol of a line at FFT size N is N/2 tones in natural order, tone 0
-first. Each direction sends out every symbol it takes, in the order it took
-them, with TID, TUSER and TLAST unchanged. Only TDATA changes, and only for
-tones in the direction's band of symbols that are computed as members of a
-set. The global order matters because the equalizer matches returned symbols
+first. Each direction sends out every symbol it takes that a flush does not
+drop, in the order it took them, with TID, TUSER and TLAST unchanged. Only
+TDATA changes, and only for tones in the direction's band of symbols that
+are computed as members of a set. The global order matters because the equalizer matches returned symbols
 against its descriptor FIFO in commit order.
 
 A symbol leaves only after its last tone has arrived. A symbol longer than
