@@ -117,7 +117,9 @@ the test package samples the pins like the bench's own. It keeps every
 symbol taken at the input, in order, notes the cycle the first tone of each
 output symbol is shown on ``m_tvalid`` (taken or not), and compares every
 output tone with the input tone (TDATA, TID, TUSER and TLAST). ``VEC_MASK``
-stays clear, so every tone must pass unchanged.
+stays clear, so every tone must pass unchanged. ``vec_flush_sync`` is the
+exception: its sets are vectored, so the record compares TID, TUSER and
+TLAST, and the scoreboard compares TDATA with the model.
 
 The test places the ``CTRL.FLUSH`` write itself, with no idle cycle before
 its setup phase, so it knows the cycle W in which the write completes. From
@@ -239,6 +241,24 @@ Symbols are 256 tones (N = 512) except where a test needs N = 8,192.
        be taken. After each flush a new symbol must be taken and sent. Judged
        by the flush record, with the bound checkers on (an offer of the head
        in the cycle the command reaches the buffer is the case to watch).
+   * - ``vec_flush_sync``
+     - Upstream only, four vectored lines of the binder, band 8 to 71,
+       ``SYNC_PERIOD`` = 1 and cleared tables, so every set is a sync set.
+       Three cuts of a complete sync set, with the write early, midway and
+       late in its first member. Then a plain symbol (reference bit set)
+       ahead of a complete sync set, both stored with ``m_tready`` held low,
+       and the write at every offset from 19 cycles before to the cycle of
+       the plain symbol's last tone, so the first member is dropped before
+       and after the matrix may have taken it. Last, two sync sets back to
+       back, where the second is skipped behind the update of the first and
+       is cut while its first member is sent. After each cut
+       ``UPDATE_BUSY`` must read clear, ``US_SYNC_DONE`` and
+       ``US_SYNC_SKIP`` must match our own count (the cut set counts only in
+       ``US_SYNC_SKIP``, and only when it was skipped), as must the update
+       ends seen on ``irq``, and two or three complete sync sets must each
+       update. ``SYNC_INDEX`` and ``SYNC_COUNT`` must show the cut set, or
+       for a first member dropped unsent either the cut set or the one
+       before. Judged by the flush record and the model.
    * - ``vec_regs``
      - Reset values, read/write registers, reserved bits, read-only and
        unmapped addresses, registers of the other direction, partial strobes,
@@ -332,6 +352,9 @@ Every test prints its cover points as ``GMB-COVER name count``.
      - ``vec_members`` and every test with backpressure
    * - ``us_sync_set``, ``ds_sync_set``, ``us_update_done``
      - the binder tests
+   * - ``us_sync_cut_sent``, ``us_sync_cut_skipped``, ``us_sync_cut_taken``,
+       ``us_sync_cut_untaken``
+     - ``vec_flush_sync``
    * - ``sync_before_wrap``, ``sync_after_wrap``
      - ``vec_seq_wrap``
    * - ``err_verdict_0`` to ``err_verdict_4`` (applied and each drop reason)

@@ -85,26 +85,30 @@ package gmb_vec_tb_flush_tests_pkg;
     gmb_vec_vif_t       vif;
     gmb_vec_state       state;
 
-    gmb_vec_flush_entry arriving   [2];
-    gmb_vec_flush_entry waiting    [2]      [$];
-    gmb_vec_flush_entry dropped    [2]      [$];
-    gmb_vec_flush_entry sending    [2];
-    gmb_vec_flush_entry finished   [2]      [$];
-    gmb_vec_flush_entry shown_log  [2]      [$];
-    gmb_vec_flush_entry by_tag     [2][int];
-    int                 tone_index [2];
-    longint             symbols_out[2];
-    longint             tones_out  [2];
+    gmb_vec_flush_entry arriving     [2];
+    gmb_vec_flush_entry waiting      [2]      [$];
+    gmb_vec_flush_entry dropped      [2]      [$];
+    gmb_vec_flush_entry sending      [2];
+    gmb_vec_flush_entry finished     [2]      [$];
+    gmb_vec_flush_entry shown_log    [2]      [$];
+    gmb_vec_flush_entry by_tag       [2][int];
+    int                 tone_index   [2];
+    longint             symbols_out  [2];
+    longint             tones_out    [2];
 
     // Flush between its write and the FLUSH_DROP read
-    bit                 flush_open [2];
-    longint             flush_write[2];
-    gmb_vec_flush_entry late       [2];
-    int                 late_count [2];
+    bit                 flush_open   [2];
+    longint             flush_write  [2];
+    gmb_vec_flush_entry late         [2];
+    int                 late_count   [2];
+
+    // Cleared where vectored tones change, which the scoreboard then judges against the model
+    bit                 compare_data;
 
     function new(gmb_vec_vif_t vif, gmb_vec_state state);
-      this.vif   = vif;
+      this.vif = vif;
       this.state = state;
+      compare_data = 1;
       for (int dir = 0; dir < 2; dir++) begin
         arriving[dir]    = null;
         sending[dir]     = null;
@@ -232,8 +236,8 @@ package gmb_vec_tb_flush_tests_pkg;
         end else begin
           last_expected = index == entry.data.size() - 1;
           gmb_vec_log::check(
-              data == entry.data[index] && id == entry.line && user == entry.user &&
-                             last == last_expected,
+              (!compare_data || data == entry.data[index]) && id == entry.line &&
+                             user == entry.user && last == last_expected,
               $sformatf(
               "%s %s tone %0d in cycle %0d: data 0x%016x TID %0d TUSER 0x%0x TLAST %0b, expected 0x%016x TID %0d TUSER 0x%0x TLAST %0b",
               dir_name(
@@ -410,8 +414,10 @@ package gmb_vec_tb_flush_tests_pkg;
       while (env.state.now() < cycle) @(posedge env.vif.clk);
     endtask
 
-    // The write's setup phase is two edges after the call, so it completes in write_cycle
-    task automatic flush_write_at(int dir, longint write_cycle, output gmb_vec_flush_record record);
+    // The write's setup phase is two edges after the call, so it completes in write_cycle. With
+    // exact clear, another APB access may hold it back and the record takes the cycle it reached.
+    task automatic flush_write_at(int dir, longint write_cycle, output gmb_vec_flush_record record,
+                                  input bit exact = 1);
       bit slverr;
       gmb_vec_log::check(env.state.now() <= write_cycle - 2, $sformatf(
                          "%s flush planned for cycle %0d, too late in cycle %0d",
@@ -427,7 +433,7 @@ package gmb_vec_tb_flush_tests_pkg;
       env.apb.write(dir_base(dir) + RegCtrl, CtrlFlush, slverr);
       env.apb.no_gaps = 0;
       gmb_vec_log::check(!slverr, $sformatf("%s FLUSH write refused", dir_name(dir)));
-      gmb_vec_log::check(env.apb.last_done_cycle == write_cycle, $sformatf(
+      gmb_vec_log::check(!exact || env.apb.last_done_cycle == write_cycle, $sformatf(
                          "%s flush write completed in cycle %0d, planned for %0d",
                          dir_name(
                              dir
@@ -824,9 +830,346 @@ package gmb_vec_tb_flush_tests_pkg;
     endtask
   endclass
 
+  // Upstream sync sets that a flush cuts short, with every set a sync set
+  class gmb_vec_flush_sync_test extends gmb_vec_flush_test;
+    int     set_index;
+    int     done_base;
+    int     skip_base;
+    longint updates_base;
+    int     done_expected;
+    int     skip_expected;
+    int     reach_hits[int];
+    int     kept_reference;
+    int     moved_reference;
+
+    function new(gmb_vec_env env);
+      super.new(env, "vec_flush_sync");
+      done_expected   = 0;
+      skip_expected   = 0;
+      kept_reference  = 0;
+      moved_reference = 0;
+    endfunction
+
+    // Counters against our own count of updates and skips since the start
+    task automatic check_counters(string what);
+      int done_value;
+      int skip_value;
+      env.read(RegUsSyncDone, done_value);
+      env.read(RegUsSyncSkip, skip_value);
+      gmb_vec_log::check(((done_value - done_base) & 'hFFFF) == done_expected, $sformatf(
+                         "US_SYNC_DONE grew by %0d %s, expected %0d",
+                         (done_value - done_base) & 'hFFFF,
+                         what,
+                         done_expected
+                         ));
+      gmb_vec_log::check(((skip_value - skip_base) & 'hFFFF) == skip_expected, $sformatf(
+                         "US_SYNC_SKIP grew by %0d %s, expected %0d",
+                         (skip_value - skip_base) & 'hFFFF,
+                         what,
+                         skip_expected
+                         ));
+      gmb_vec_log::check(env.updates_seen - updates_base == done_expected, $sformatf(
+                         "%0d update ends seen on irq %s, expected %0d",
+                         env.updates_seen - updates_base,
+                         what,
+                         done_expected
+                         ));
+    endtask
+
+    // UPDATE_BUSY falls once nothing is left to update
+    task automatic check_update_idle(string what);
+      int status;
+      env.wait_update_idle();
+      env.read_dir(DirUs, RegStatus, status);
+      gmb_vec_log::check((status & 'h100) == 0, $sformatf("UPDATE_BUSY still set %s", what));
+    endtask
+
+    // Complete sync sets, each waited for and updated
+    task automatic rounds(int count, string what);
+      env.ready[DirUs].ready_percent = 80;
+      for (int round = 0; round < count; round++) begin
+        us_sync_round(set_index, AllLines);
+        done_expected++;
+      end
+      check_counters(what);
+    endtask
+
+    function gmb_vec_flush_entry find_shown(int index);
+      for (int position = 0; position < watch.shown_log[DirUs].size(); position++)
+      if (watch.shown_log[DirUs][position].user == (index & 'hFFFF))
+        return watch.shown_log[DirUs][position];
+      return null;
+    endfunction
+
+    task automatic wait_first_member(int index, output gmb_vec_flush_entry entry);
+      longint start;
+      start = env.state.now();
+      entry = null;
+      while (entry == null && env.state.now() - start < ShowLimit) begin
+        @(posedge env.vif.clk);
+        #2;
+        entry = find_shown(index);
+      end
+      gmb_vec_log::check(entry != null, $sformatf(
+                         "no member of upstream set 0x%04x shown for %0d cycles", index, ShowLimit
+                         ));
+    endtask
+
+    // Hold the output until every symbol given is stored, so the set behind is complete
+    task automatic store_all();
+      longint start;
+      start = env.state.now();
+      while ((!env.src[DirUs].idle() || watch.arriving[DirUs] != null) &&
+             env.state.now() - start < IdleLimit)
+        @(negedge env.vif.clk);
+      gmb_vec_log::check(env.src[DirUs].idle() && watch.arriving[DirUs] == null,
+                         "upstream input did not take the symbols with the output held");
+    endtask
+
+    // Our record must show the members of the set dropped, all but the one being sent
+    function void check_dropped(gmb_vec_flush_record record, int index, int expected, string what);
+      int members;
+      members = 0;
+      foreach (record.dropped[position])
+      if (record.dropped[position].user == (index & 'hFFFF)) members++;
+      gmb_vec_log::check(members == expected, $sformatf(
+                         "%s: %0d members of set 0x%04x dropped by the flush written in cycle %0d, expected %0d",
+                         what,
+                         members,
+                         index,
+                         record.write_cycle,
+                         expected
+                         ));
+    endfunction
+
+    task automatic check_reference(int index, int count, string what);
+      int index_value;
+      int count_value;
+      env.read_dir(DirUs, RegSyncIndex, index_value);
+      env.read_dir(DirUs, RegSyncCount, count_value);
+      gmb_vec_log::check(index_value == (index & 'hFFFF) && count_value == (count & 'hFFFF),
+                         $sformatf(
+                         "sync reference index 0x%04x count %0d %s, expected 0x%04x count %0d",
+                         index_value,
+                         count_value,
+                         what,
+                         index & 'hFFFF,
+                         count & 'hFFFF
+                         ));
+    endtask
+
+    // Case 1: flush while the first member of a complete sync set is sent
+    task automatic cut_while_sent(int offset);
+      gmb_vec_flush_entry first;
+      gmb_vec_flush_record record;
+      int index;
+      int count;
+      string what;
+      env.ready[DirUs].ready_percent = 100;
+      watch.shown_log[DirUs].delete();
+      index = set_index;
+      count = binder_set(DirUs, set_index, AllLines);
+      set_index++;
+      wait_first_member(index, first);
+      if (first == null) return;
+      what = $sformatf("after sync set 0x%04x was cut %0d cycles into its first member", index,
+                       offset);
+      flush_write_at(DirUs, first.shown + offset, record);
+      gmb_vec_log::check(record.being_sent == first, $sformatf(
+                         "first member of set 0x%04x not being sent at the flush write in cycle %0d",
+                         index,
+                         record.write_cycle
+                         ));
+      check_dropped(record, index, 3, what);
+      finish_flush(record);
+      check_update_idle(what);
+      env.drain();
+      check_counters(what);
+      check_reference(index, count, what);
+      gmb_vec_cover::hit("us_sync_cut_sent");
+      rounds(3, {what, " and three complete sync sets"});
+    endtask
+
+    // Case 2: flush over the last tones of a plain symbol, a complete sync set stored behind it
+    task automatic cut_before_shown(int offset);
+      gmb_vec_flush_entry plain;
+      gmb_vec_flush_record record;
+      longint last_planned;
+      int index;
+      int count;
+      int before_index;
+      int before_count;
+      int plain_user;
+      int seen_index;
+      int seen_count;
+      int last_index;
+      int reached;
+      string what;
+      env.ready[DirUs].ready_percent = 100;
+      env.ready[DirUs].force_low = 1;
+      watch.shown_log[DirUs].delete();
+      index = set_index;
+      plain_user = (1 << 20) | (index & 'hFFFF);
+      env.send_symbol(DirUs, env.rng.range(0, 3), plain_user, tones(DirUs));
+      before_index = env.sync[DirUs].index;
+      before_count = env.sync[DirUs].count;
+      count = binder_set(DirUs, set_index, AllLines);
+      set_index++;
+      store_all();
+      plain = watch.by_tag[DirUs][plain_user];
+      env.ready[DirUs].force_low = 0;
+
+      // The last tone is placed from the pace at the middle of the plain symbol
+      last_index = watch.tone_index[DirUs];
+      last_planned = -1;
+      while (last_planned < 0 && env.state.now() - plain.first_in < ShowLimit) begin
+        @(posedge env.vif.clk);
+        #2;
+        if (watch.sending[DirUs] == plain && watch.tone_index[DirUs] != last_index &&
+            watch.tone_index[DirUs] >= tones(
+                DirUs
+            ) / 2)
+          last_planned = env.state.now() + 2 * (tones(DirUs) - watch.tone_index[DirUs]);
+        last_index = watch.tone_index[DirUs];
+      end
+      if (last_planned < 0) begin
+        gmb_vec_log::error($sformatf("plain symbol ahead of set 0x%04x never sent", index));
+        return;
+      end
+      flush_write_at(DirUs, last_planned + offset, record);
+      check_dropped(record, index, 4, $sformatf("set 0x%04x behind a plain symbol", index));
+      finish_flush(record);
+      gmb_vec_log::check(plain.sent >= 0 && !plain.dropped, $sformatf(
+                         "plain symbol ahead of set 0x%04x not sent whole", index));
+      reached = int'(record.write_cycle - plain.sent);
+      what = $sformatf(
+          "after sync set 0x%04x was dropped by a write %0d cycles from the last tone ahead",
+          index,
+          reached
+      );
+      if (reach_hits.exists(reached)) reach_hits[reached]++;
+      else reach_hits[reached] = 1;
+      check_update_idle(what);
+      env.drain();
+      check_counters(what);
+
+      // Either reference: the set may have left before the flush dropped its first member
+      env.read_dir(DirUs, RegSyncIndex, seen_index);
+      env.read_dir(DirUs, RegSyncCount, seen_count);
+      if (seen_index == (index & 'hFFFF)) begin
+        moved_reference++;
+        gmb_vec_cover::hit("us_sync_cut_taken");
+        gmb_vec_log::check(seen_count == (count & 'hFFFF), $sformatf(
+                           "SYNC_COUNT %0d with SYNC_INDEX of the dropped set %s, expected %0d",
+                           seen_count,
+                           what,
+                           count
+                           ));
+      end else begin
+        kept_reference++;
+        gmb_vec_cover::hit("us_sync_cut_untaken");
+        gmb_vec_log::check(seen_index == before_index && seen_count == before_count, $sformatf(
+                           "sync reference index 0x%04x count %0d %s, expected 0x%04x count %0d or 0x%04x count %0d",
+                           seen_index,
+                           seen_count,
+                           what,
+                           before_index,
+                           before_count,
+                           index & 'hFFFF,
+                           count & 'hFFFF
+                           ));
+      end
+      rounds(2, {what, " and two complete sync sets"});
+    endtask
+
+    // Case 3: a sync set skipped behind the update of the one before, cut while it is sent
+    task automatic cut_skipped(int offset);
+      gmb_vec_flush_entry first;
+      gmb_vec_flush_record record;
+      int index;
+      int count;
+      string what;
+      env.ready[DirUs].ready_percent = 100;
+      env.ready[DirUs].force_low = 1;
+      watch.shown_log[DirUs].delete();
+      void'(binder_set(DirUs, set_index, AllLines));
+      set_index++;
+      index = set_index;
+      count = binder_set(DirUs, set_index, AllLines);
+      set_index++;
+      store_all();
+      env.ready[DirUs].force_low = 0;
+      done_expected++;
+      skip_expected++;
+      wait_first_member(index, first);
+      if (first == null) return;
+      what = $sformatf("after skipped sync set 0x%04x was cut %0d cycles into its first member",
+                       index, offset);
+
+      // The update before ends about now, and the write waits for the access that clears it
+      flush_write_at(DirUs, first.shown + offset, record, 0);
+      gmb_vec_log::check(record.being_sent == first, $sformatf(
+                         "first member of set 0x%04x not being sent at the flush write in cycle %0d",
+                         index,
+                         record.write_cycle
+                         ));
+      check_dropped(record, index, 3, what);
+      finish_flush(record);
+      env.wait_updates(updates_base + done_expected);
+      check_update_idle(what);
+      env.drain();
+      check_counters(what);
+      check_reference(index, count, what);
+      gmb_vec_cover::hit("us_sync_cut_skipped");
+      rounds(3, {what, " and three complete sync sets"});
+    endtask
+
+    virtual task run();
+      int offsets[$];
+      string missing;
+      start();
+      watch.compare_data = 0;
+      binder_setup(DirUs, 9, 8, 71, AllLines, AllLines, 1, 2, 1, 70 + env.seed);
+      env.watch_update_irq();
+      env.read(RegUsSyncDone, done_base);
+      env.read(RegUsSyncSkip, skip_base);
+      updates_base = env.updates_seen;
+      set_index = 0;
+      rounds(3, "over the first complete sync sets");
+
+      cut_while_sent(env.rng.range(4, 20));
+      cut_while_sent(env.rng.range(20, 480));
+      cut_while_sent(env.rng.range(480, 500));
+
+      // Every write instant over the last 20 cycles of the symbol ahead, again where missed
+      for (int offset = -19; offset <= 0; offset++) offsets.push_back(offset);
+      offsets.shuffle();
+      foreach (offsets[position]) cut_before_shown(offsets[position]);
+      for (int pass = 0; pass < TailRetryPasses; pass++)
+        for (int offset = -19; offset <= 0; offset++)
+          if (!reach_hits.exists(offset)) cut_before_shown(offset);
+      missing = "";
+      for (int offset = -19; offset <= 0; offset++)
+        if (!reach_hits.exists(offset)) missing = {missing, $sformatf(" %0d", offset)};
+      gmb_vec_log::check(
+          missing == "", $sformatf(
+          "no flush written at offsets%s from the last tone ahead of a sync set", missing));
+
+      cut_skipped(env.rng.range(4, 100));
+      cut_skipped(env.rng.range(100, 400));
+
+      $display(
+          "GMB-TB %s: %0d flushes, %0d symbols dropped, %0d updates, %0d skips; dropped sets left the reference kept %0d times and moved %0d times",
+          name, flushes[DirUs], symbols_dropped[DirUs], done_expected, skip_expected,
+          kept_reference, moved_reference);
+      env.read_counters();
+    endtask
+  endclass
+
   function automatic gmb_vec_test make_flush_test(string name, gmb_vec_env env);
     gmb_vec_flush_tail_test tail;
     gmb_vec_flush_due_test  due;
+    gmb_vec_flush_sync_test sync;
     case (name)
       "vec_flush_tail": begin
         tail = new(env);
@@ -835,6 +1178,10 @@ package gmb_vec_tb_flush_tests_pkg;
       "vec_flush_due": begin
         due = new(env);
         return due;
+      end
+      "vec_flush_sync": begin
+        sync = new(env);
+        return sync;
       end
       default: return null;
     endcase
