@@ -385,7 +385,10 @@ contents in each.
 The table gives the results with the testbench and model of this commit, on
 the RTL of the branch with the flush fix. Every simulator run was made on it.
 In Verilator the flush tests and ``vec_random`` seed 2 were run on it, and
-the results marked "earlier" come from the RTL before the flush fix.
+the results marked "earlier" come from the RTL before the flush fix. When
+``vec_flush_sync`` joined the flush test package, only it, ``vec_flush_tail``
+seed 1, ``vec_flush_reset`` seed 1 and ``vec_converge_us`` seed 1 were run
+again in the simulator, and ``vec_flush_sync`` seed 1 in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -393,6 +396,12 @@ the results marked "earlier" come from the RTL before the flush fix.
    * - Test
      - Simulator
      - Verilator
+   * - ``vec_flush_sync`` seed 1
+     - pass
+     - pass
+   * - ``vec_flush_sync`` seed 2
+     - pass
+     - not run
    * - ``vec_flush_tail`` seeds 1 and 2, ``vec_flush_due`` seeds 1 and 2,
        ``vec_flush_reset`` seeds 1 and 2, ``vec_random`` seed 2
      - pass
