@@ -511,10 +511,6 @@ EQ_PARAMS_vec_us_matrix := PART_WIDTH=32 USER_WIDTH=21 UPSTREAM=1
 EQ_PARAMS_vec_ds_matrix := PART_WIDTH=16 USER_WIDTH=16 UPSTREAM=0
 EQ_PARAMS_vec_us_coef := UPSTREAM=1
 EQ_PARAMS_vec_ds_coef := UPSTREAM=0
-# The buffers' set table has 20 entries behind 5-bit indexes, so entries past
-# the table exist only in a power-up state, and their proofs start from reset.
-EQ_RESET_vec_us_buffer := rst_n
-EQ_RESET_vec_ds_buffer := rst_n
 vec_netlist_module = $(shell awk '$$1 ~ /^gmb_vec_/ && $$2 == "u_$(1)" {print $$1}' $(SYNTH_DIR)/vec/$(TOP_vec).v)
 
 define eq_vec_rule
@@ -522,7 +518,7 @@ define eq_vec_rule
 eq-vec-$(1):
 	@mkdir -p $(EQ_DIR)/vec/$(1)
 	@cd $(EQ_DIR)/vec/$(1) && start=$$$$(date +%s) && \
-		{ ( $$(call eq_cmd,$(EQ_MODULE_vec_$(1)),$(EQ_PARAMS_vec_$(1)),$(PNR_DIR)/vec/$(1)/results/asap7/vec_$(1)/base/6_final.v,$(RTL_LIST_vec),$$(call vec_netlist_module,$(1)),$(EQ_RESET_vec_$(1))) ) \
+		{ ( $$(call eq_cmd,$(EQ_MODULE_vec_$(1)),$(EQ_PARAMS_vec_$(1)),$(PNR_DIR)/vec/$(1)/results/asap7/vec_$(1)/base/6_final.v,$(RTL_LIST_vec),$$(call vec_netlist_module,$(1))) ) \
 		> eq.log 2>&1; echo $$$$? > eq.exit; } ; \
 		echo "vec $(1): exit $$$$(cat eq.exit) after $$$$(( $$$$(date +%s) - start )) s" | tee eq.summary; \
 		[[ "$$$$(cat eq.exit)" == 0 ]]
