@@ -60,16 +60,15 @@ pnr_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFI
 # Equivalence of one routed unit with its RTL, run in the unit's folder of
 # build/eq with the inputs one folder below, as the checker requires. The
 # macros are boxes, declared by their simulation models:
-# $(call eq_cmd,UNIT_MODULE,PARAMETERS,ROUTED_NETLIST,FILE_LIST[,NETLIST_MODULE[,RESET]])
+# $(call eq_cmd,UNIT_MODULE,PARAMETERS,ROUTED_NETLIST,FILE_LIST[,NETLIST_MODULE])
 # A unit synthesized with two parameter sets has a renamed module in the
-# netlist, given as NETLIST_MODULE. RESET names an active-low reset from
-# which both designs start.
+# netlist, given as NETLIST_MODULE.
 EQ_DIR_INPUTS := in
 eq_cmd = rm -rf $(EQ_DIR_INPUTS) && mkdir -p $(EQ_DIR_INPUTS) && cp $(3) $(EQ_DIR_INPUTS)/net.v && \
 	$(SYNTH) ref --top $(1) $(foreach param,$(2),-G $(param)) \
 	$(foreach macro,$(MACROS),--blackbox $(macro)) -F $(4) -F $(MEM_SIM_LIST) \
 	-o $(EQ_DIR_INPUTS)/ref.v --findings $(EQ_DIR_INPUTS)/findings.txt && \
 	python3 $(ROOT)/tools/gmb_eq_job.py --top $(1) --reference $(EQ_DIR_INPUTS)/ref.v \
-	--netlist $(EQ_DIR_INPUTS)/net.v $(if $(5),--netlist-top $(5)) $(if $(6),--reset $(6)) \
+	--netlist $(EQ_DIR_INPUTS)/net.v $(if $(5),--netlist-top $(5)) \
 	$(filter-out $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib),$(SYNTH_LIBS)) > job.yaml && \
 	eqcheck --config job.yaml

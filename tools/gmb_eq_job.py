@@ -9,7 +9,6 @@ parser.add_argument("--reference", required=True)
 parser.add_argument("--netlist", required=True)
 parser.add_argument("--netlist-top", help="module of the netlist, if synthesis renamed it")
 parser.add_argument("--wall", type=int, default=1800)
-parser.add_argument("--reset", help="active-low reset input that starts both designs")
 parser.add_argument("liberty", nargs="+")
 args = parser.parse_args()
 
@@ -33,9 +32,3 @@ print("golden_x: free")
 print("coarse_cells: true")
 print("clock: ['clk']")
 print(f"budget_wall_s: {args.wall}")
-
-# A unit whose tables have more index values than entries holds states that
-# only a power-up can reach, so its proof starts from one cycle of reset.
-if args.reset:
-    print(f"reset: {{{args.reset}: 0}}")
-    print("reset_cycles: 1")
