@@ -514,22 +514,9 @@ The last runs gave:
 Known issues
 ------------
 
-One top-level run in Verilator still fails, and it is not caused by the set
-table or by the flush command cycle.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Cause
-   * - ``vec_random``, seed 2
-     - From cycle 345,985 all 16 slots are held while only two sets are open
-       and five entries are used, so the input stalls on the slots and not on
-       the set table. No slot has been read and freed. Four hold plain
-       symbols of line 0 and twelve hold members. Members keep their storage
-       until the last member of their set is read, because every member's
-       output needs the others' tones, so a member that has been read still
-       counts until its set is done. The stall closes set 0x19 at 348,131, once the matrix
-       has finished its read, and the model does not expect that closure. The specification must say whether such
-       members count in the 16 symbols. If they do not, the buffer needs
-       more slots than 16 and a count of the symbols that have not begun.
+The equivalence checker gives no answer for the routed buffers (see the
+synthesis and layout notes). Nine reads of the 20-entry set table take a 5-bit
+index that can pass the table's end, where the RTL has no defined value, and
+synthesis warns about each of them. Every index the buffer forms stays below
+20, so simulation never reaches those values, but guarding the reads would
+give the checker a defined reference.
