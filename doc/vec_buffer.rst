@@ -517,6 +517,5 @@ Known issues
 The equivalence checker gives no answer for the routed buffers (see the
 synthesis and layout notes). Nine reads of the 20-entry set table take a 5-bit
 index that can pass the table's end, where the RTL has no defined value, and
-synthesis warns about each of them. Every index the buffer forms stays below
-20, so simulation never reaches those values, but guarding the reads would
-give the checker a defined reference.
+synthesis warns about each of them. Guarding those reads would give the
+checker a defined reference.
