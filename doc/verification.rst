@@ -616,6 +616,9 @@ window stands in for the time a change spends between its read and its write.
 Results
 ~~~~~~~
 
+The figures below come from the coverage run of ``.ci/run`` on a clean clone,
+over all 25 vectoring runs, every one of which passed.
+
 .. list-table::
    :header-rows: 1
 
@@ -623,136 +626,78 @@ Results
      - Lines
      - Branches
    * - vec/buffer
-     - 295 of 295 (100.0%)
-     - 141 of 144 (97.9%)
+     - 294 of 294 (100.0%)
+     - 143 of 144 (99.3%)
    * - vec/coef
      - 357 of 362 (98.6%)
      - 162 of 167 (97.0%)
    * - vec/ctl
-     - 376 of 378 (99.5%)
-     - 187 of 192 (97.4%)
+     - 377 of 378 (99.7%)
+     - 188 of 192 (97.9%)
    * - vec/matrix
-     - 327 of 330 (99.1%)
-     - 149 of 151 (98.7%)
+     - 434 of 442 (98.2%)
+     - 202 of 205 (98.5%)
    * - vec/update
-     - 365 of 370 (98.6%)
-     - 152 of 159 (95.6%)
-   * - common (in the block)
-     - 41 of 41 (100.0%)
-     - 23 of 23 (100.0%)
+     - 372 of 377 (98.7%)
+     - 157 of 163 (96.3%)
    * - total
-     - 1,761 of 1,776 (99.2%)
-     - 814 of 836 (97.4%)
+     - 1,834 of 1,853 (99.0%)
+     - 852 of 871 (97.8%)
 
-These figures come from the coverage rules of ``make coverage`` run for the
-``vec`` build alone, on the branch a few commits before this section was
-written, with the report given the block's units only. The equalizer builds
-were not run for this section. Every unit is above 90% of lines and branches.
-Only 13 of the 19 runs passed, and a run that stops on a failure writes no
-coverage data, so the figures count the passing runs only. The failing runs
-are ``vec_members`` (seeds 1 and 2, watchdog), ``vec_row_meet`` (window reads
-differ from the model), ``vec_flush_reset`` seed 2 and ``vec_random`` seed 2
-(outputs valid in reset) and ``vec_random`` seed 1 (tones differ from the
-model). For the same reason ``make coverage`` fails as a whole while these
-tests fail, because each run must leave its data.
+The uncovered code of the matrix is the closing done of a sync set whose last
+member a flush drops after the matrix took it, which only the matrix's own
+testbench reaches. The rest is listed in
+``build/coverage/uncovered.txt`` after a run: saturation arms of function
+returns, which Verilator never counts, default arms of decodes, and a counter
+held at its maximum.
 
-The uncovered code is the following:
-
-* Saturation arms of the row change in the coefficient store, of the direct
-  path sum, and of the downstream and upstream update deltas. These are
-  function arms that end in ``return``, which Verilator never counts, so they
-  show as uncovered whether or not they ran.
-* The ``SIZE`` event and the cut of a symbol longer than 4,096 tones in the
-  buffer. Only ``vec_members`` sends such symbols, and it fails.
-* The release of a held sync set by the first member of the next set in the
-  matrix.
-* Default arms of the control decode and of the clear engine's state.
-* The staged write of ``D_RE`` in control, two window arms for a bad strobe,
-  and a counter held at its maximum.
-* The band clamp and the first-line search of the upstream update (a function
-  arm), and the upper clamp of an upstream error part in the matrix.
-
-The build of the ``vec`` coverage model took 250 s alone and 394 s with two
-other jobs running beside it. The 19 runs took 786 s one after another, and
-the longest run was ``vec_members`` at 191 s. In CI the runs share the job
-pool with the equalizer's, so the block adds about the model build and its
-longest run to the coverage chain, roughly seven to ten minutes.
-
-Every cover point was hit, but seven of them only in runs that failed:
-``vec_sym_duplicate``, ``vec_sym_wrong_size`` and ``vec_sym_cut``
-(``vec_members``), ``vec_meet_apb_update``, ``vec_meet_update_clear`` and
-``vec_meet_apb_clear`` (``vec_row_meet``), and ``vec_us_sync_skipped``
-(``vec_random`` seed 1). No passing test reaches them yet.
+Every vectoring cover point was hit in a passing run.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Hits, all runs
-     - Hits, passing runs
+     - Hits
    * - ``vec_set_complete``
-     - 495
-     - 483
+     - 792
    * - ``vec_set_closed_timeout``
-     - 11
-     - 3
+     - 44
    * - ``vec_set_closed_stall``
-     - 6
-     - 2
+     - 75
    * - ``vec_sym_late``
-     - 32
-     - 26
+     - 54
    * - ``vec_sym_duplicate``
      - 4
-     - 0
    * - ``vec_sym_wrong_size``
-     - 4
-     - 0
+     - 8
    * - ``vec_sym_cut``
      - 4
-     - 0
    * - ``vec_drop_age``
-     - 46
-     - 44
+     - 496
    * - ``vec_drop_adapt``
-     - 24
-     - 22
+     - 48
    * - ``vec_drop_incomplete``
      - 742
-     - 742
    * - ``vec_drop_band``
-     - 34
-     - 32
+     - 69
    * - ``vec_meet_apb_update``
-     - 1
-     - 0
-   * - ``vec_meet_update_clear``
      - 2
-     - 0
+   * - ``vec_meet_update_clear``
+     - 15
    * - ``vec_meet_apb_clear``
-     - 1
-     - 0
+     - 2
    * - ``vec_meet_two_updates``
-     - 1,780
-     - 1,779
+     - 1,806
    * - ``vec_us_sync_errors``
-     - 156,195
-     - 156,192
+     - 194,260
    * - ``vec_us_sync_skipped``
-     - 1
-     - 0
+     - 6
    * - ``vec_us_sync_update_done``
-     - 122
-     - 119
+     - 255
    * - ``vec_ds_sync_errors_applied``
-     - 68,834
-     - 68,832
+     - 69,373
    * - ``vec_ds_sync_table_entry_used``
-     - 69,631
-     - 69,628
-
-A run that fails only prints the first hit of each point, so the counts of
-all runs are lower bounds.
+     - 70,232
 
 Mutants
 ~~~~~~~
