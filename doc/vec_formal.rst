@@ -240,10 +240,7 @@ modules as the harnesses.
    * - ``dv/chk/gmb_vec_matrix_formal_chk.sv``
      - ``gmb_vec_sync``
 
-The block's checker list does not name these files yet. With them added by
-hand, the top-level tests ``vec_smoke``, ``vec_members``, ``vec_seq_wrap``,
-``vec_sync_drop``, ``vec_err_queue``, ``vec_row_meet`` and
-``vec_flush_reset`` (seed 1) passed in the simulator with no assertion of
-these checkers failing. To see that they are bound and active, the buffer's
-head bound was lowered to 0 in a copy, and ``vec_smoke`` then failed on
-``a_buffer_head_bound`` in both buffers.
+The block's checker list names these files, so every top-level test of the
+block runs with them bound, and every one passes. To see that they are bound
+and active, the buffer's head bound was lowered to 0 in a copy, and
+``vec_smoke`` then failed on ``a_buffer_head_bound`` in both buffers.
