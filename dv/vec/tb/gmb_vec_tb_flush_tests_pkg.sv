@@ -82,7 +82,7 @@ package gmb_vec_tb_flush_tests_pkg;
 
   // Our own monitor: symbols in input order, the cycle each is first shown, every output tone
   class gmb_vec_flush_watch;
-    gmb_vec_vif_t       vif;
+    gmb_vec_monitor     mon;
     gmb_vec_state       state;
 
     gmb_vec_flush_entry arriving     [2];
@@ -105,8 +105,8 @@ package gmb_vec_tb_flush_tests_pkg;
     // Cleared where vectored tones change, which the scoreboard then judges against the model
     bit                 compare_data;
 
-    function new(gmb_vec_vif_t vif, gmb_vec_state state);
-      this.vif = vif;
+    function new(gmb_vec_monitor mon, gmb_vec_state state);
+      this.mon = mon;
       this.state = state;
       compare_data = 1;
       for (int dir = 0; dir < 2; dir++) begin
@@ -303,56 +303,23 @@ package gmb_vec_tb_flush_tests_pkg;
 
     // Pins at each rising edge, judged a picosecond later as the bench's own monitor does
     task automatic run();
-      logic          in_valid [2];
-      logic          in_ready [2];
-      logic   [63:0] in_data  [2];
-      logic   [ 1:0] in_id    [2];
-      logic   [20:0] in_user  [2];
-      logic          in_last  [2];
-      logic          out_valid[2];
-      logic          out_ready[2];
-      logic   [63:0] out_data [2];
-      logic   [ 1:0] out_id   [2];
-      logic   [20:0] out_user [2];
-      logic          out_last [2];
-      longint        cycle;
+      gmb_vec_monitor::pins_t pins;
+      longint                 cycle;
       forever begin
-        @(posedge vif.clk);
-        in_valid[0]  = vif.s_us_tvalid;
-        in_ready[0]  = vif.s_us_tready;
-        in_data[0]   = vif.s_us_tdata;
-        in_id[0]     = vif.s_us_tid;
-        in_user[0]   = vif.s_us_tuser;
-        in_last[0]   = vif.s_us_tlast;
-        in_valid[1]  = vif.s_ds_tvalid;
-        in_ready[1]  = vif.s_ds_tready;
-        in_data[1]   = 64'(vif.s_ds_tdata);
-        in_id[1]     = vif.s_ds_tid;
-        in_user[1]   = 21'(vif.s_ds_tuser);
-        in_last[1]   = vif.s_ds_tlast;
-        out_valid[0] = vif.m_us_tvalid;
-        out_ready[0] = vif.m_us_tready;
-        out_data[0]  = vif.m_us_tdata;
-        out_id[0]    = vif.m_us_tid;
-        out_user[0]  = vif.m_us_tuser;
-        out_last[0]  = vif.m_us_tlast;
-        out_valid[1] = vif.m_ds_tvalid;
-        out_ready[1] = vif.m_ds_tready;
-        out_data[1]  = 64'(vif.m_ds_tdata);
-        out_id[1]    = vif.m_ds_tid;
-        out_user[1]  = 21'(vif.m_ds_tuser);
-        out_last[1]  = vif.m_ds_tlast;
+        @(posedge mon.vif.clk);
+        pins = mon.sample();
         #1;
         if (!state.ports_live()) continue;
         cycle = state.now();
         for (int dir = 0; dir < 2; dir++) begin
-          if (in_valid[dir] === 1'b1 && in_ready[dir] === 1'b1)
-            take_input(dir, cycle, in_data[dir], in_id[dir], in_user[dir], in_last[dir] === 1'b1);
-          if (out_valid[dir] === 1'b1 && sending[dir] == null)
-            first_show(dir, cycle, out_id[dir], out_user[dir]);
-          if (out_valid[dir] === 1'b1 && out_ready[dir] === 1'b1)
-            take_output(dir, cycle, out_data[dir], out_id[dir], out_user[dir],
-                        out_last[dir] === 1'b1);
+          if (pins.in_valid[dir] === 1'b1 && pins.in_ready[dir] === 1'b1)
+            take_input(dir, cycle, pins.in_data[dir], pins.in_id[dir], int'(pins.in_user[dir]),
+                       pins.in_last[dir] === 1'b1);
+          if (pins.out_valid[dir] === 1'b1 && sending[dir] == null)
+            first_show(dir, cycle, pins.out_id[dir], pins.out_user[dir]);
+          if (pins.out_valid[dir] === 1'b1 && pins.out_ready[dir] === 1'b1)
+            take_output(dir, cycle, pins.out_data[dir], pins.out_id[dir], pins.out_user[dir],
+                        pins.out_last[dir] === 1'b1);
         end
       end
     endtask
@@ -369,7 +336,7 @@ package gmb_vec_tb_flush_tests_pkg;
 
     function new(gmb_vec_env env, string name);
       super.new(env, name);
-      watch = new(env.vif, env.state);
+      watch = new(env.mon, env.state);
       for (int dir = 0; dir < 2; dir++) begin
         next_seq[dir] = 0;
         drop_count[dir] = 0;
