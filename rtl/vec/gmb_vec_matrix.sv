@@ -493,8 +493,7 @@ module gmb_vec_matrix
           ctl_mat_live,
           out_ready,
           out_fill,
-          out_killed,
-          close_busy
+          out_killed
       };
 
 endmodule
