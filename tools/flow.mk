@@ -50,12 +50,14 @@ sim_gate_cmd = $(SIM) sim -nospecify $(GATE_CELL_MODELS) -F $(MEM_SIM_LIST) $(RO
 
 # Layout of one unit in the stock OpenROAD flow, run in the unit's folder.
 # The flow's stages must run one after another. The virtual port clock of the
-# SDC follows the unit's clock tree by a hook after the floorplan.
+# SDC follows the unit's clock tree by a hook after the floorplan, and a hook
+# after detailed routing repairs timing on the routed wires.
 # $(call pnr_cmd,BUILD,UNIT)
 PNR_EXE := /usr/local/bin/laypnr
 pnr_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-	GMB_BUILD=$(1) GMB_UNIT=$(2) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
-	POST_FLOORPLAN_TCL=$(ROOT)/tools/gmb_port_clock.tcl GMB_CTS_EXTRA="$(PNR_CTS_EXTRA_$(1)_$(2))"
+	GMB_BUILD=$(1) GMB_UNIT=$(2) GMB_SYNTH_DIR=$(SYNTH_DIR) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	POST_FLOORPLAN_TCL=$(ROOT)/tools/gmb_port_clock.tcl \
+	POST_DETAIL_ROUTE_TCL=$(ROOT)/tools/gmb_route_repair.tcl GMB_CTS_EXTRA="$(PNR_CTS_EXTRA_$(1)_$(2))"
 
 # laypnr's tree builder takes a slew aim of its own (-max_slew, in ps). The
 # upstream coefficient store's tree spans 48 macros, and at the default aim it
