@@ -319,9 +319,9 @@ noise: $(foreach build,$(BUILDS),$(foreach test,$(NOISE_TESTS),$(TEST_DIR)/$(bui
 	done
 	@for result in $^; do [[ "$$(cat $$result)" == passed ]] || { echo "FAIL $$result"; exit 1; }; done
 
-# Synthesis at full size
+# Synthesis at full size of both equalizer builds and the vectoring block
 SYNTH_DIR := $(BUILD)/synth
-synth: $(addprefix synth-,$(BUILDS))
+synth: $(addprefix synth-,$(BUILDS)) synth-vec
 
 synth-%:
 	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
@@ -366,7 +366,7 @@ GATE_NETLISTS := $(foreach build,$(BUILDS),$(SYNTH_DIR)/$(build)/$(TOP_$(build))
 
 .PHONY: gate gate-results
 gate:
-	@$(MAKE) --no-print-directory synth synth-vec
+	@$(MAKE) --no-print-directory synth
 	@$(MAKE) --no-print-directory gate-results gate-results-vec
 
 gate-results: $(GATE_RESULTS)
@@ -421,10 +421,23 @@ PNR_UNITS := $(patsubst gmb_%,%,$(UNIT_MODULES))
 PNR_CORES ?= 2
 PNR_RESULTS := $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(build)/$(unit)/layout.exit))
 
-pnr: synth
-	@$(MAKE) --no-print-directory pnr-layouts
-	@$(MAKE) --no-print-directory pnr-report
-	@$(MAKE) --no-print-directory -k pnr-eq
+# make pnr is the release's sign-off of every block: synthesis of both
+# equalizer builds and the vectoring block, layout of every unit, the sign-off
+# tables, equivalence of each routed unit with its RTL, and the gate-level runs
+# of each netlist. Every step runs even where one before it failed, and the
+# last lines name each step that failed.
+PNR_STEPS := pnr-report pnr-report-vec pnr-eq pnr-eq-vec gate-results gate-results-vec
+
+pnr:
+	@$(MAKE) --no-print-directory synth
+	@# a layout that fails is judged by the sign-off table that follows
+	@$(MAKE) --no-print-directory -k pnr-layouts pnr-layouts-vec || true
+	@failed=""; \
+	for step in $(PNR_STEPS); do \
+		$(MAKE) --no-print-directory -k $$step || failed="$$failed $$step"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "sign-off failed in:$$failed"; exit 1; fi; \
+	echo "sign-off passed: every unit laid out and proved, both gate-level runs of each netlist passed"
 
 .PHONY: pnr-layouts pnr-report
 pnr-layouts: $(PNR_RESULTS)

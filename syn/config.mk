@@ -5,13 +5,14 @@
 GMB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 GMB_BUILD ?= cpe
 GMB_UNIT ?= teq
+GMB_SYNTH_DIR ?= $(GMB_ROOT)/build/synth
 
 export PLATFORM = asap7
 export DESIGN_NAME = gmb_$(GMB_UNIT)
 export DESIGN_NICKNAME = $(GMB_BUILD)_$(GMB_UNIT)
 
 # Netlist of the whole build, in which every unit keeps its ports
-export SYNTH_NETLIST_FILES = $(GMB_ROOT)/build/synth/$(GMB_BUILD)/gmb_eq_$(GMB_BUILD).v
+export SYNTH_NETLIST_FILES = $(GMB_SYNTH_DIR)/$(GMB_BUILD)/gmb_eq_$(GMB_BUILD).v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(GMB_ROOT)/syn/gmb_eq.sdc
 
@@ -20,7 +21,7 @@ export SDC_FILE = $(GMB_ROOT)/syn/gmb_eq.sdc
 # upstream and a downstream parameter set has two modules in the netlist, and
 # synthesis names each after a digest of its parameters.
 ifeq ($(GMB_BUILD),vec)
-export SYNTH_NETLIST_FILES = $(GMB_ROOT)/build/synth/vec/gmb_vec.v
+export SYNTH_NETLIST_FILES = $(GMB_SYNTH_DIR)/vec/gmb_vec.v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(GMB_ROOT)/syn/gmb_vec.sdc
 export DESIGN_NAME := $(shell awk '$$1 ~ /^gmb_vec_/ && $$2 == "u_$(GMB_UNIT)" {print $$1}' $(SYNTH_NETLIST_FILES))

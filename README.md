@@ -94,16 +94,16 @@ describe.
 |---|---|
 | `make lint elab test coverage formal` | the test command: lint of both equalizer builds and the vectoring block, elaboration by synthesis, the models' selftests, unit and top-level tests of both blocks and the integration bench, line and branch coverage in Verilator with its floors and cover points, and the formal proofs |
 | `make mutants` | deliberate RTL faults from `dv/mutants/table.tsv`, each run on a copy against its test |
-| `make synth` | full-size synthesis of both builds at the slow corner, cells and area per unit |
-| `make pnr` | synthesis, layout of every unit of both builds, the sign-off table, and equivalence of each routed unit with its RTL |
-| `make gate` | synthesis, then the smoke test on each build's netlist and the reset check from unknown values |
+| `make synth` | full-size synthesis of both equalizer builds and the vectoring block at the slow corner, cells and area per unit, and the timing estimate of each |
+| `make pnr` | the release sign-off of both blocks: synthesis, layout of every unit of both equalizer builds and the vectoring block, the sign-off tables, equivalence of each routed unit with its RTL, and the gate-level runs of each netlist; every step runs and the last lines name each one that failed (see `syn/README.rst`) |
+| `make gate` | synthesis, then the smoke test on each netlist and the reset check from unknown values |
 | `make noise` | implementation noise per FFT size |
 | `make accuracy`, `make accuracy-rtl` | the solver model against SciPy on 200 synthesized loops, and 24 of them through the RTL solver |
 | `make lock`, `make track-full` | lock time and phase error of the pilot loop on the tracker model (1,024 runs, with worst, 99th percentile and median per condition), and on the RTL at the largest sizes |
 | `make bringup` | power-up training of the four line-card lines at the largest job |
 | `make unit-NAME` | one unit testbench (`common`, `fpu`, `slv`, `goertzel`, `trk`, `ctl`, `reset_x`, `vec_buffer`, `vec_matrix`, `vec_coef`, `vec_update`, `vec_ctl`, `reset_x_vec`) |
 | `make vec-int` | the integration bench of the line card and the canceller, with the SNR gain per line |
-| `make synth-vec`, `make pnr-vec`, `make gate-vec` | synthesis, layout with equivalence, and gate level of the vectoring block |
+| `make synth-vec`, `make pnr-vec`, `make gate-vec` | synthesis, layout with equivalence, and gate level of the vectoring block alone |
 
 `.ci/run` installs what the machine lacks, runs the test command (building
 the coverage models first, because they start the longest chain), then the
