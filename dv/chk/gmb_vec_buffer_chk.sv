@@ -42,6 +42,8 @@ module gmb_vec_buffer_chk
     input logic                                        in_last,
     input logic                                        in_member,
     input logic                                        in_stall_close,
+    input logic [ SetWidth-1:0]                        in_set,
+    input logic [ SetWidth-1:0]                        in_set_q,
     input logic                                        in_discard_q,
     input logic                                        queue_full,
     input logic [    Slots-1:0]                        slot_valid_q,
@@ -50,6 +52,7 @@ module gmb_vec_buffer_chk
     input logic [    Slots-1:0]                        slot_stored_q,
     input logic [    Slots-1:0]                        slot_freed_q,
     input logic [    Slots-1:0][VecToneCountWidth-1:0] slot_tones_q,
+    input logic [    Slots-1:0][         SetWidth-1:0] slot_set_q,
     input logic [ VecLines-1:0][        UsedWidth-1:0] area_used_q,
     input logic                                        order_valid,
     input logic [SlotWidth-1:0]                        order_head,
@@ -126,6 +129,19 @@ module gmb_vec_buffer_chk
 
   a_store_has_room :
   assert property (in_take && in_store |-> area_used_q[s_tid] < AreaFull);
+
+  // Set ids name table entries wherever the table is read
+  a_set_id_input :
+  assert property (in_take |-> in_set < Sets);
+
+  a_set_id_symbol :
+  assert property (in_set_q < Sets);
+
+  a_set_id_head :
+  assert property (order_valid |-> head_set < Sets);
+
+  a_set_id_handoff :
+  assert property (handoff |-> slot_set_q[sym_slot_q] < Sets);
 
   // Symbols leave in order, decided, stored and once
   a_handoff_head :
@@ -345,6 +361,8 @@ bind gmb_vec_buffer gmb_vec_buffer_chk #(
     .in_last             (in_last),
     .in_member           (in_member),
     .in_stall_close      (in_stall_close),
+    .in_set              (in_set),
+    .in_set_q            (in_set_q),
     .in_discard_q        (in_discard_q),
     .queue_full          (queue_full),
     .slot_valid_q        (slot_valid_q),
@@ -353,6 +371,7 @@ bind gmb_vec_buffer gmb_vec_buffer_chk #(
     .slot_stored_q       (slot_stored_q),
     .slot_freed_q        (slot_freed_q),
     .slot_tones_q        (slot_tones_q),
+    .slot_set_q          (slot_set_q),
     .area_used_q         (area_used_q),
     .order_valid         (order_valid),
     .order_head          (order_head),
@@ -367,6 +386,6 @@ bind gmb_vec_buffer gmb_vec_buffer_chk #(
     .flush_busy_q        (flush_busy_q),
     .drop                (drop),
     .flush_drop_pending_q(flush_drop_pending_q),
-    .set_open            (set_open),
+    .set_open            (set_open[Sets-1:0]),
     .head_set            (head_set)
 );

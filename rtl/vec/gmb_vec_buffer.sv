@@ -57,6 +57,7 @@ module gmb_vec_buffer
   // open-set limit can stall a new set
   localparam int unsigned Sets = Slots + 4;
   localparam int unsigned SetWidth = $clog2(Sets);
+  localparam int unsigned SetIds = 1 << SetWidth;
   localparam int unsigned CountWidth = VecToneCountWidth + 1;
   localparam int unsigned UsedWidth = VecAreaAddrWidth + 1;
   localparam int unsigned FillWidth = $clog2(Slots + 1);
@@ -160,16 +161,16 @@ module gmb_vec_buffer
   logic set_full;
   logic [SetWidth-1:0] set_free_id;
   logic [Sets-1:0] set_valid;
-  logic [Sets-1:0] set_open;
+  logic [SetIds-1:0] set_open;
   logic [Sets-1:0][VecSeqWidth-1:0] set_index;
-  gmb_vec_cfg_t [Sets-1:0] set_cfg;
-  gmb_vec_mask_t [Sets-1:0] set_present;
-  logic [Sets-1:0][VecLines-1:0][VecAreaAddrWidth-1:0] set_base;
-  logic [Sets-1:0][PendingWidth-1:0] set_pending;
-  logic [Sets-1:0] set_first_done;
-  logic [Sets-1:0] set_open_q;
-  gmb_vec_cfg_t [Sets-1:0] set_cfg_q;
-  logic [Sets-1:0] set_stored;
+  gmb_vec_cfg_t [SetIds-1:0] set_cfg;
+  gmb_vec_mask_t [SetIds-1:0] set_present;
+  logic [SetIds-1:0][VecLines-1:0][VecAreaAddrWidth-1:0] set_base;
+  logic [SetIds-1:0][PendingWidth-1:0] set_pending;
+  logic [SetIds-1:0] set_first_done;
+  logic [SetIds-1:0] set_open_q;
+  gmb_vec_cfg_t [SetIds-1:0] set_cfg_q;
+  logic [SetIds-1:0] set_stored;
   gmb_vec_mask_t set_missing;
 
   // Head and current symbol
@@ -499,20 +500,36 @@ module gmb_vec_buffer
       .out_set_release    (free_q && free_member_q && free_last_q),
       .out_set_release_id (free_set_q),
       .set_valid          (set_valid),
-      .set_open           (set_open),
+      .set_open           (set_open[Sets-1:0]),
       .set_index          (set_index),
-      .set_cfg            (set_cfg),
-      .set_present        (set_present),
-      .set_base           (set_base),
-      .set_pending        (set_pending),
-      .set_first_done     (set_first_done),
-      .set_open_q         (set_open_q),
-      .set_cfg_q          (set_cfg_q),
+      .set_cfg            (set_cfg[Sets-1:0]),
+      .set_present        (set_present[Sets-1:0]),
+      .set_base           (set_base[Sets-1:0]),
+      .set_pending        (set_pending[Sets-1:0]),
+      .set_first_done     (set_first_done[Sets-1:0]),
+      .set_open_q         (set_open_q[Sets-1:0]),
+      .set_cfg_q          (set_cfg_q[Sets-1:0]),
       .set_ctl_missing    (set_missing)
   );
 
+  // Set ids past the table
+  // A set id can name 32 entries and the table holds 20. The ids above it are
+  // never given to a symbol, but slot fields that were never written and the
+  // head of an empty order can still hold one. They read as a closed set with
+  // no member, nothing stored and no configuration, so every read of the
+  // table is defined and no compare is added to its paths.
+  assign set_open[SetIds-1:Sets] = '0;
+  assign set_open_q[SetIds-1:Sets] = '0;
+  assign set_cfg[SetIds-1:Sets] = '0;
+  assign set_cfg_q[SetIds-1:Sets] = '0;
+  assign set_present[SetIds-1:Sets] = '0;
+  assign set_base[SetIds-1:Sets] = '0;
+  assign set_pending[SetIds-1:Sets] = '0;
+  assign set_first_done[SetIds-1:Sets] = '0;
+
   // Every member of a set in its bank
   always_comb begin
+    set_stored = '0;
     for (int unsigned entry = 0; entry < Sets; entry++) begin
       set_stored[entry] = 1'b1;
       for (int unsigned slot = 0; slot < Slots; slot++) begin
