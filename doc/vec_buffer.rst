@@ -201,6 +201,17 @@ member, and otherwise once the storage of its members has been freed. An
 entry named by the candidate that is still arriving is kept until that
 symbol's last tone, so its lookup stays valid.
 
+A set id is 5 bits wide and can name 32 entries, but the table has 20. The
+buffer only ever hands out the id of a real entry. Still, the set field of a
+slot that was never written, or of the head while the arrival order is empty,
+can hold an id from 20 to 31, and the head logic reads the table with it in
+every cycle. We therefore tie ids 20 to 31 to a closed set with no member,
+nothing stored, and a zero configuration, base and member count. Every read
+of the table then has a defined value, where an id past the end would
+otherwise leave synthesis free to return anything and give the equivalence
+check an undefined reference. The extra entries are constants, so no compare
+or mux level is added to the read paths.
+
 Hand-off to the matrix
 ----------------------
 
@@ -388,11 +399,12 @@ well within the 90,112 cycles of a symbol period, and each line needs at most
 two symbols of area, the one being read and the next.
 
 In the whole-block synthesis at the slow corner (``make synth-vec``) the
-upstream instance has 41,920 cells, 6,906 of them flops, besides the 32 bank
-macros, and the downstream one 40,110 cells with 6,309 flops and 16 macros.
-Their layouts meet the 2,573 ps period with 92 ps (upstream) and 152 ps
-(downstream) of setup slack at the slow corner, and hold with 6 ps at the fast
-corner.
+upstream instance has 41,218 cells, 6,906 of them flops, besides the 32 bank
+macros, and the downstream one 38,993 cells with 6,309 flops and 16 macros.
+Their layouts meet the 2,573 ps period with 102 ps (upstream) and 124 ps
+(downstream) of setup slack at the slow corner, and hold with 6 ps and 7 ps
+at the fast corner. The equivalence checker proves both routed buffers equal to
+their RTL (``make eq-vec-us_buffer`` and ``make eq-vec-ds_buffer``).
 
 Checker
 -------
@@ -410,8 +422,10 @@ that may leave is offered within 40 cycles, and that a flush drops only when
 nothing is being sent and within 2 cycles of that. ``mat_buf_flush_drop`` may
 be nonzero only in the cycle after a command and may not exceed the symbols
 handed since the command before, and the pending ``flush_drop`` count must
-never wrap. The write queue and the slot FIFOs carry the FIFO
-checker.
+never wrap. Every set id that reads the table must name one of its 20
+entries. This is checked for the arriving symbol's id, the head's id while the
+order holds a symbol, and the id read at a hand-off. The write queue and the
+slot FIFOs carry the FIFO checker.
 
 Unit testbench
 --------------
@@ -495,11 +509,11 @@ The last runs gave:
    * - Run
      - Result
    * - simulator, seed 1
-     - pass, 6,347,631 checks
+     - pass, 6,326,876 checks
    * - Verilator, seed 1
-     - pass, 6,279,991 checks
+     - pass, 6,254,306 checks
    * - symbols handed, per harness (simulator)
-     - 423 upstream, 410 downstream
+     - 422 upstream, 410 downstream
    * - stall closures, per harness (simulator)
      - 12 and 11, and 3 each for four open sets
    * - heads withdrawn by a flush, per harness (simulator)
@@ -507,15 +521,6 @@ The last runs gave:
    * - commands in the cycle after a head became due (simulator)
      - 1 plain and 2 member heads in each harness
    * - reads ended early, per harness (simulator)
-     - 13 and 13, among them 2 of a set's last member in each
+     - 13 and 14, among them 2 of a set's last member in each
    * - rate phase
-     - 49,152 tones taken in 98,315 and 98,317 cycles
-
-Known issues
-------------
-
-The equivalence checker gives no answer for the routed buffers (see the
-synthesis and layout notes). Nine reads of the 20-entry set table take a 5-bit
-index that can pass the table's end, where the RTL has no defined value, and
-synthesis warns about each of them. Guarding those reads would give the
-checker a defined reference.
+     - 49,152 tones taken in 98,315 and 98,313 cycles
