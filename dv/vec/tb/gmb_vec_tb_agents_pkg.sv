@@ -312,15 +312,16 @@ package gmb_vec_tb_agents_pkg;
       vif.pprot = '0;
     endfunction
 
-    // Setup phase at a falling edge, access phase one cycle later
+    // Setup phase at a falling edge, access phase one cycle later. A poll has no idle cycles
+    // and is not passed to the observer, because the test that polls judges it itself.
     task automatic transfer(input bit write, input int addr, input int wdata, input bit [3:0] strb,
-                            output int rdata, output bit slverr);
+                            output int rdata, output bit slverr, input bit poll = 0);
       int waits;
       longint setup_cycle;
       bit started_live;
       while (busy) @(negedge vif.clk);
       busy = 1;
-      if (!no_gaps) repeat (rng.range(1, 2)) @(negedge vif.clk);
+      if (!no_gaps && !poll) repeat (rng.range(1, 2)) @(negedge vif.clk);
       else @(negedge vif.clk);
       started_live = state.ports_live();
       setup_cycle = state.now();
@@ -358,7 +359,7 @@ package gmb_vec_tb_agents_pkg;
       end
       last_setup_cycle = setup_cycle;
       last_done_cycle  = state.now();
-      if (observer != null)
+      if (observer != null && !poll)
         observer.apb_done(write, addr, wdata, strb, rdata, slverr, setup_cycle, state.now());
       @(negedge vif.clk);
       idle();
@@ -372,6 +373,14 @@ package gmb_vec_tb_agents_pkg;
 
     task automatic read(input int addr, output int rdata, output bit slverr);
       transfer(0, addr, 0, 4'b0000, rdata, slverr);
+    endtask
+
+    // A read in the next free cycles, with the cycle its access completed
+    task automatic poll_read(input int addr, output int rdata, output longint done_cycle);
+      bit slverr;
+      transfer(0, addr, 0, 4'b0000, rdata, slverr, 1);
+      done_cycle = last_done_cycle;
+      if (slverr) gmb_vec_log::error($sformatf("APB poll of 0x%04x got PSLVERR", addr));
     endtask
   endclass
 
