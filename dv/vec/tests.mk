@@ -26,6 +26,10 @@ TESTS_VEC := \
 	vec_flush_sync:2 \
 	vec_flush_behind:1 \
 	vec_flush_behind:2 \
+	vec_busy_window:1 \
+	vec_busy_window:2 \
+	vec_skip_behind:1 \
+	vec_skip_behind:2 \
 	vec_regs:1 \
 	vec_rate:1 \
 	vec_random:1 \

@@ -6,4 +6,5 @@ gmb_vec_tb_model_pkg.sv
 gmb_vec_tb_env_pkg.sv
 gmb_vec_tb_tests_pkg.sv
 gmb_vec_tb_flush_tests_pkg.sv
+gmb_vec_tb_busy_tests_pkg.sv
 tb_vec.sv

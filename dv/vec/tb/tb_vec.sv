@@ -8,6 +8,7 @@ module tb_vec;
   import gmb_vec_tb_env_pkg::*;
   import gmb_vec_tb_tests_pkg::*;
   import gmb_vec_tb_flush_tests_pkg::*;
+  import gmb_vec_tb_busy_tests_pkg::*;
 
   // 388.608 MHz
   localparam int HalfPeriodHigh = 1287;
@@ -88,6 +89,7 @@ module tb_vec;
     env  = new(bus, seed);
     test = make_test(test_name, env);
     if (test == null) test = make_flush_test(test_name, env);
+    if (test == null) test = make_busy_test(test_name, env);
     if (test == null) begin
       $display("GMB-RESULT FAIL %s: no such test", test_name);
       $fatal(1, "unknown test");
