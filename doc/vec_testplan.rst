@@ -37,6 +37,8 @@ at least one check ran. A run that hits the watchdog prints
      - the tests
    * - ``gmb_vec_tb_flush_tests_pkg.sv``
      - the flush tests and their own monitor
+   * - ``gmb_vec_tb_busy_tests_pkg.sv``
+     - the tests of the upstream update's busy window, with their own monitor
    * - ``tb_vec.sv``
      - top module
 
@@ -53,7 +55,9 @@ with random backpressure (a percentage and stalls of up to 8 cycles) that a
 test can set to full rate. The APB master adds random idle cycles and random
 ``pprot``, and checks that a register access completes in its first access
 cycle and a window access (``COEF_DATA``, ``PATTERN_DATA``, ``DIAG_*``) within
-64 cycles of its setup phase.
+64 cycles of its setup phase. A test can also poll a register, one read every
+four cycles while no other access waits. A poll read is judged by the test
+and not passed to the model.
 
 The monitor samples every port at each rising edge and judges the samples a
 picosecond later, after the APB master has passed on the access of the same
@@ -148,6 +152,41 @@ its first tone was taken in W + 1, and it is a new symbol that must be sent
 when its first tone was taken later. ``FLUSH_DROP`` and the output must both
 agree with this.
 
+Busy window
+~~~~~~~~~~~
+
+``vec_busy_window`` and ``vec_skip_behind`` poll ``STATUS`` over the whole of
+each round and judge every sample against the sets that update in it, by the
+section Adaptation of the interface specification. Their own monitor notes
+every upstream symbol at the input and the output, the cycle each output tone
+is sent, whether ``m_us_tready`` was high over the 15 cycles up to a symbol's
+first tone, and every rise of ``irq`` (only ``IRQ_STATUS2[11]`` is enabled).
+A sample is the value in the cycle its access completes.
+
+For each complete sync set that is not skipped, UPDATE_BUSY may read 1 from
+the earliest cycle the set can have left to the cycle its update end is seen
+on ``irq``. The set leaves when the matrix takes its first member. That is
+exactly 14 cycles before the member's first tone is shown when ``m_us_tready``
+was high over those cycles. Otherwise it is no earlier than the last input
+tone of the set's last member, nor than the sending of the tone 12 places
+from the end of the symbol shown ahead of the member, because the matrix
+reads at most 12 tones ahead of the output. One cycle of slack is given at the
+rise and at the end. Every sample outside these spans must read 0, and so
+must the other ``STATUS`` bits, except ``FLUSH_BUSY`` between a flush's
+write and the drop. A set that a flush cuts may read 1 up to the first sample
+that shows ``FLUSH_BUSY`` clear, and must read 0 after it.
+
+The specification says when UPDATE_BUSY can be 1, not when it must be. We
+read it as the update unit's state, so a sample must read 1 from the cycle
+the set's last member shows its last tone (the errors are formed by then and
+the walk runs) to three cycles before the end is seen, and once a sample in a
+span reads 1, every later one up to that point must too.
+
+A round also fails as not reached when no sample falls where its case lies:
+while a complete set is held behind a plain symbol, while a data set or an
+incomplete set leaves, after the end of an update while the set skipped
+behind it is still sent, or after a flush's drop.
+
 Tests
 -----
 
@@ -217,6 +256,37 @@ Symbols are 256 tones (N = 512) except where a test needs N = 8,192.
        them, which must also be the model's. The complete set must have been
        stored before the incomplete one left, or the round fails as not
        reached.
+   * - ``vec_busy_window``
+     - Upstream only, set up as ``vec_sync_behind`` with a band of 32 tones
+       and ``SYNC_PERIOD`` = 2, with ``STATUS`` polled and judged as in
+       section `Busy window`_. Four kinds of round, each at full rate and
+       under backpressure, in an order drawn from the seed: a complete sync
+       set stored behind a plain symbol (reference bit set) with
+       ``m_us_tready`` held low for 200 to 600 cycles more, a complete data
+       set with a complete sync set right behind it, an incomplete sync set
+       alone that closes by its time-out, and two complete sync sets stored
+       back to back, where the second leaves during the first one's update
+       and is skipped. Last, at full rate and under backpressure, a complete
+       sync set is cut by ``CTRL.FLUSH`` written 20 to 300 cycles into its
+       second member, and a complete sync set given after the drop must
+       update. ``US_SYNC_DONE``, ``US_SYNC_SKIP`` and ``MISSING`` must move
+       as each round gives them, and the update ends seen on ``irq`` must
+       match.
+   * - ``vec_skip_behind``
+     - Upstream only, set up as ``vec_busy_window`` with ``SYNC_PERIOD`` = 1.
+       A complete sync set, a sync set without one or two lines and a
+       complete sync set are stored with ``m_us_tready`` held low until the
+       incomplete set has timed out. The incomplete set leaves during the
+       first set's update, so it is skipped, and the last set leaves after
+       that update ends, or the round fails as not reached. Six rounds, three
+       at full rate and three under backpressure, the missing lines drawn
+       from the seed. Each round, ``US_SYNC_DONE`` must rise by two,
+       ``US_SYNC_SKIP`` by one and ``MISSING`` by the lines missing,
+       ``LATE`` must not move, two update ends must be seen on ``irq``,
+       ``IRQ_STATUS2[8]`` must be set, ``STATUS`` is judged as in section
+       `Busy window`_, and every D and R of the band must read as our own
+       two updates (the first set's, then the last set's) give them, which
+       must also be the model's.
    * - ``vec_row_meet``
      - Downstream, two reports of one row, an APB write to it and a clear of
        its line at random offsets. Upstream, APB coefficient and D writes and
@@ -393,6 +463,11 @@ Every test prints its cover points as ``GMB-COVER name count``.
    * - ``us_sync_incomplete_leaving``, ``us_sync_behind_one``,
        ``us_sync_behind_two``
      - ``vec_sync_behind``
+   * - ``us_busy_held_complete``, ``us_busy_data_set``,
+       ``us_busy_incomplete_alone``, ``us_busy_skipped``, ``us_busy_flush_cut``
+     - ``vec_busy_window``
+   * - ``us_skip_behind_full_rate``, ``us_skip_behind_pressure``
+     - ``vec_skip_behind``
    * - ``us_flush_behind_plain``, ``us_flush_behind_partial``,
        ``us_flush_behind_first_cut``, ``us_flush_behind_first_whole``,
        ``us_flush_behind_second_cut``
@@ -424,12 +499,16 @@ different stimulus for one seed. The simulator passes its ``--seed`` to the
 testbench, while Verilator gets ``+SEED``, and the RAMs start with other
 contents in each.
 
-The table gives the results of ``.ci/run`` on a clean clone, with the RTL,
-testbench and model of this commit, in the simulator (``make test``) and in
-Verilator (``make coverage``). Without the matrix rule that members of an
-incomplete sync set form no errors, ``vec_sync_behind`` and
-``vec_flush_behind`` fail in every round, because the complete sync set behind
-the incomplete one is skipped or an incomplete one is counted as skipped.
+The first row of the table gives the results of ``.ci/run`` on a clean clone
+before ``vec_busy_window`` and ``vec_skip_behind`` were added, in the simulator
+(``make test``) and in Verilator (``make coverage``). The second row gives
+those two tests, run alone in both simulators with the testbench and RTL of
+this commit, beside ``vec_sync_behind`` and ``vec_flush_behind`` run again on
+both seeds. The whole suite and ``.ci/run`` were not run again. Without the
+matrix rule that members of an incomplete sync set form no errors,
+``vec_sync_behind`` and ``vec_flush_behind`` fail in every round, because the
+complete sync set behind the incomplete one is skipped or an incomplete one is
+counted as skipped.
 
 .. list-table::
    :header-rows: 1
@@ -438,6 +517,10 @@ the incomplete one is skipped or an incomplete one is counted as skipped.
      - Simulator
      - Verilator
    * - every test of the block, both seeds where two are listed
+     - pass
+     - pass
+   * - ``vec_busy_window``, ``vec_skip_behind``, ``vec_sync_behind`` and
+       ``vec_flush_behind``, seeds 1 and 2
      - pass
      - pass
 
@@ -468,6 +551,15 @@ The simulator runs gave these figures.
      - 13 to 15
      -
 
+In ``vec_busy_window`` and ``vec_skip_behind``, in both simulators,
+UPDATE_BUSY first read 1 2 x ``BAND_LO`` + 2 to 5 cycles after the first
+member's first tone was shown at full rate, with the set's first sync error
+rather than at its leave, which the specification allows. With the output
+held, it rose once the output moved on. The last 1 was read 2 to 5 cycles
+before the update end was seen on ``irq``, and the walk of 32 tones took 536
+to 588 cycles from the last member's last tone. A set cut by a flush last
+read 1 4 to 24 cycles before the first sample that showed the drop.
+
 Decisions
 ---------
 
@@ -487,6 +579,11 @@ Where the specification leaves a choice to the testbench, we made these:
   shows that gap.
 * The set latency is measured only for output symbols that waited for an
   input, which at the CE = 0 pace is the first member of every set.
+* The ``STATUS`` polls of the busy-window tests are not passed to the model.
+  The model places a set's leave at the output begin of its first member,
+  which it learns of only when that tone is shown, so it refuses UPDATE_BUSY
+  read as 1 in the 14 or more cycles before, where the specification allows
+  it. The tests judge every poll against their own window instead.
 * The window and snapshot registers (``COEF_DATA``, ``PATTERN_DATA``,
   ``DIAG_*``) are not read for reset values, because they show SRAM contents
   or a snapshot that reset does not define.
