@@ -147,8 +147,9 @@ package gmb_vec_tb_busy_tests_pkg;
   //
   // This catches busy raised when a sync set becomes complete or reaches the head instead of
   // when it leaves, raised by a data set, an incomplete sync set or a skipped one, held past the
-  // update's end or re-armed by a set skipped behind it, dropped before the walk ends or between
-  // members, never raised, and any other STATUS bit set with no flush or clear running.
+  // update's end or a flush's drop, re-armed by a set skipped behind it, dropped before the walk
+  // ends or between members, never raised, and any other STATUS bit set with no flush or clear
+  // running.
   class gmb_vec_busy_test extends gmb_vec_sync_behind_test;
     gmb_vec_busy_watch    watch;
     gmb_vec_busy_sample_t samples      [$];
