@@ -186,6 +186,6 @@ whole vectoring block, per unit in `syn/README.rst`.
 | Vectoring descriptor budget | a line card line retraining at N = 512 and CE = 0 beside three vectored lines at 8,192 fills all 8 of the FEQ's descriptors, because its short symbols wait in the canceller behind each set of 24,576 cycles, so the framer finds no free slot (`vec_int_retrain_512_ce0`, a known failure; nothing is dropped or skipped). At CE = 64 the peak is 7. The vectoring plan makes the line card's descriptor FIFO deeper in that case, which was not done |
 | Vectoring proofs | the matrix's flush handling (symbols pending and killed, the abort read, closing dones, the empty output) is checked by bound assertions and its unit testbench, whose flush phases use members of 32 to 48 tones, and not by a proof. The buffer has no size parameter, so its arrival order and head offer are bounded at 12 cycles from reset with symbols of up to 8 tones, and its head bound of 36 cycles is checked in simulation only. The update unit's proof covers the downstream reports only, and a sample's eventual exit, which waits on the store, is not proved |
 | Vectoring model | the model keeps every outcome the specification allows when changes meet on a row, and adopts the one a read or an output shows, but it does not combine the direct-path outcomes of two lines in the updates that follow, so a test that lets a D write or a clear meet an update reads D back first. The model does not close an open set without members when four sets fill the table and none holds the head, which the buffer does to avoid a hang; no test reaches it. Three meetings are judged at the model's own instant rather than with both outcomes kept: a symbol of an older index arriving while a complete set is taken, a `SYNC_COUNT` commit in the cycles a set may be leaving, and a report sample taken while its sync set may be leaving; no test makes them. The storage windows and the window in which a flushed first member may have been taken are wider than the design's, so they cannot fail a good design but can miss a narrow fault |
-| Vectoring sync sets behind an incomplete one | `vec_sync_behind` and `vec_flush_behind` send each incomplete sync set while no update runs. An incomplete set that is skipped behind a running update, with a complete set stored behind it, is covered only by the matrix unit testbench. The matrix checker's error, direct-path and busy rules take the skip of a first member from the design, so they cannot catch a fault in the skip decision itself. `STATUS.UPDATE_BUSY` is read only while an incomplete set leaves, where it must be 0, and its rise with a complete set is not timed |
+| Vectoring sync sets behind an incomplete one | the matrix checker's error, direct-path and busy rules take the skip of a first member from the design, so they cannot catch a fault in the skip decision itself; the top-level tests `vec_skip_behind` and `vec_busy_window` judge it at the ports. The model counts a set as gone only when its first tone is shown, and the specification lets `STATUS.UPDATE_BUSY` rise up to 14 cycles before that, so those two tests judge their `STATUS` polls against their own window from the specification and not against the model |
 | CI time | the whole CI run with both blocks takes about 32 minutes on 8 cores, past the half hour it aims at; the coverage chain (models, then the longest Verilator runs) sets it |
 | Vectoring header | `sw/gmb_vec_regs.h` and the model's DPI header both define `GMB_VEC_LINES` and the names of the report counters, so one C file cannot include both |
