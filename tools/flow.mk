@@ -35,6 +35,10 @@ sim_elab_unit_cmd = $(SIM) elab -F $(1) --top $(2)
 # Synthesis of one build: $(call synth_cmd,TOP,FILE_LIST,OUT_DIR)
 synth_cmd = $(SYNTH) $(ROOT)/tools/gmb_synth.tcl $(1) $(2) $(SDC_FILE) $(3) $(JOBS) "$(UNIT_MODULES)" $(SYNTH_LIBS)
 
+# Verdict on one synthesis log: its estimate of the layout meets the clock.
+# The line is printed, and a missing log fails.
+synth_timing_cmd = grep -h 'FLOW-040' $(1) && grep -q 'FLOW-040.* is met' $(1)
+
 # Tool versions as they print them, failing on a missing tool
 tool_versions_cmd = for tool in $(TOOL_VERSIONS); do \
 	command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }; \
