@@ -319,9 +319,22 @@ noise: $(foreach build,$(BUILDS),$(foreach test,$(NOISE_TESTS),$(TEST_DIR)/$(bui
 	done
 	@for result in $^; do [[ "$$(cat $$result)" == passed ]] || { echo "FAIL $$result"; exit 1; }; done
 
-# Synthesis at full size of both equalizer builds and the vectoring block
+# Synthesis at full size of both equalizer builds and the vectoring block,
+# then the verdict on each netlist's timing estimate
 SYNTH_DIR := $(BUILD)/synth
-synth: $(addprefix synth-,$(BUILDS)) synth-vec
+SYNTH_BLOCKS := $(BUILDS) vec
+SYNTH_NETLISTS := $(addprefix synth-,$(SYNTH_BLOCKS))
+
+.PHONY: synth-timing
+synth: $(SYNTH_NETLISTS)
+	@$(MAKE) --no-print-directory synth-timing
+
+synth-timing:
+	@failed=""; \
+	for block in $(SYNTH_BLOCKS); do \
+		echo "$$block:"; $(call synth_timing_cmd,$(SYNTH_DIR)/$$block/synth.log) || failed="$$failed $$block"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "timing estimate misses the clock in:$$failed"; exit 1; fi
 
 synth-%:
 	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
@@ -366,7 +379,7 @@ GATE_NETLISTS := $(foreach build,$(BUILDS),$(SYNTH_DIR)/$(build)/$(TOP_$(build))
 
 .PHONY: gate gate-results
 gate:
-	@$(MAKE) --no-print-directory synth
+	@$(MAKE) --no-print-directory $(SYNTH_NETLISTS)
 	@$(MAKE) --no-print-directory gate-results gate-results-vec
 
 gate-results: $(GATE_RESULTS)
@@ -426,10 +439,10 @@ PNR_RESULTS := $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(PNR_DIR)/
 # tables, equivalence of each routed unit with its RTL, and the gate-level runs
 # of each netlist. Every step runs even where one before it failed, and the
 # last lines name each step that failed.
-PNR_STEPS := pnr-report pnr-report-vec pnr-eq pnr-eq-vec gate-results gate-results-vec
+PNR_STEPS := synth-timing pnr-report pnr-report-vec pnr-eq pnr-eq-vec gate-results gate-results-vec
 
 pnr:
-	@$(MAKE) --no-print-directory synth
+	@$(MAKE) --no-print-directory $(SYNTH_NETLISTS)
 	@# a layout that fails is judged by the sign-off table that follows
 	@$(MAKE) --no-print-directory -k pnr-layouts pnr-layouts-vec || true
 	@failed=""; \

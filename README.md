@@ -94,7 +94,7 @@ describe.
 |---|---|
 | `make lint elab test coverage formal` | the test command: lint of both equalizer builds and the vectoring block, elaboration by synthesis, the models' selftests, unit and top-level tests of both blocks and the integration bench, line and branch coverage in Verilator with its floors and cover points, and the formal proofs |
 | `make mutants` | deliberate RTL faults from `dv/mutants/table.tsv`, each run on a copy against its test |
-| `make synth` | full-size synthesis of both equalizer builds and the vectoring block at the slow corner, cells and area per unit, and the timing estimate of each |
+| `make synth` | full-size synthesis of both equalizer builds and the vectoring block at the slow corner, cells and area per unit; fails where a netlist's timing estimate misses the clock |
 | `make pnr` | the release sign-off of both blocks: synthesis, layout of every unit of both equalizer builds and the vectoring block, the sign-off tables, equivalence of each routed unit with its RTL, and the gate-level runs of each netlist; every step runs and the last lines name each one that failed (see `syn/README.rst`) |
 | `make gate` | synthesis, then the smoke test on each netlist and the reset check from unknown values |
 | `make noise` | implementation noise per FFT size |
