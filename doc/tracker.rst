@@ -795,12 +795,24 @@ Throughput
 The Goertzel engine keeps one pipeline for all lines and both pilots. An
 operation reads the pilot's two states and multiplies the 50-bit state by the
 38-bit coefficient as nine partial products of at most 18 x 14 bits in one
-stage. The next stage adds the products, the rounding constant and the input
-term (x(n) - s(n-2), or -s2 for a bin) shifted up by 35 or 36 bits in carry-save
-form, and resolves the low 46 bits to a carry. The last stage adds the high
-part and writes the new state, four cycles from read to write. The input term
-can join the product sum because it is an integer above the rounding point,
-so the result is the same number as in the formulas above.
+stage. The next stage adds the products, the rounding constant, x(n) and the
+inverted s(n-2) (for a bin, 0 and the inverted s2) shifted up by 35 or 36 bits
+in carry-save form, and resolves the low 46 bits to a carry. The +1 that
+completes -s(n-2) is folded into the rounding constant. The input terms can
+join the product sum because they are integers above the rounding point, so
+the result is the same number as in the formulas above.
+
+The last stage adds the 44-bit high part as two pieces side by side, 20 bits
+with the carry from below and 24 bits without it, and writes them to a result
+register four cycles after the read. The register keeps the lower piece's
+carry apart, and that carry is added on the way out. In the next cycle the
+state tables take the result, or a bin leaves for the tracker's bins queue. An
+operation that reads the same pilot in that cycle takes its s1 from the result
+register and its s2 from the old s1, so the loop through a state is still four
+cycles. We split the high add because one carry chain over all 44 bits,
+followed by the load of every state table, missed the clock in the synthesis
+estimate of the line card.
+
 Samples queue in an eight-entry FIFO, and each kept sample issues one
 operation per pilot in consecutive cycles. A second sample of the same line
 waits until the first has been written back. The CPE's two-sample beat thus
@@ -831,6 +843,16 @@ without bins in the same record queue, which is how they keep their place
 behind the symbol before them. The record queue has eight entries, so that each
 of four lines can have a symbol and a restart waiting, and the bins queue has
 four.
+
+A few adds are arranged for the clock, and none of them changes a result. The
+rounding constant of a wide product joins the partial product of its column,
+so that the multiplier's accumulator adds two terms. Both CORDICs keep the
+carry out of the low half of each word apart, and it enters the upper half in
+the next add, so the two halves of an add run side by side. The shift cycle
+adds the kept carry before it shifts, because one carry chain over 46 to 49
+bits missed the clock. The capture average first shifts S
+right by c - 1 bits and then adds 1 and shifts by one more bit, which gives
+rs(S, c) without a full add after the decode of c.
 
 Modules
 -------

@@ -279,9 +279,9 @@ bind gmb_trk_goertzel gmb_trk_gz_chk #(
     .rst_n         (rst_n),
     .gz_valid      (gz_valid),
     .gz_ready      (gz_ready),
-    .result_valid  (fin_tag_s3.valid),
-    .result_is_step(fin_tag_s3.op == GzOpStep),
-    .result        (fin_result)
+    .result_valid  (back_tag_s4.valid),
+    .result_is_step(back_tag_s4.op == GzOpStep),
+    .result        (back_result)
 );
 
 bind gmb_trk gmb_trk_chk #(

@@ -190,7 +190,51 @@ module gmb_trk_coef
     end
   end
 
-  // CORDIC: shift in one cycle, add in the next
+  // The CORDIC words keep the carry out of their low half apart, and it joins
+  // the upper half one add later. Both halves of an add then run side by side
+  // with no carry between them, because one carry chain over the whole word
+  // missed the clock. The shift cycle and the results see the words with the
+  // carry added.
+  localparam int unsigned SplitLow = RotWidth / 2;
+
+  logic [2:0] rot_carry_q;
+  rot_t rot_x;
+  rot_t rot_y;
+  angle_t rot_z;
+
+  assign rot_x = {rot_x_q[RotWidth-1:SplitLow] + rot_carry_q[0], rot_x_q[SplitLow-1:0]};
+  assign rot_y = {rot_y_q[RotWidth-1:SplitLow] + rot_carry_q[1], rot_y_q[SplitLow-1:0]};
+  assign rot_z = {rot_z_q[AngleWidth-1:SplitLow] + rot_carry_q[2], rot_z_q[SplitLow-1:0]};
+
+  // One add: the low half's sum with its carry out on top, and the upper
+  // half's sum with the carry left over from the previous add
+  function automatic logic [AngleWidth:0] add_deferred(input angle_t a, input angle_t b,
+                                                       input logic carry_in, input logic carry_low);
+    logic [SplitLow:0] low;
+    logic [AngleWidth-SplitLow-1:0] high;
+    low = {1'b0, a[SplitLow-1:0]} + {1'b0, b[SplitLow-1:0]} + (SplitLow + 1)'(carry_in);
+    high = a[AngleWidth-1:SplitLow] + b[AngleWidth-1:SplitLow] +
+        (AngleWidth - SplitLow)'(carry_low);
+    return {low[SplitLow], high, low[SplitLow-1:0]};
+  endfunction
+
+  logic [AngleWidth:0] rot_x_next;
+  logic [AngleWidth:0] rot_y_next;
+  logic [AngleWidth:0] rot_z_next;
+  angle_t rot_angle_step;
+
+  assign rot_x_next = add_deferred(
+      angle_t'(rot_x_q), angle_t'(rot_y_shift_q), rot_up_q, rot_carry_q[0]
+  );
+  assign rot_y_next = add_deferred(
+      angle_t'(rot_y_q), angle_t'(rot_x_shift_q), !rot_up_q, rot_carry_q[1]
+  );
+  assign rot_z_next = add_deferred(rot_z_q, rot_angle_q, rot_up_q, rot_carry_q[2]);
+
+  assign rot_angle_step = angle_t'(rot_angle(6'(rot_step_q)));
+
+  // CORDIC: shift in one cycle, add in the next. Subtrahends go in inverted,
+  // and the add supplies the carry.
   always_ff @(posedge clk) begin
     if (job_state_q == JobSetup) begin
       pilot_ok_q    <= pilot_ok;
@@ -201,20 +245,18 @@ module gmb_trk_coef
       rot_x_q <= RotGain;
       rot_y_q <= '0;
       rot_z_q <= angle_t'({1'b0, pilot_folded_q}) <<< AngleUnitShift;
+      rot_carry_q <= '0;
     end else if (job_state_q == JobRotate) begin
       if (!rot_half_q) begin
-        rot_x_shift_q <= rot_x_q >>> rot_step_q;
-        rot_y_shift_q <= rot_y_q >>> rot_step_q;
-        rot_angle_q   <= angle_t'(rot_angle(6'(rot_step_q)));
-        rot_up_q      <= !rot_z_q[AngleWidth-1];
-      end else if (rot_up_q) begin
-        rot_x_q <= rot_x_q - rot_y_shift_q;
-        rot_y_q <= rot_y_q + rot_x_shift_q;
-        rot_z_q <= rot_z_q - rot_angle_q;
+        rot_x_shift_q <= rot_z[AngleWidth-1] ? ~(rot_x >>> rot_step_q) : (rot_x >>> rot_step_q);
+        rot_y_shift_q <= rot_z[AngleWidth-1] ? (rot_y >>> rot_step_q) : ~(rot_y >>> rot_step_q);
+        rot_angle_q <= rot_z[AngleWidth-1] ? rot_angle_step : ~rot_angle_step;
+        rot_up_q <= !rot_z[AngleWidth-1];
       end else begin
-        rot_x_q <= rot_x_q + rot_y_shift_q;
-        rot_y_q <= rot_y_q - rot_x_shift_q;
-        rot_z_q <= rot_z_q + rot_angle_q;
+        rot_x_q <= rot_t'(rot_x_next[AngleWidth-1:0]);
+        rot_y_q <= rot_t'(rot_y_next[AngleWidth-1:0]);
+        rot_z_q <= rot_z_next[AngleWidth-1:0];
+        rot_carry_q <= {rot_z_next[AngleWidth], rot_y_next[AngleWidth], rot_x_next[AngleWidth]};
       end
     end
   end
@@ -252,8 +294,8 @@ module gmb_trk_coef
 
   // Round to 36 fraction bits
   always_comb begin
-    rot_cos = coef_t'((rot_x_q + (rot_t'(1) <<< (RotOutShift - 1))) >>> RotOutShift);
-    rot_sin = coef_t'((rot_y_q + (rot_t'(1) <<< (RotOutShift - 1))) >>> RotOutShift);
+    rot_cos = coef_t'((rot_x + (rot_t'(1) <<< (RotOutShift - 1))) >>> RotOutShift);
+    rot_sin = coef_t'((rot_y + (rot_t'(1) <<< (RotOutShift - 1))) >>> RotOutShift);
     if (pilot_neg_q) begin
       rot_cos = -rot_cos;
     end

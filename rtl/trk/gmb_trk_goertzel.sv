@@ -1,11 +1,14 @@
 // Goertzel engine of the pilot tracker
 //
 // Kept samples wait in a small queue, and each one issues a recursion step per
-// pilot into a four-stage pipeline shared by all lines: state read, six partial
-// products, their carry-save sum, and the new state. A step for a pilot whose
-// previous step is still in flight waits, so the loop through the state is four
-// cycles. After the last kept sample of a symbol, four more operations through
-// the same pipeline turn each pilot's two states into the real and imaginary bin.
+// pilot into a four-stage pipeline shared by all lines: state read, nine partial
+// products, their carry-save sum, and the new state in a result register, whose
+// top bits still wait for one carry. A step for a pilot whose previous step is
+// still in flight waits, so the loop through the state is four cycles. The state
+// tables take the result a cycle later, and a read in that cycle takes it from
+// the result register. After the last kept sample of a symbol, four more
+// operations through the same pipeline turn each pilot's two states into the
+// real and imaginary bin.
 
 module gmb_trk_goertzel
   import gmb_pkg::*;
@@ -40,12 +43,15 @@ module gmb_trk_goertzel
   localparam int unsigned ProductWidth = StateWidth + CoefWidth;
   localparam int unsigned StepShift = CoefFracBits - 1;
   localparam int unsigned BinShift = CoefFracBits;
+  localparam int unsigned SumWidth = ProductWidth + 2;
   localparam int unsigned ResultWidth = StateWidth + 2;
   localparam int unsigned PartWidth = 32;
-  localparam int unsigned SumWidth = ProductWidth + 2;
   localparam int unsigned LowWidth = 46;
   localparam int unsigned LowKeep = LowWidth - StepShift;
   localparam int unsigned HighWidth = SumWidth - LowWidth;
+  localparam int unsigned SplitWidth = 20;
+  localparam int unsigned UpperWidth = HighWidth - SplitWidth;
+  localparam int unsigned TotalWidth = HighWidth + LowKeep;
 
   // Operand digits: three of the state by three of the coefficient
   localparam int unsigned StateDigit = 17;
@@ -54,11 +60,16 @@ module gmb_trk_goertzel
   localparam int unsigned DigitsMax = 3;
   localparam int unsigned Terms = Parts + 2;
 
+  // Rounding half and the +1 that turns ~s2 into -s2
+  localparam logic [SumWidth-1:0] StepConstant = SumWidth'(3) << (StepShift - 1);
+  localparam logic [SumWidth-1:0] BinConstant = SumWidth'(3) << (BinShift - 1);
+
   typedef logic [LineIndexWidth-1:0] line_index_t;
   typedef logic signed [ResultWidth-1:0] result_t;
   typedef logic signed [PartWidth-1:0] part_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [HighWidth-1:0] high_t;
+  typedef logic [UpperWidth-1:0] upper_t;
 
   typedef struct packed {
     logic        valid;
@@ -69,60 +80,69 @@ module gmb_trk_goertzel
   } op_tag_t;
 
   // Queue
-  gz_entry_t                           head_entry;
-  logic                                head_valid;
-  logic                                head_pop;
-  logic        [   QueueFillWidth-1:0] unused_queue_fill;
+  gz_entry_t                            head_entry;
+  logic                                 head_valid;
+  logic                                 head_pop;
+  logic        [    QueueFillWidth-1:0] unused_queue_fill;
 
   // Slot selection
-  logic        [            Slots-1:0] slot_wanted;
-  logic        [            Slots-1:0] slot_done_q;
-  logic        [            Slots-1:0] slot_left;
-  logic        [            Slots-1:0] slot_pick;
-  logic                                slot_any;
-  logic        [            Slots-1:0] slot_done_next;
+  logic        [             Slots-1:0] slot_wanted;
+  logic        [             Slots-1:0] slot_done_q;
+  logic        [             Slots-1:0] slot_left;
+  logic        [             Slots-1:0] slot_pick;
+  logic                                 slot_any;
+  logic        [             Slots-1:0] slot_done_next;
 
   // Issue stage
-  op_tag_t                             issue_tag;
-  logic        [      TeqOutWidth-1:0] issue_value;
-  logic                                issue_first;
-  logic                                issue_hazard;
-  logic                                issue_fire;
-  state_t                              issue_s1;
-  state_t                              issue_s2;
+  op_tag_t                              issue_tag;
+  logic        [       TeqOutWidth-1:0] issue_value;
+  logic                                 issue_first;
+  logic                                 issue_hazard;
+  logic                                 issue_fire;
+  state_t                               issue_s1;
+  state_t                               issue_s2;
 
   // Pilot states
-  state_t                              state_s1_q        [NUM_LINES] [PilotsMax];
-  state_t                              state_s2_q        [NUM_LINES] [PilotsMax];
+  state_t                               state_s1_q        [NUM_LINES] [PilotsMax];
+  state_t                               state_s2_q        [NUM_LINES] [PilotsMax];
 
   // Stage 1: operands. Each column of partial products has its own copy of the
   // state and each row its own copy of the coefficient, because one copy would
   // drive all nine products and miss the clock on fanout alone. The attribute
   // keeps synthesis from joining the copies again.
-  op_tag_t                             mul_tag_s1;
-  (* keep *)state_t                              mul_state_s1      [DigitsMax];
-  (* keep *)coef_t                               mul_coef_s1       [DigitsMax];
-  state_t                              mul_add_s1;
-  state_t                              mul_sub_s1;
+  op_tag_t                              mul_tag_s1;
+  (* keep *)state_t                               mul_state_s1      [DigitsMax];
+  (* keep *)coef_t                                mul_coef_s1       [DigitsMax];
+  state_t                               mul_add_s1;
+  state_t                               mul_sub_s1;
 
   // Stage 2: partial products
-  op_tag_t                             sum_tag_s2;
-  part_t                               sum_part_s2       [    Parts];
-  result_t                             sum_diff_s2;
-  sum_t                                sum_terms         [    Terms];
-  sum_t        [                  1:0] sum_vector;
-  logic        [           LowWidth:0] sum_low;
+  op_tag_t                              sum_tag_s2;
+  part_t                                sum_part_s2       [    Parts];
+  state_t                               sum_add_s2;
+  state_t                               sum_sub_s2;
+  sum_t                                 sum_terms         [    Terms];
+  sum_t        [                   1:0] sum_vector;
+  logic        [            LowWidth:0] sum_low;
 
   // Stage 3: high part of the sum in carry-save form
-  op_tag_t                             fin_tag_s3;
-  high_t                               fin_high_sum_s3;
-  high_t                               fin_high_carry_s3;
-  logic                                fin_low_carry_s3;
-  logic        [          LowKeep-1:0] fin_low_bits_s3;
-  high_t                               fin_high;
-  logic signed [HighWidth+LowKeep-1:0] fin_total;
-  result_t                             fin_result;
-  logic                                unused_result_top;
+  op_tag_t                              fin_tag_s3;
+  high_t                                fin_high_sum_s3;
+  high_t                                fin_high_carry_s3;
+  logic                                 fin_low_carry_s3;
+  logic        [           LowKeep-1:0] fin_low_bits_s3;
+  logic        [          SplitWidth:0] fin_split;
+  upper_t                               fin_upper;
+
+  // Stage 4: result with its last carry apart
+  op_tag_t                              back_tag_s4;
+  upper_t                               back_upper_s4;
+  logic                                 back_carry_s4;
+  logic        [SplitWidth+LowKeep-1:0] back_lower_s4;
+  logic signed [        TotalWidth-1:0] back_total;
+  result_t                              back_result;
+  logic                                 back_match;
+  logic                                 unused_result_top;
 
   gmb_fifo #(
       .WIDTH($bits(gz_entry_t)),
@@ -282,9 +302,17 @@ module gmb_trk_goertzel
   end
 
   // Read the states, zero at the start of a symbol
+  assign back_match = back_tag_s4.valid && (back_tag_s4.op == GzOpStep) &&
+      (back_tag_s4.line == issue_tag.line) && (back_tag_s4.pilot == issue_tag.pilot);
+
   always_comb begin
-    issue_s1 = state_s1_q[issue_tag.line&LineMask][issue_tag.pilot];
-    issue_s2 = state_s2_q[issue_tag.line&LineMask][issue_tag.pilot];
+    if (back_match) begin
+      issue_s1 = state_t'(back_total);
+      issue_s2 = back_tag_s4.first ? '0 : state_s1_q[issue_tag.line&LineMask][issue_tag.pilot];
+    end else begin
+      issue_s1 = state_s1_q[issue_tag.line&LineMask][issue_tag.pilot];
+      issue_s2 = state_s2_q[issue_tag.line&LineMask][issue_tag.pilot];
+    end
     if (issue_tag.first) begin
       issue_s1 = '0;
       issue_s2 = '0;
@@ -335,12 +363,15 @@ module gmb_trk_goertzel
           end
         end
       end
-      sum_diff_s2 <= result_t'(mul_add_s1) - result_t'(mul_sub_s1);
+      sum_add_s2 <= mul_add_s1;
+      sum_sub_s2 <= mul_sub_s1;
     end
   end
 
   // Stage 3: the input and the older state join the product sum above the
-  // rounding point, so that the last stage needs one add.
+  // rounding point, so that the last stage needs one add. The older state goes
+  // in inverted, and its +1 and the rounding half fill the top of the lowest
+  // partial product, which is an unsigned 30-bit value and zero from bit 30 up.
   always_comb begin
     for (int i = 0; i < 3; i++) begin
       for (int j = 0; j < 3; j++) begin
@@ -348,11 +379,13 @@ module gmb_trk_goertzel
       end
     end
     if (sum_tag_s2.op == GzOpStep) begin
-      sum_terms[Parts]   = sum_t'(1) <<< (StepShift - 1);
-      sum_terms[Parts+1] = sum_t'(sum_diff_s2) <<< StepShift;
+      sum_terms[0]       = sum_terms[0] | StepConstant;
+      sum_terms[Parts]   = sum_t'(sum_add_s2) <<< StepShift;
+      sum_terms[Parts+1] = ~sum_t'(sum_sub_s2) <<< StepShift;
     end else begin
-      sum_terms[Parts]   = sum_t'(1) <<< (BinShift - 1);
-      sum_terms[Parts+1] = sum_t'(sum_diff_s2) <<< BinShift;
+      sum_terms[0]       = sum_terms[0] | BinConstant;
+      sum_terms[Parts]   = sum_t'(sum_add_s2) <<< BinShift;
+      sum_terms[Parts+1] = ~sum_t'(sum_sub_s2) <<< BinShift;
     end
     sum_vector = carry_save(sum_terms);
     sum_low = {1'b0, sum_vector[0][LowWidth-1:0]} + {1'b0, sum_vector[1][LowWidth-1:0]};
@@ -375,15 +408,39 @@ module gmb_trk_goertzel
     end
   end
 
-  // Stage 4: new state, or the bin one bit further down
-  assign fin_high = fin_high_sum_s3 + fin_high_carry_s3 + high_t'({1'b0, fin_low_carry_s3});
-  assign fin_total = {fin_high, fin_low_bits_s3};
-  assign fin_result = (fin_tag_s3.op == GzOpStep) ? result_t'(fin_total) :
-      result_t'(fin_total >>> (BinShift - StepShift));
+  // Stage 4: the high part in two pieces side by side, the upper one without
+  // the carry of the lower one. Ending one carry chain across all 44 bits here
+  // missed the clock.
+  assign fin_split = {1'b0, fin_high_sum_s3[SplitWidth-1:0]} +
+      {1'b0, fin_high_carry_s3[SplitWidth-1:0]} + (SplitWidth + 1)'(fin_low_carry_s3);
+  assign fin_upper = upper_t'(fin_high_sum_s3[HighWidth-1:SplitWidth]) +
+      upper_t'(fin_high_carry_s3[HighWidth-1:SplitWidth]);
 
-  // The top result bits only show an overflow to the bound checker
-  assign unused_result_top = ^fin_result[ResultWidth-1:StateWidth];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_tag_s4 <= '0;
+    end else begin
+      back_tag_s4 <= fin_tag_s3;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (fin_tag_s3.valid) begin
+      back_upper_s4 <= fin_upper;
+      back_carry_s4 <= fin_split[SplitWidth];
+      back_lower_s4 <= {fin_split[SplitWidth-1:0], fin_low_bits_s3};
+    end
+  end
+
+  // New state, or the bin one bit further down
+  assign back_total = {back_upper_s4 + upper_t'(back_carry_s4), back_lower_s4};
+  assign back_result = (back_tag_s4.op == GzOpStep) ? result_t'(back_total) :
+      result_t'(back_total >>> (BinShift - StepShift));
+
+  // The result bits above a bin only show an overflow to the bound checker
+  assign unused_result_top = ^back_result[ResultWidth-1:BinWidth];
+
+  // State tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int line = 0; line < NUM_LINES; line++) begin
@@ -392,29 +449,18 @@ module gmb_trk_goertzel
           state_s2_q[line][pilot] <= '0;
         end
       end
-    end else if (fin_tag_s3.valid && (fin_tag_s3.op == GzOpStep)) begin
-      state_s1_q[fin_tag_s3.line&LineMask][fin_tag_s3.pilot] <= state_t'(fin_result);
-      state_s2_q[fin_tag_s3.line&LineMask][fin_tag_s3.pilot] <=
-          fin_tag_s3.first ? '0 : state_s1_q[fin_tag_s3.line&LineMask][fin_tag_s3.pilot];
+    end else if (back_tag_s4.valid && (back_tag_s4.op == GzOpStep)) begin
+      state_s1_q[back_tag_s4.line&LineMask][back_tag_s4.pilot] <= state_t'(back_total);
+      state_s2_q[back_tag_s4.line&LineMask][back_tag_s4.pilot] <=
+          back_tag_s4.first ? '0 : state_s1_q[back_tag_s4.line&LineMask][back_tag_s4.pilot];
     end
   end
 
-  // Bins leave from the last stage
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bin_valid <= 1'b0;
-    end else begin
-      bin_valid <= fin_tag_s3.valid && (fin_tag_s3.op != GzOpStep);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fin_tag_s3.valid && (fin_tag_s3.op != GzOpStep)) begin
-      bin_line  <= LineWidth'(fin_tag_s3.line);
-      bin_pilot <= fin_tag_s3.pilot;
-      bin_imag  <= (fin_tag_s3.op == GzOpBinImag);
-      bin_value <= bin_t'(fin_result);
-    end
-  end
+  // Bins leave from the result register
+  assign bin_valid = back_tag_s4.valid && (back_tag_s4.op != GzOpStep);
+  assign bin_line  = LineWidth'(back_tag_s4.line);
+  assign bin_pilot = back_tag_s4.pilot;
+  assign bin_imag  = (back_tag_s4.op == GzOpBinImag);
+  assign bin_value = bin_t'(back_result);
 
 endmodule

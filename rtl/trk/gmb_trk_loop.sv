@@ -69,6 +69,7 @@ module gmb_trk_loop
   typedef logic signed [VcxoWidth-1:0] word_t;
   typedef logic signed [ErrorWidth-1:0] error_t;
   typedef logic signed [CaptureSumWidth-1:0] capture_sum_t;
+  typedef logic signed [CaptureSumWidth:0] capture_half_t;
   typedef logic signed [MulResultWidth-1:0] mul_result_t;
 
   trk_loop_state_t                                       line_q               [NUM_LINES];
@@ -118,7 +119,7 @@ module gmb_trk_loop
   timing_t                                               work_request_offset;
   logic                                                  work_capture_done_q;
   logic                                                  work_capture_next;
-  capture_sum_t    [      PilotsMax-1:0]                 work_average_sum_q;
+  capture_half_t   [      PilotsMax-1:0]                 work_average_sum_q;
   phase_t          [      PilotsMax-1:0]                 work_average_q;
   phase_t          [      PilotsMax-1:0]                 work_ref_sum_q;
   trk_gear_state_t                                       gear_state;
@@ -473,19 +474,26 @@ module gmb_trk_loop
         end
       end
 
-      // Capture average: rounded mean residual onto the reference. Rounding,
-      // shift, sum and write-back take a step each, so that none of them
+      // Capture average: rounded mean residual onto the reference. Shift,
+      // rounding, sum and write-back take a step each, so that none of them
       // shares a cycle with the line select or with the reference step's
-      // subtract.
+      // subtract. We shift by one bit less first and then round with an
+      // increment, which gives (S + 2^(c-1)) >> c without a full add after the
+      // shift amount's decode. The top bit keeps S << 1 for c = 0.
       SqAverage: begin
         for (int pilot = 0; pilot < PilotsMax; pilot++) begin
-          work_average_sum_q[pilot] <= capture_sum_t'(work_q.capture_sum[pilot]) +
-              (capture_sum_t'(1 << work_cfg_q.capture_log2) >>> 1);
+          if (work_cfg_q.capture_log2 == '0) begin
+            work_average_sum_q[pilot] <= capture_half_t'(capture_sum_t'(work_q.capture_sum[pilot]))
+                <<< 1;
+          end else begin
+            work_average_sum_q[pilot] <= capture_half_t'(capture_sum_t'(work_q.capture_sum[pilot]))
+                >>> (work_cfg_q.capture_log2 - 1'b1);
+          end
         end
       end
       SqAverageShift: begin
         for (int pilot = 0; pilot < PilotsMax; pilot++) begin
-          work_average_q[pilot] <= phase_t'(work_average_sum_q[pilot] >>> work_cfg_q.capture_log2);
+          work_average_q[pilot] <= phase_t'((work_average_sum_q[pilot] + capture_half_t'(1)) >>> 1);
         end
       end
       SqAverageApply: begin

@@ -60,7 +60,7 @@ module gmb_trk_mul #(
   logic [ColumnWidth-1:0] operand_column_q;
   logic operand_new_column_q;
   (* keep *) logic part_new_column_q[OperandCopies];
-  logic part_round_q;
+  logic part_round;
 
   logic part_valid_q;
   part_t part_q;
@@ -71,7 +71,7 @@ module gmb_trk_mul #(
   logic [Digit-1:0] round_bit;
   logic [ColumnWidth-1:0] round_column_q;
   logic [Digit-1:0] round_bit_q;
-  acc_t round_add;
+  part_t round_add;
 
   acc_t acc_q;
   acc_t acc_same;
@@ -179,13 +179,11 @@ module gmb_trk_mul #(
           (issue_part_q == 3'd5);
     end
     if (operand_valid_q) begin
-      part_q <= part_low + (part_high <<< SplitWidth);
+      part_q <= part_low + (part_high <<< SplitWidth) + round_add;
       part_column_q <= operand_column_q;
       for (int copy = 0; copy < OperandCopies; copy++) begin
         part_new_column_q[copy] <= operand_new_column_q;
       end
-      part_round_q      <= (round_column_q == operand_column_q) &&
-          (operand_new_column_q || (operand_column_q == '0));
     end
   end
 
@@ -213,8 +211,11 @@ module gmb_trk_mul #(
     round_bit_q    <= round_bit;
   end
 
-  // Kept signed so that the column shift stays arithmetic
-  assign round_add = part_round_q ? acc_t'({1'b0, round_bit_q}) : acc_t'(0);
+  // The rounding constant joins the partial product of its column, so that
+  // the accumulator adds two terms, not three
+  assign part_round = (round_column_q == operand_column_q) &&
+      (operand_new_column_q || (operand_column_q == '0));
+  assign round_add = part_round ? part_t'({1'b0, round_bit_q}) : part_t'(0);
 
   // Accumulate
   always_ff @(posedge clk or negedge rst_n) begin
@@ -228,8 +229,8 @@ module gmb_trk_mul #(
   // A new column first retires the low digit. Both sums are formed and the
   // column flag picks one at the end, so that the flag's fanout overlaps the
   // carry chain. Each copy of the flag picks half of the result.
-  assign acc_same = acc_q + acc_t'(part_q) + round_add;
-  assign acc_next = (acc_q >>> Digit) + acc_t'(part_q) + round_add;
+  assign acc_same = acc_q + acc_t'(part_q);
+  assign acc_next = (acc_q >>> Digit) + acc_t'(part_q);
 
   always_ff @(posedge clk) begin
     if (start) begin
