@@ -324,6 +324,16 @@ asserts it.
 A pass end travels as a marker behind the last products of the pass. When it
 leaves the add stage, the line's write-back is queued.
 
+A clamp in the add stage is registered once before it reaches the line's
+SATURATED flag, because the 49-bit sum and its range test take the whole
+cycle. The flag is therefore set two cycles after the add, and a clamp in the
+memory update sets it in the next cycle. Both come before the job's done
+pulse, since the write-back of the last pass follows its last add and ends
+with the done pulse.
+
+The memory update takes its accumulator word and its bank select while its
+read waits, so that its add starts from registers.
+
 Memory
 ~~~~~~
 

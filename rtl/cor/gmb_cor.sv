@@ -62,6 +62,7 @@ module gmb_cor
   logic        [   NUM_LINES-1:0]                    lanes_line_saturated;
   logic        [   NUM_LINES-1:0]                    mem_line_saturated;
   logic        [   NUM_LINES-1:0]                    saturated_q;
+  logic        [   NUM_LINES-1:0]                    lanes_saturated_q;
 
   logic                                              seq_queue_valid;
   cor_entry_t                                        seq_queue_entry;
@@ -165,11 +166,18 @@ module gmb_cor
   );
 
   // Sticky saturation of the job, cleared by the next start
+  // A lane clamp is registered once on its way in, because the 49-bit add in
+  // front of it fills the cycle. The pass write-back, which ends every job,
+  // starts only after the last add, so the flag is still set before the done
+  // pulse. A memory clamp comes in the cycle before that pulse and goes
+  // straight in.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lanes_saturated_q <= '0;
       saturated_q <= '0;
     end else begin
-      saturated_q <= (saturated_q | lanes_line_saturated | mem_line_saturated) & ~seq_line_start;
+      lanes_saturated_q <= lanes_line_saturated & ~seq_line_start;
+      saturated_q <= (saturated_q | lanes_saturated_q | mem_line_saturated) & ~seq_line_start;
     end
   end
 

@@ -87,6 +87,8 @@ module gmb_cor_mem
   logic          [CorWordAddrWidth-1:0]                    engine_word_q;
   logic          [     CorLagWidth-1:0]                    engine_lag_q;
   logic          [    CorWordWidth-1:0]                    engine_sum_q;
+  logic signed   [    CorWordWidth-1:0]                    engine_acc_q;
+  logic                                                    engine_bank_q;
   logic          [CorWordAddrWidth-1:0]                    engine_wb_word;
   logic                                                    engine_want;
   logic                                                    engine_write;
@@ -308,9 +310,18 @@ module gmb_cor_mem
   assign pass_low_unused = ^engine_pass_q.lag_low;
 
   // Read-modify-write sum, read data valid in the cycle after the read
-  assign mem_lanes_line = engine_line_q;
-  assign mem_lanes_lag = engine_lag_q;
-  assign engine_sum = SumWidth'(signed'(bank_rdata[engine_wb_word[0]])) + SumWidth'(lanes_mem_acc);
+  assign mem_lanes_line  = engine_line_q;
+  assign mem_lanes_lag   = engine_lag_q;
+  // The accumulator and the bank are picked while the read waits, so the add
+  // stage starts from registers.
+  always_ff @(posedge clk) begin
+    if (engine_state_q == ENG_READ) begin
+      engine_acc_q  <= lanes_mem_acc;
+      engine_bank_q <= engine_wb_word[0];
+    end
+  end
+
+  assign engine_sum = SumWidth'(signed'(bank_rdata[engine_bank_q])) + SumWidth'(engine_acc_q);
   assign engine_clamped = (engine_sum > SumWidth'(WordMax)) || (engine_sum < SumWidth'(WordMin));
 
   always_ff @(posedge clk) begin
