@@ -71,7 +71,10 @@ module gmb_feq_adapt
   localparam int unsigned UpdateWidth = UpdateProductWidth + 1;
   localparam int unsigned UpdateLowWidth = UpdateProductWidth / 2;
   localparam int unsigned UpdateHighWidth = UpdateWidth - UpdateLowWidth;
-  localparam int unsigned DifferenceWidth = UpdateWidth + 2;
+  localparam int unsigned StepWidth = CoefExtWidth + 2;
+  localparam int unsigned DifferenceWidth = StepWidth + 2;
+  localparam int unsigned DifferenceLowWidth = DifferenceWidth / 2;
+  localparam int unsigned DifferenceHighWidth = DifferenceWidth - DifferenceLowWidth;
   localparam int unsigned WideWidth = 64;
   localparam int signed StepOffset = 2;
   localparam logic [FeqCoefWidth-1:0] GrowLimit = FeqCoefWidth'(1 << 14);
@@ -92,16 +95,16 @@ module gmb_feq_adapt
     gmb_feq_acc_t  acc;
   } slot_t;
 
+  // A step beyond the coefficient's range saturates the update the same way
+  // whatever its size, so it is clamped to keep the subtraction short.
+  function automatic logic signed [StepWidth-1:0] clamp_step(
+      input logic signed [UpdateWidth-1:0] step);
+    return StepWidth'(feq_saturate(WideWidth'(step), StepWidth));
+  endfunction
+
   function automatic logic [FeqCoefWidth-1:0] top_magnitude(
       input logic signed [FeqCoefWidth-1:0] top);
     return top[FeqCoefWidth-1] ? FeqCoefWidth'(-top) : FeqCoefWidth'(top);
-  endfunction
-
-  function automatic logic [PowerWidth-1:0] saturate_power(input logic [PowerWidth-1:0] old_power,
-                                                           input logic [ErrorPowerWidth:0] power);
-    logic [PowerWidth:0] sum;
-    sum = (PowerWidth + 1)'(old_power) + (PowerWidth + 1)'(power);
-    return sum[PowerWidth] ? PowerMax : sum[PowerWidth-1:0];
   endfunction
 
   logic          [                StageWrite:1] valid_q;
@@ -112,6 +115,8 @@ module gmb_feq_adapt
   logic          [            FeqCoefWidth-1:0] slot_top_im;
   gmb_feq_coef_t                                slot_coef;
   gmb_feq_acc_t                                 slot_acc;
+  gmb_feq_acc_t                                 slot_acc_q;
+  logic          [                PowerWidth:0] power_sum_q;
   logic signed   [               ToneWidth-1:0] y_re_q;
   logic signed   [               ToneWidth-1:0] y_im_q;
   gmb_feq_acc_t                                 acc_next;
@@ -155,8 +160,8 @@ module gmb_feq_adapt
   logic signed   [             UpdateWidth-1:0] g_im_q;
   logic signed   [             UpdateWidth-1:0] g_re_half;
   logic signed   [             UpdateWidth-1:0] g_im_half;
-  logic signed   [             UpdateWidth-1:0] step_re_q;
-  logic signed   [             UpdateWidth-1:0] step_im_q;
+  logic signed   [               StepWidth-1:0] step_re_q;
+  logic signed   [               StepWidth-1:0] step_im_q;
   logic                                         round_re_q;
   logic                                         round_im_q;
   gmb_feq_coef_t                                coef_old_q        [ StageSaturated:StageRounded];
@@ -332,7 +337,7 @@ module gmb_feq_adapt
                                    slot_q[slot].coef.im[CoefExtWidth-1:GuardBits]);
       slot_coef = slot_coef | ({CoefEntryWidth{side_q[StageUpdate].slot == SlotWidth'(slot)}} &
                                slot_q[slot].coef);
-      slot_acc = slot_acc | ({AccEntryWidth{side_q[StageSaturated].slot == SlotWidth'(slot)}} &
+      slot_acc = slot_acc | ({AccEntryWidth{side_q[StageRounded].slot == SlotWidth'(slot)}} &
                              slot_q[slot].acc);
     end
   end
@@ -451,13 +456,13 @@ module gmb_feq_adapt
   always_ff @(posedge clk) begin
     if (valid_q[StageUpdate]) begin
       if (step_shift_q[StageUpdate] == '0) begin
-        step_re_q  <= g_re_q;
-        step_im_q  <= g_im_q;
+        step_re_q  <= clamp_step(g_re_q);
+        step_im_q  <= clamp_step(g_im_q);
         round_re_q <= 1'b0;
         round_im_q <= 1'b0;
       end else begin
-        step_re_q  <= g_re_half >>> 1;
-        step_im_q  <= g_im_half >>> 1;
+        step_re_q  <= clamp_step(g_re_half >>> 1);
+        step_im_q  <= clamp_step(g_im_half >>> 1);
         round_re_q <= g_re_half[0];
         round_im_q <= g_im_half[0];
       end
@@ -473,15 +478,33 @@ module gmb_feq_adapt
     end
   end
 
-  // Cx' = sat34(Cx - rs(G, s))
+  // Cx' = sat34(Cx - rs(G, s)), as Cx + ~step + !round
+  // The upper half is formed for both carries and picked by the lower half's
+  // carry. Synthesis built the whole subtraction as one ripple chain, which
+  // missed the clock.
+  function automatic logic [DifferenceWidth-1:0] subtract_step(
+      input logic [CoefExtWidth-1:0] coef, input logic signed [StepWidth-1:0] step,
+      input logic round);
+    logic [DifferenceWidth-1:0] coef_wide;
+    logic [DifferenceWidth-1:0] step_inverted;
+    logic [DifferenceLowWidth:0] low;
+    logic [DifferenceHighWidth-1:0] high_plain;
+    logic [DifferenceHighWidth-1:0] high_carry;
+    coef_wide = DifferenceWidth'($signed(coef));
+    step_inverted = ~DifferenceWidth'(step);
+    low = {1'b0, coef_wide[DifferenceLowWidth-1:0]} +
+        {1'b0, step_inverted[DifferenceLowWidth-1:0]} + (DifferenceLowWidth + 1)'(!round);
+    high_plain = coef_wide[DifferenceWidth-1:DifferenceLowWidth] +
+        step_inverted[DifferenceWidth-1:DifferenceLowWidth];
+    high_carry = coef_wide[DifferenceWidth-1:DifferenceLowWidth] +
+        step_inverted[DifferenceWidth-1:DifferenceLowWidth] + 1'b1;
+    return {low[DifferenceLowWidth] ? high_carry : high_plain, low[DifferenceLowWidth-1:0]};
+  endfunction
+
   always_ff @(posedge clk) begin
     if (valid_q[StageRounded]) begin
-      difference_re_q <= DifferenceWidth'($signed(
-          coef_old_q[StageRounded].re
-      )) - DifferenceWidth'(step_re_q) - DifferenceWidth'(round_re_q);
-      difference_im_q <= DifferenceWidth'($signed(
-          coef_old_q[StageRounded].im
-      )) - DifferenceWidth'(step_im_q) - DifferenceWidth'(round_im_q);
+      difference_re_q <= subtract_step(coef_old_q[StageRounded].re, step_re_q, round_re_q);
+      difference_im_q <= subtract_step(coef_old_q[StageRounded].im, step_im_q, round_im_q);
     end
   end
 
@@ -516,15 +539,32 @@ module gmb_feq_adapt
   end
 
   // Error power or training sum
+  // The old word is read two stages early and the power sum formed one stage
+  // early, so that the last stage only saturates. Tones are at least two
+  // cycles apart, so the next tone loads slot_acc_q only at the end of the
+  // cycle in which this one uses it at stage 34.
+  always_ff @(posedge clk) begin
+    if (valid_q[StageRounded]) begin
+      slot_acc_q <= slot_acc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StageDifference]) begin
+      power_sum_q <= (PowerWidth + 1)'(slot_acc_q[PowerWidth-1:0]) +
+          (PowerWidth + 1)'(error_power_q[StageDifference]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[StageSaturated]) begin
-      acc_new_q <= slot_acc;
+      acc_new_q <= slot_acc_q;
       if (side_q[StageSaturated].flags.epower) begin
         if (side_q[StageSaturated].flags.epower_first) begin
           acc_new_q <= AccEntryWidth'(error_power_q[StageSaturated]);
         end else begin
-          acc_new_q <= AccEntryWidth
-              '(saturate_power(slot_acc[PowerWidth-1:0], error_power_q[StageSaturated]));
+          acc_new_q <= AccEntryWidth'(power_sum_q[PowerWidth] ? PowerMax :
+                                      power_sum_q[PowerWidth-1:0]);
         end
       end
     end

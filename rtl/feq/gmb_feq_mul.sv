@@ -4,6 +4,9 @@
 // part. Tones arrive at most every second cycle, so one multiplier takes the
 // low part in the first cycle and the high part in the second, and a third
 // stage adds the shifted partials. The product appears four cycles after start.
+// Each partial is kept as two pieces, one per half of the narrow operand, so
+// that no stage carries across all 35 bits of a partial. The low partial's
+// pieces are added while the high partial is formed.
 
 module gmb_feq_mul #(
     parameter int unsigned A_WIDTH = 32,
@@ -20,8 +23,11 @@ module gmb_feq_mul #(
   localparam int unsigned LowWidth = 16;
   localparam int unsigned HighWidth = A_WIDTH - LowWidth;
   localparam int unsigned OperandWidth = LowWidth + 1;
-  localparam int unsigned PartialWidth = OperandWidth + B_WIDTH;
   localparam int unsigned ProductWidth = A_WIDTH + B_WIDTH;
+  localparam int unsigned CoefLowWidth = B_WIDTH / 2;
+  localparam int unsigned PieceWidth = OperandWidth + CoefLowWidth + 1;
+  localparam int unsigned PartialWidth = OperandWidth + B_WIDTH;
+  localparam int unsigned UpperWidth = ProductWidth - LowWidth;
 
   logic                           step_high_q;
   logic                           step_add_q;
@@ -29,10 +35,10 @@ module gmb_feq_mul #(
   logic signed [OperandWidth-1:0] operand_q;
   logic signed [     B_WIDTH-1:0] coef_q;
   logic signed [   HighWidth-1:0] high_hold_q;
-  logic signed [PartialWidth-1:0] partial_q;
+  logic signed [  PieceWidth-1:0] partial_low_q;
+  logic signed [  PieceWidth-1:0] partial_high_q;
   logic signed [PartialWidth-1:0] low_partial_q;
   logic signed [ProductWidth-1:0] product_q;
-  logic signed [ProductWidth-1:0] high_shifted;
 
   // Step flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -58,25 +64,26 @@ module gmb_feq_mul #(
     end
   end
 
-  // Partial products
+  // Partial products, low and high half of the coefficient apart
   always_ff @(posedge clk) begin
     if (step_high_q || step_add_q) begin
-      partial_q <= operand_q * coef_q;
+      partial_low_q  <= PieceWidth'(operand_q * $signed({1'b0, coef_q[CoefLowWidth-1:0]}));
+      partial_high_q <= PieceWidth'(operand_q * $signed(coef_q[B_WIDTH-1:CoefLowWidth]));
     end
   end
 
   always_ff @(posedge clk) begin
     if (step_add_q) begin
-      low_partial_q <= partial_q;
+      low_partial_q <= PartialWidth'(partial_low_q) + (PartialWidth'(partial_high_q) <<< CoefLowWidth);
     end
   end
 
-  // Sum
-  assign high_shifted = ProductWidth'(partial_q) <<< LowWidth;
-
+  // Sum, with the low partial's bottom 16 bits passed through
   always_ff @(posedge clk) begin
     if (step_done_q) begin
-      product_q <= high_shifted + ProductWidth'(low_partial_q);
+      product_q[LowWidth-1:0] <= low_partial_q[LowWidth-1:0];
+      product_q[ProductWidth-1:LowWidth] <= (UpperWidth'(partial_high_q) <<< CoefLowWidth) +
+          UpperWidth'(partial_low_q) + UpperWidth'(low_partial_q >>> LowWidth);
     end
   end
 
