@@ -94,20 +94,25 @@ exact.
      - pairwise adds, one level per stage
      - 35 to 37 (CPE), 35 to 38 (line card)
    * - accumulator
-     - adds the groups of one sample, loaded by the first group
+     - adds the groups of one sample, loaded by the first group, with the
+       carry out of the low 19 bits kept apart until the next group
      - 39
    * - round
-     - adds 2^(s-1) for a shift s > 0
-     - 39
+     - arithmetic right shift by s - 1 (a left shift by 1 for s = 0)
+     - 40
    * - shift
-     - arithmetic right shift by s
+     - adds 1 and shifts right by 1, which gives (v + 2^(s-1)) >> s
      - 39
    * - saturate
      - clamps to [-2^23, 2^23 - 1]
      - 24
 
 The sum of 32 products of a 16-bit sample and an 18-bit tap is at most 2^37 in
-magnitude, and with the rounding constant it still fits 39 bits. A small
+magnitude, and with the rounding constant it still fits 39 bits. The
+accumulator's two halves add side by side, and the round stage adds the kept
+carry back before it shifts. The rounding constant is added as an increment
+after the first s - 1 bits of the shift, so that no full add follows the
+decode of s. Both give the same number as the plain sums. A small
 control word (valid, first and last group, sample index and shift) travels
 with the data from stage to stage. The shift comes from ``ctl_line_cfg``
 when the beat arrives, so a ``TEQ.SHIFT`` change applies to beats that arrive

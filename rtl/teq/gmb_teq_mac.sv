@@ -52,14 +52,13 @@ module gmb_teq_mac
   mac_ctrl_t                          accumulate_ctrl_q;
   logic signed [        SumWidth-1:0] accumulate_q;
   mac_ctrl_t                          round_ctrl_q;
-  logic signed [        SumWidth-1:0] round_q;
+  logic signed [          SumWidth:0] round_q;
   mac_ctrl_t                          shift_ctrl_q;
   logic signed [        SumWidth-1:0] shift_q;
   logic                               result_valid_q;
   logic        [SampleIndexWidth-1:0] result_sample_q;
   logic signed [     TeqOutWidth-1:0] result_q;
 
-  logic signed [        SumWidth-1:0] round_half;
   mac_ctrl_t                          tree_ctrl;
   logic signed [       TreeWidth-1:0] tree_sum;
 
@@ -147,23 +146,39 @@ module gmb_teq_mac
     end
   end
 
+  // The accumulator keeps the carry out of its low half apart, and it enters
+  // the upper half with the next group, so that the two halves add side by
+  // side. One carry chain over 39 bits behind the first-group select left
+  // too little margin on the clock. The rounding stage sees the sum with the
+  // carry added.
+  localparam int unsigned SplitLow = SumWidth / 2;
+
+  logic                                accumulate_carry_q;
+  logic signed [         SumWidth-1:0] accumulate;
+  logic        [           SplitLow:0] accumulate_low;
+  logic        [SumWidth-SplitLow-1:0] accumulate_high;
+  logic signed [         SumWidth-1:0] accumulate_term;
+
+  assign accumulate_term = SumWidth'(tree_sum);
+  assign accumulate_low = {1'b0, tree_ctrl.first ? SplitLow'(0) : accumulate_q[SplitLow-1:0]} +
+      {1'b0, accumulate_term[SplitLow-1:0]};
+  assign accumulate_high = (tree_ctrl.first ? '0 : accumulate_q[SumWidth-1:SplitLow]) +
+      accumulate_term[SumWidth-1:SplitLow] +
+      (SumWidth - SplitLow)'(!tree_ctrl.first && accumulate_carry_q);
+  assign accumulate = {
+    accumulate_q[SumWidth-1:SplitLow] + accumulate_carry_q, accumulate_q[SplitLow-1:0]
+  };
+
   always_ff @(posedge clk) begin
     if (tree_ctrl.valid) begin
-      if (tree_ctrl.first) begin
-        accumulate_q <= SumWidth'(tree_sum);
-      end else begin
-        accumulate_q <= accumulate_q + SumWidth'(tree_sum);
-      end
+      accumulate_q       <= {accumulate_high, accumulate_low[SplitLow-1:0]};
+      accumulate_carry_q <= accumulate_low[SplitLow];
     end
   end
 
-  // Rounding, half up
-  always_comb begin
-    round_half = '0;
-    if (accumulate_ctrl_q.shift != '0) begin
-      round_half = SumWidth'(1) << (accumulate_ctrl_q.shift - 1'b1);
-    end
-  end
+  // Rounding, half up. We shift by one bit less here and add the half as an
+  // increment in the next stage, so that no full add follows the decode of
+  // the shift. The extra top bit of round_q holds a shift of zero.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,7 +191,11 @@ module gmb_teq_mac
 
   always_ff @(posedge clk) begin
     if (accumulate_ctrl_q.valid && accumulate_ctrl_q.last) begin
-      round_q <= accumulate_q + round_half;
+      if (accumulate_ctrl_q.shift == '0) begin
+        round_q <= (SumWidth + 1)'(accumulate) <<< 1;
+      end else begin
+        round_q <= (SumWidth + 1)'(accumulate) >>> (accumulate_ctrl_q.shift - 1'b1);
+      end
     end
   end
 
@@ -191,7 +210,7 @@ module gmb_teq_mac
 
   always_ff @(posedge clk) begin
     if (round_ctrl_q.valid) begin
-      shift_q <= round_q >>> round_ctrl_q.shift;
+      shift_q <= SumWidth'((round_q + $signed((SumWidth + 1)'(1))) >>> 1);
     end
   end
 
