@@ -466,7 +466,13 @@ pnr-$(1)-$(2): $(PNR_DIR)/$(1)/$(2)/layout.exit
 $(PNR_DIR)/$(1)/$(2)/layout.exit: FORCE
 	@rm -rf $$(@D) && mkdir -p $$(@D)
 	@cd $$(@D) && $$(call pnr_cmd,$(1),$(2)) > layout.log 2>&1; echo $$$$? > layout.exit
+	@$$(if $$(PNR_KEEP_STAGES),,$$(pnr_prune))
 endef
+
+# The flow keeps a database of every stage, up to 3.8 GB for one unit, and
+# the three blocks' 26 units would need some 40 GB. Only the final design,
+# netlist, GDS and the reports are kept unless PNR_KEEP_STAGES=1.
+pnr_prune = find $(@D)/results -type f \( -name '*.odb' ! -name '6_final.odb' -o -name route.guide \) -delete
 
 $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(build),$(unit)))))
 
