@@ -128,7 +128,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 | Lock and phase error in the block, ±100 ppm, N = 4,096, both builds, and four lines | within 100 symbols, under 0.01 sample | 88 symbols, 0.0024 to 0.0053 sample | `make test` (`track`, `track_lines`) |
 | TRACK set in the first cycle after the pilot writes, N = 512, both builds; full-scale pilot on the highest tone, N = 512, both builds | bit for bit with the model, lock target | every word, request and beat as the model, lock at 88, 0.0018 to 0.0037 sample | `make test` (`track_arm`, `track_top_tone`) |
 | Bring-up of the four line-card lines from reset, N = 8,192, 32 taps, window 128, 32 delays | | last bank switch after 275.4 ms, last line in data mode after 276.9 ms | `make bringup` |
-| Clock, whole build, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | met with 7 ps to spare (CPE); missed by 104 ps (line card) on the tracker's Goertzel bins (see known issues) | `make synth` |
+| Clock, whole build, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | met with 26 ps to spare (CPE, FEQ accumulator read into the adaptation's slot buffer) and 40 ps (line card, correlator lane products); the synthesis gives the same figures on the same RTL | `make synth` |
 | Layout of each unit, every net routed, no router DRC violation, setup (WC) and hold (BC and WC) | no negative slack | 18 of 18 units met at their last layout; the line-card framer buffer, laid out again with a 5 ps hold margin, at 173 ps setup and 7 ps hold (BC). The AFE FIFO, framer timing stage and FEQ have changed since their layouts (see known issues) | `make pnr`, `make pnr-lc-frm_buffer` |
 | Equivalence of each routed unit with its RTL | proved | 18 of 18 units proved at their last layout, the line-card framer buffer again after its new layout | `make pnr` (`eq-BUILD-UNIT`) |
 | Gate level: each build's synthesized netlist | passes a top-level test and leaves reset from X with every control output known | smoke test passes on both netlists, every control output known from the second cycle of reset | `make gate` |
@@ -172,7 +172,6 @@ whole vectoring block, per unit in `syn/README.rst`.
 | Tracking tail on the model | 2 of the 1,024 runs of `make lock` end above 0.01 sample: CE = 0, +100 ppm, seed 23 (0.0201), where pilot 0's noise in the last acquisition symbols leaves a drift through capture, and CE = 1,280, +100 ppm, seed 86 (0.0103), the offset of the averaged references. Mixing pilot 1 into the second half of acquisition removed both in the model but failed on the RTL at the top level (`track_n16k_worst` seed 2, 0.0212, pilot 1's start reference spoiled by data-tone leakage), so it was taken out. A fresh reference at the middle of acquisition before the mix is the next step and was not done |
 | Solver accuracy | 1 of 200 loops misses the 0.5 dB target by 0.012 dB (loop 126, where the solver picks another delay than SciPy), so `make accuracy` reports a failure. 18 of 2,022 eigenpairs end over 0.5 dB above the smallest eigenvalue, in the double-precision path too, because 24 iterations do not separate close eigenvalue clusters. 3 delays that were not chosen (loops 111 and 177) report residuals up to 0.028, above the 2^-6 bound that the specification states for the chosen delay |
 | Solver job bound | the cycle bound of a whole job is derived by hand. The proofs cover the queue's bound with an abstract engine and every loop counter of the sequencer, not the whole job |
-| Clock, whole-build estimate | the line-card estimate misses 2,573 ps by 104 ps on the tracker's Goertzel bins (`mul_add_s1` to `sum_diff_s2`), whose own unit estimate meets with 7 ps. The netlist before buffering is worst at -416 ps (CPE, inside the framer timing stage) and -397 ps (line card, inside the FEQ's training multiplier). In the line card the AFE FIFO's head register still leads into the timing stage's line select at -366 ps. The FEQ, AFE FIFO and framer timing stage changed after the last layouts and were not laid out again |
 | Tables in flops | in the line card the TEQ coefficient banks (4,608 bits, every tap of a group read in every cycle) and the correlator's accumulators (7,680 bits, a read-modify-write for every item) stay in flops, because a one-port macro behind the RAM wrapper cannot serve them without a redesign |
 | Formal bounds | the line-card TEQ bank-done latency is proved for 32 cycles only, the bound of a held TEQ bank write for one line only, and the FEQ's progress while it waits for a timing record is not proved |
 | Untested at the top level | a wrap of SEQ during the REFERENCE wait, because SEQ cannot be set and 65,536 periods take over 100 million cycles. The model cannot time a REFERENCE time-out when a period starts within 8 samples of the request, because it has no cycle count to place the block's request 36 cycles after its own, so the tests avoid that case |
