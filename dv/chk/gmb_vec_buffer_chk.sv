@@ -42,6 +42,7 @@ module gmb_vec_buffer_chk
     input logic                                        in_last,
     input logic                                        in_member,
     input logic                                        in_stall_close,
+    input logic                                        in_stale_close,
     input logic [ SetWidth-1:0]                        in_set,
     input logic [ SetWidth-1:0]                        in_set_q,
     input logic                                        in_discard_q,
@@ -68,6 +69,7 @@ module gmb_vec_buffer_chk
     input logic                                        drop,
     input logic [DropWidth-1:0]                        flush_drop_pending_q,
     input logic [     Sets-1:0]                        set_open,
+    input logic [     Sets-1:0]                        set_open_q,
     input logic [ SetWidth-1:0]                        head_set
 );
 
@@ -142,6 +144,14 @@ module gmb_vec_buffer_chk
 
   a_set_id_handoff :
   assert property (handoff |-> slot_set_q[sym_slot_q] < Sets);
+
+  // The set table takes at most one closure from the input in a cycle
+  a_one_input_closure :
+  assert property ($onehot0({in_member, in_stall_close, in_stale_close}));
+
+  // The head reads its set from the registered entries, so it never opens
+  a_head_set_not_opening :
+  assert property (order_valid && head_member |-> set_open[head_set] == set_open_q[head_set]);
 
   // Symbols leave in order, decided, stored and once
   a_handoff_head :
@@ -361,6 +371,7 @@ bind gmb_vec_buffer gmb_vec_buffer_chk #(
     .in_last             (in_last),
     .in_member           (in_member),
     .in_stall_close      (in_stall_close),
+    .in_stale_close      (in_stale_close),
     .in_set              (in_set),
     .in_set_q            (in_set_q),
     .in_discard_q        (in_discard_q),
@@ -387,5 +398,6 @@ bind gmb_vec_buffer gmb_vec_buffer_chk #(
     .drop                (drop),
     .flush_drop_pending_q(flush_drop_pending_q),
     .set_open            (set_open[Sets-1:0]),
+    .set_open_q          (set_open_q[Sets-1:0]),
     .head_set            (head_set)
 );

@@ -104,7 +104,10 @@ module gmb_vec_buffer
   logic in_accept;
   logic in_take;
   logic in_last;
-  logic in_set_is_open;
+  logic in_open_one_tone;
+  logic [SetIds-1:0] set_one_tone;
+  logic in_first_mismatch;
+  logic in_later_mismatch;
   logic in_member;
   logic in_cut;
   logic in_late_event;
@@ -163,13 +166,12 @@ module gmb_vec_buffer
   logic [Sets-1:0] set_valid;
   logic [SetIds-1:0] set_open;
   logic [Sets-1:0][VecSeqWidth-1:0] set_index;
-  gmb_vec_cfg_t [SetIds-1:0] set_cfg;
-  gmb_vec_mask_t [SetIds-1:0] set_present;
   logic [SetIds-1:0][VecLines-1:0][VecAreaAddrWidth-1:0] set_base;
   logic [SetIds-1:0][PendingWidth-1:0] set_pending;
   logic [SetIds-1:0] set_first_done;
   logic [SetIds-1:0] set_open_q;
   gmb_vec_cfg_t [SetIds-1:0] set_cfg_q;
+  gmb_vec_mask_t [SetIds-1:0] set_present_q;
   logic [SetIds-1:0] set_stored;
   gmb_vec_mask_t set_missing;
 
@@ -258,14 +260,29 @@ module gmb_vec_buffer
 
   // Last tone decision
   assign in_tones = in_count + 1'b1;
-  assign in_size = CountWidth'(1) << (set_cfg[in_set].log2n - 1'b1);
-  assign in_set_is_open = set_open[in_set];
+  assign in_size = CountWidth'(1) << (set_cfg_q[in_set_q].log2n - 1'b1);
   assign in_cut = (in_tones > StoredMax);
   // Members never end at their first tone, so the join works from flops
   assign in_member = in_last && !in_first && in_cand_q && set_open_q[in_set_q]
       && (in_count_q + 1'b1 == CountWidth'(1) << (set_cfg_q[in_set_q].log2n - 1'b1));
-  assign in_late_event = in_last && (in_late || (in_cand && !in_set_is_open));
-  assign in_size_event = in_last && (in_cut || (in_cand && in_set_is_open && (in_tones != in_size)));
+
+  // A candidate that ends at its first tone has an open set, the one it
+  // opens or the one it found. Its size check takes a one-tone flag per entry
+  // in place of the set's size, to keep the lookup short on this path.
+  assign in_open_one_tone = (CountWidth'(1) << (ctl_buf_cfg.log2n - 1'b1)) == CountWidth'(1);
+  for (genvar entry = 0; entry < SetIds; entry++) begin : g_one_tone
+    assign set_one_tone[entry] =
+        (CountWidth'(1) << (set_cfg_q[entry].log2n - 1'b1)) == CountWidth'(1);
+  end
+
+  assign in_first_mismatch = (in_class == CLASS_OPEN) ? !in_open_one_tone :
+      !set_one_tone[set_hit_id];
+  assign in_later_mismatch = set_open_q[in_set_q] && (in_tones != in_size);
+
+  assign in_late_event = in_last && (in_first ? (in_class == CLASS_LATE) :
+      (in_late_q || (in_cand_q && !set_open_q[in_set_q])));
+  assign in_size_event = in_last && (in_cut || (in_first ? (in_cand && in_first_mismatch) :
+      (in_cand_q && in_later_mismatch)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -477,7 +494,9 @@ module gmb_vec_buffer
       .ctl_buf_cfg        (ctl_buf_cfg),
       .ctl_buf_timeout    (ctl_buf_live.set_timeout),
       .in_set_index       (in_index),
+      .in_set_user        (s_tuser[VecSeqWidth-1:0]),
       .in_set_line        (s_tid),
+      .ctl_buf_offset     (ctl_buf_live.set_offset),
       .set_in_hit         (set_hit),
       .set_in_hit_id      (set_hit_id),
       .set_in_hit_vectored(set_hit_vectored),
@@ -502,13 +521,12 @@ module gmb_vec_buffer
       .set_valid          (set_valid),
       .set_open           (set_open[Sets-1:0]),
       .set_index          (set_index),
-      .set_cfg            (set_cfg[Sets-1:0]),
-      .set_present        (set_present[Sets-1:0]),
       .set_base           (set_base[Sets-1:0]),
       .set_pending        (set_pending[Sets-1:0]),
       .set_first_done     (set_first_done[Sets-1:0]),
       .set_open_q         (set_open_q[Sets-1:0]),
       .set_cfg_q          (set_cfg_q[Sets-1:0]),
+      .set_present_q      (set_present_q[Sets-1:0]),
       .set_ctl_missing    (set_missing)
   );
 
@@ -520,9 +538,8 @@ module gmb_vec_buffer
   // table is defined and no compare is added to its paths.
   assign set_open[SetIds-1:Sets] = '0;
   assign set_open_q[SetIds-1:Sets] = '0;
-  assign set_cfg[SetIds-1:Sets] = '0;
   assign set_cfg_q[SetIds-1:Sets] = '0;
-  assign set_present[SetIds-1:Sets] = '0;
+  assign set_present_q[SetIds-1:Sets] = '0;
   assign set_base[SetIds-1:Sets] = '0;
   assign set_pending[SetIds-1:Sets] = '0;
   assign set_first_done[SetIds-1:Sets] = '0;
@@ -542,11 +559,14 @@ module gmb_vec_buffer
   end
 
   // Head symbol
+  // The head reads its set from the registered entries. A member's set holds
+  // its entry until the member has been read, so it never opens in the cycle
+  // it is read here, and the input's set lookup stays off this path.
   assign head_member = slot_member_q[order_head];
   assign head_set = slot_set_q[order_head];
   assign head_ready = order_valid && !flush_busy_q && !sym_valid_q
       && slot_decided_q[order_head] && slot_stored_q[order_head]
-      && (!head_member || (!set_open[head_set] && set_stored[head_set]));
+      && (!head_member || (!set_open_q[head_set] && set_stored[head_set]));
 
   always_comb begin
     head_sym = '0;
@@ -556,11 +576,11 @@ module gmb_vec_buffer
     head_sym.in_set = head_member;
     head_sym.set_index = slot_index_q[order_head];
     if (head_member) begin
-      head_sym.present = set_present[head_set];
-      head_sym.complete = (set_present[head_set] == set_cfg[head_set].vec_mask);
+      head_sym.present = set_present_q[head_set];
+      head_sym.complete = (set_present_q[head_set] == set_cfg_q[head_set].vec_mask);
       head_sym.set_first = !set_first_done[head_set];
       head_sym.set_last = (set_pending[head_set] == PendingWidth'(1));
-      head_sym.cfg = set_cfg[head_set];
+      head_sym.cfg = set_cfg_q[head_set];
     end
   end
 
@@ -676,7 +696,7 @@ module gmb_vec_buffer
 
   // The set index and the live fields other than the offsets and the
   // time-out are for the matrix and the update unit.
-  assign status_unused = ^{order_ready, release_ready, release_fill, set_valid, set_index,
+  assign status_unused = ^{order_ready, release_ready, release_fill, set_valid, set_index, set_open,
                            ctl_buf_live.sync_period, ctl_buf_live.pilot_log2,
                            ctl_buf_live.sync_scale, ctl_buf_live.err_age};
 

@@ -1,11 +1,11 @@
 // Vectoring buffer set table
 //
-// Eight entries, each an open or closed set with the configuration it
-// captured, its members' lines and area bases, and the members still waiting
-// for the matrix. At most four sets are open. A set closes when it is
-// complete, when it times out, or on a stall while it holds the head. Closed
-// sets keep their entry until their members' storage is freed, or until the
-// cycle after their closure when they never got a member.
+// Each entry is an open or closed set with the configuration it captured, its
+// members' lines and area bases, and the members still waiting for the
+// matrix. At most four sets are open. A set closes when it is complete, when
+// it times out, or on a stall while it holds the head. Closed sets keep their
+// entry until their members' storage is freed, or until the cycle after their
+// closure when they never got a member.
 
 module gmb_vec_buffer_sets
   import gmb_vec_pkg::*;
@@ -21,15 +21,17 @@ module gmb_vec_buffer_sets
     input logic         [VecTimeoutWidth-1:0] ctl_buf_timeout,
 
     // Lookup of a first tone
-    input  logic [ VecSeqWidth-1:0] in_set_index,
-    input  logic [VecLineWidth-1:0] in_set_line,
-    output logic                    set_in_hit,
-    output logic [    SetWidth-1:0] set_in_hit_id,
-    output logic                    set_in_hit_vectored,
-    output logic                    set_in_hit_taken,
-    output logic                    set_in_newer,
-    output logic                    set_in_full,
-    output logic [    SetWidth-1:0] set_in_free_id,
+    input  logic [ VecSeqWidth-1:0]                  in_set_index,
+    input  logic [ VecSeqWidth-1:0]                  in_set_user,
+    input  logic [VecLineWidth-1:0]                  in_set_line,
+    input  logic [    VecLines-1:0][VecSeqWidth-1:0] ctl_buf_offset,
+    output logic                                     set_in_hit,
+    output logic [    SetWidth-1:0]                  set_in_hit_id,
+    output logic                                     set_in_hit_vectored,
+    output logic                                     set_in_hit_taken,
+    output logic                                     set_in_newer,
+    output logic                                     set_in_full,
+    output logic [    SetWidth-1:0]                  set_in_free_id,
 
     // Open a set at the looked-up index
     input logic in_set_open,
@@ -60,13 +62,12 @@ module gmb_vec_buffer_sets
     output logic          [SETS-1:0]                                               set_valid,
     output logic          [SETS-1:0]                                               set_open,
     output logic          [SETS-1:0][       VecSeqWidth-1:0]                       set_index,
-    output gmb_vec_cfg_t  [SETS-1:0]                                               set_cfg,
-    output gmb_vec_mask_t [SETS-1:0]                                               set_present,
     output logic          [SETS-1:0][          VecLines-1:0][VecAreaAddrWidth-1:0] set_base,
     output logic          [SETS-1:0][$clog2(VecLines+1)-1:0]                       set_pending,
     output logic          [SETS-1:0]                                               set_first_done,
     output logic          [SETS-1:0]                                               set_open_q,
     output gmb_vec_cfg_t  [SETS-1:0]                                               set_cfg_q,
+    output gmb_vec_mask_t [SETS-1:0]                                               set_present_q,
 
     output gmb_vec_mask_t set_ctl_missing
 );
@@ -74,13 +75,53 @@ module gmb_vec_buffer_sets
   localparam int unsigned PendingWidth = $clog2(VecLines + 1);
   localparam int unsigned MissingWidth = 4;
   localparam int unsigned OpenMax = 4;
-  localparam logic [VecSeqWidth-1:0] HalfRange = VecSeqWidth'(1 << (VecSeqWidth - 1));
+  localparam int unsigned Cases = 4;
+  localparam int unsigned CaseNone = 0;
+  localparam int unsigned CaseJoin = 1;
+  localparam int unsigned CaseStall = 2;
+  localparam int unsigned CaseStale = 3;
 
+  localparam int unsigned CompareWidth = 32;
+
+  // Magnitude compare as a tree of less and equal pairs, so it takes log
+  // depth wherever synthesis would pick a ripple compare for area
+  function automatic logic is_less(input logic [CompareWidth-1:0] left,
+                                   input logic [CompareWidth-1:0] right);
+    logic [CompareWidth-1:0] less;
+    logic [CompareWidth-1:0] equal;
+    less  = ~left & right;
+    equal = ~(left ^ right);
+    for (int level = 0; level < $clog2(CompareWidth); level++) begin
+      for (int group = 0; group < (CompareWidth >> (level + 1)); group++) begin
+        less[group]  = less[2*group+1] | (equal[2*group+1] & less[2*group]);
+        equal[group] = equal[2*group+1] & equal[2*group];
+      end
+    end
+    return less[0];
+  endfunction
+
+  // The sign of index - reference from a compare of the low bits, so the
+  // half-range test needs no subtraction
   function automatic logic is_newer(input logic [VecSeqWidth-1:0] index,
                                     input logic [VecSeqWidth-1:0] reference);
-    logic [VecSeqWidth-1:0] step;
-    step = index - reference;
-    return (step != '0) && (step < HalfRange);
+    logic borrow;
+    borrow =
+        is_less(CompareWidth'(index[VecSeqWidth-2:0]), CompareWidth'(reference[VecSeqWidth-2:0]));
+    return (index != reference) && !(index[VecSeqWidth-1] ^ reference[VecSeqWidth-1] ^ borrow);
+  endfunction
+
+  // first + second == total without the carry chain, because the carry into
+  // every bit is known once the bits below match
+  function automatic logic sum_equals(input logic [VecSeqWidth-1:0] first,
+                                      input logic [VecSeqWidth-1:0] second,
+                                      input logic [VecSeqWidth-1:0] total);
+    logic [VecSeqWidth-1:0] carry;
+    carry[0] = 1'b0;
+    for (int bit_index = 1; bit_index < VecSeqWidth; bit_index++) begin
+      carry[bit_index] = (first[bit_index-1] & second[bit_index-1])
+          | ((first[bit_index-1] | second[bit_index-1]) & ~total[bit_index-1]);
+    end
+    return ((first ^ second ^ total) == carry);
   endfunction
 
   logic          [       SETS-1:0]                                            valid_q;
@@ -99,17 +140,37 @@ module gmb_vec_buffer_sets
 
   logic          [       SETS-1:0]                                            opening;
   logic          [       SETS-1:0]                                            joining;
+  gmb_vec_mask_t [       SETS-1:0]                                            set_present;
   gmb_vec_mask_t [       SETS-1:0]                                            present_next;
   logic          [       SETS-1:0]                                            timed_out;
-  logic          [       SETS-1:0]                                            close_direct;
+  gmb_vec_mask_t [       SETS-1:0]                                            joined_present;
+  logic          [       SETS-1:0]                                            complete_now;
+  logic          [       SETS-1:0]                                            complete_joined;
+  logic          [       SETS-1:0]                                            stall_pick;
+  logic          [       SETS-1:0]                                            stale_pick;
   logic          [       SETS-1:0]                                            closing;
+  logic          [       SETS-1:0][           SETS-1:0]                       newer_than_q;
   logic          [       SETS-1:0][           SETS-1:0]                       newer_than;
-  logic          [       SETS-1:0]                                            newest_closer;
+  logic          [       SETS-1:0]                                            opened_q;
+  logic          [   VecLines-1:0][    VecSeqWidth-1:0]                       last_offset;
+  logic          [VecSeqWidth-1:0]                                            opened_index;
+  logic          [       SETS-1:0]                                            opened_newer;
+  logic          [       SETS-1:0]                                            opened_older;
+  logic          [       SETS-1:0]                                            newer_last;
+  logic                                                                       zero_newer_last;
   logic          [       SETS-1:0]                                            oldest_open;
   logic          [       SETS-1:0]                                            releasing;
   logic          [VecSeqWidth-1:0]                                            closed_index;
-  logic                                                                       any_closing;
+  logic                                                                       closed_update;
   logic          [   VecLines-1:0][   MissingWidth-1:0]                       missing_add;
+
+  logic          [      Cases-1:0]                                            case_pick;
+  logic          [      Cases-1:0][           SETS-1:0]                       case_closing;
+  logic          [      Cases-1:0][           SETS-1:0]                       case_newest;
+  logic          [      Cases-1:0][    VecSeqWidth-1:0]                       case_index;
+  logic          [      Cases-1:0]                                            case_newer;
+  logic          [      Cases-1:0]                                            case_update;
+  logic          [      Cases-1:0][       VecLines-1:0][    MissingWidth-1:0] case_missing;
 
   // Lookup
   always_comb begin
@@ -119,7 +180,9 @@ module gmb_vec_buffer_sets
     set_in_hit_taken = 1'b0;
     set_in_free_id = '0;
     for (int unsigned entry = 0; entry < SETS; entry++) begin
-      if (valid_q[entry] && open_q[entry] && index_q[entry] == in_set_index) begin
+      if (valid_q[entry] && open_q[entry] && sum_equals(
+              index_q[entry], ctl_buf_offset[in_set_line], in_set_user
+          )) begin
         set_in_hit = 1'b1;
         set_in_hit_id = SetWidth'(entry);
         set_in_hit_vectored = cfg_q[entry].vec_mask[in_set_line];
@@ -134,13 +197,21 @@ module gmb_vec_buffer_sets
   end
 
   assign set_in_full = (&valid_q) || ($countones(open_q) >= OpenMax);
-  assign set_in_newer = !last_closed_valid_q || is_newer(in_set_index, last_closed_q);
+  // The index minus the last closed one is TUSER minus the line's offset and
+  // the last closed index, so the sum of the two is formed per line from
+  // flops and ports, ahead of the TID select.
+  for (genvar line = 0; line < VecLines; line++) begin : g_newer
+    assign last_offset[line] = ctl_buf_offset[line] + last_closed_q;
+  end
+
+  assign set_in_newer = !last_closed_valid_q || is_newer(in_set_user, last_offset[in_set_line]);
 
   // LOG2N is 9 to 13, so a member has at least 256 tones and never ends at
   // its first tone. A set therefore never closes in the cycle it opens, and
   // closures work from the registered entries alone, away from the input.
   assign set_open_q = open_q;
   assign set_cfg_q = cfg_q;
+  assign set_present_q = present_q;
 
   // Entries as seen this cycle, a new set included
   for (genvar entry = 0; entry < SETS; entry++) begin : g_view
@@ -149,7 +220,6 @@ module gmb_vec_buffer_sets
     assign set_valid[entry] = valid_q[entry] || opening[entry];
     assign set_open[entry] = open_q[entry] || opening[entry];
     assign set_index[entry] = opening[entry] ? in_set_index : index_q[entry];
-    assign set_cfg[entry] = opening[entry] ? ctl_buf_cfg : cfg_q[entry];
     assign set_present[entry] = opening[entry] ? '0 : present_q[entry];
     assign set_base[entry] = base_q[entry];
     assign set_pending[entry] = pending_q[entry];
@@ -157,21 +227,41 @@ module gmb_vec_buffer_sets
 
     assign present_next[entry] = set_present[entry]
         | (joining[entry] ? gmb_vec_mask_t'(1 << in_set_join_line) : '0);
-    assign timed_out[entry] = open_q[entry] && (ctl_buf_timeout != '0)
-        && (age_q[entry] >= ctl_buf_timeout);
-    assign close_direct[entry] = open_q[entry] && (timed_out[entry]
-        || (present_next[entry] == cfg_q[entry].vec_mask)
-        || (in_set_stall_close && in_set_stall_id == SetWidth'(entry))
-        || (in_set_stale_close && oldest_open[entry] && present_q[entry] == '0));
   end
 
-  // Closures and the newest closed index
+  // Closures for each input case
+  // The input adds at most one closure in a cycle, by a join, a stall or a
+  // stale set, and these never meet (the checker asserts it). We work out the
+  // closures, the newest closed index and the missing lines of every case
+  // from the registered entries, so the input only picks a case. This keeps
+  // the set lookup of a first tone off the compares behind last_closed_q.
   always_comb begin
     for (int unsigned entry = 0; entry < SETS; entry++) begin
-      for (int unsigned other = 0; other < SETS; other++) begin
-        newer_than[entry][other] = (entry != other) && is_newer(index_q[entry], index_q[other]);
-      end
+      joined_present[entry] = present_q[entry]
+          | ((in_set_join_id == SetWidth'(entry)) ? gmb_vec_mask_t'(1 << in_set_join_line) : '0);
+      timed_out[entry] = (ctl_buf_timeout != '0) &&
+          !is_less(CompareWidth'(age_q[entry]), CompareWidth'(ctl_buf_timeout));
+      complete_now[entry] = (present_q[entry] == cfg_q[entry].vec_mask);
+      complete_joined[entry] = (joined_present[entry] == cfg_q[entry].vec_mask);
+      stall_pick[entry] = (in_set_stall_id == SetWidth'(entry));
+      stale_pick[entry] = oldest_open[entry] && (present_q[entry] == '0);
+
+      case_closing[CaseNone][entry] = open_q[entry] && (timed_out[entry] || complete_now[entry]);
+      case_closing[CaseJoin][entry] = open_q[entry] && (timed_out[entry] || complete_joined[entry]);
+      case_closing[CaseStall][entry] = case_closing[CaseNone][entry]
+          || (open_q[entry] && stall_pick[entry]);
+      case_closing[CaseStale][entry] = case_closing[CaseNone][entry]
+          || (open_q[entry] && stale_pick[entry]);
     end
+  end
+
+  // Set order and the last closed index
+  always_comb begin
+    for (int unsigned entry = 0; entry < SETS; entry++) begin
+      newer_last[entry] = is_newer(index_q[entry], last_closed_q);
+    end
+    zero_newer_last = is_newer('0, last_closed_q);
+
     for (int unsigned entry = 0; entry < SETS; entry++) begin
       oldest_open[entry] = open_q[entry];
       for (int unsigned other = 0; other < SETS; other++) begin
@@ -180,32 +270,66 @@ module gmb_vec_buffer_sets
         end
       end
     end
-    for (int unsigned entry = 0; entry < SETS; entry++) begin
-      closing[entry] = close_direct[entry];
-      newest_closer[entry] = close_direct[entry];
-      for (int unsigned other = 0; other < SETS; other++) begin
-        if (close_direct[other] && newer_than[other][entry]) begin
-          newest_closer[entry] = 1'b0;
+  end
+
+  // Newest closed index of each case
+  // With no newest closer the index reads 0, as a plain priority mux gives.
+  always_comb begin
+    for (int unsigned choice = 0; choice < Cases; choice++) begin
+      for (int unsigned entry = 0; entry < SETS; entry++) begin
+        case_newest[choice][entry] = case_closing[choice][entry];
+        for (int unsigned other = 0; other < SETS; other++) begin
+          if (case_closing[choice][other] && newer_than[other][entry]) begin
+            case_newest[choice][entry] = 1'b0;
+          end
         end
       end
+
+      case_index[choice] = '0;
+      case_newer[choice] = zero_newer_last;
+      for (int unsigned entry = 0; entry < SETS; entry++) begin
+        if (case_newest[choice][entry]) begin
+          case_index[choice] = index_q[entry];
+          case_newer[choice] = newer_last[entry];
+        end
+      end
+      case_update[choice] = (|case_closing[choice]) && (!last_closed_valid_q || case_newer[choice]);
     end
-    any_closing  = |close_direct;
-    closed_index = '0;
-    for (int unsigned entry = 0; entry < SETS; entry++) begin
-      if (newest_closer[entry]) begin
-        closed_index = index_q[entry];
+  end
+
+  // Lines counted missing in each case
+  always_comb begin
+    for (int unsigned choice = 0; choice < Cases; choice++) begin
+      for (int unsigned line = 0; line < VecLines; line++) begin
+        case_missing[choice][line] = '0;
+        for (int unsigned entry = 0; entry < SETS; entry++) begin
+          if (case_closing[choice][entry] && cfg_q[entry].vec_mask[line]
+              && !((choice == CaseJoin) ? joined_present[entry][line] : present_q[entry][line]))
+          begin
+            case_missing[choice][line] = case_missing[choice][line] + 1'b1;
+          end
+        end
       end
     end
   end
 
-  // Lines counted missing at each closure
+  // Case picked by the input
+  assign case_pick[CaseJoin]  = in_set_join;
+  assign case_pick[CaseStall] = in_set_stall_close;
+  assign case_pick[CaseStale] = in_set_stale_close;
+  assign case_pick[CaseNone]  = !(in_set_join || in_set_stall_close || in_set_stale_close);
+
   always_comb begin
-    for (int unsigned line = 0; line < VecLines; line++) begin
-      missing_add[line] = '0;
-      for (int unsigned entry = 0; entry < SETS; entry++) begin
-        if (closing[entry] && cfg_q[entry].vec_mask[line] && !present_next[entry][line]) begin
-          missing_add[line] = missing_add[line] + 1'b1;
-        end
+    closing = '0;
+    closed_index = '0;
+    closed_update = 1'b0;
+    missing_add = '0;
+    for (int unsigned choice = 0; choice < Cases; choice++) begin
+      if (case_pick[choice]) begin
+        closing = closing | case_closing[choice];
+        closed_index = closed_index | case_index[choice];
+        closed_update = closed_update | case_update[choice];
+        missing_add = missing_add | case_missing[choice];
       end
     end
   end
@@ -281,6 +405,52 @@ module gmb_vec_buffer_sets
     end
   end
 
+  // Order between every two entries
+  // Kept in flops, because the compares of every pair would otherwise lead
+  // every closure. The entry opened in the cycle before gets its row and
+  // column from the indexes then, which keeps the arriving index off these
+  // flops. Like the indexes, the order is not reset and is read only for
+  // valid entries.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opened_q <= '0;
+    end else begin
+      opened_q <= opening;
+    end
+  end
+
+  always_comb begin
+    opened_index = '0;
+    for (int unsigned entry = 0; entry < SETS; entry++) begin
+      if (opened_q[entry]) begin
+        opened_index = index_q[entry];
+      end
+    end
+    for (int unsigned entry = 0; entry < SETS; entry++) begin
+      opened_newer[entry] = is_newer(opened_index, index_q[entry]);
+      opened_older[entry] = is_newer(index_q[entry], opened_index);
+    end
+    for (int unsigned entry = 0; entry < SETS; entry++) begin
+      for (int unsigned other = 0; other < SETS; other++) begin
+        if (entry == other) begin
+          newer_than[entry][other] = 1'b0;
+        end else if (opened_q[entry]) begin
+          newer_than[entry][other] = opened_newer[other];
+        end else if (opened_q[other]) begin
+          newer_than[entry][other] = opened_older[entry];
+        end else begin
+          newer_than[entry][other] = newer_than_q[entry][other];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|opened_q) begin
+      newer_than_q <= newer_than;
+    end
+  end
+
   // Last closed index, which never moves back, so a set closed late by its
   // time-out cannot reopen the indexes after it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -290,9 +460,7 @@ module gmb_vec_buffer_sets
     end else if (drop) begin
       last_closed_valid_q <= 1'b0;
       last_closed_q <= '0;
-    end else if (any_closing && (!last_closed_valid_q || is_newer(
-            closed_index, last_closed_q
-        ))) begin
+    end else if (closed_update) begin
       last_closed_valid_q <= 1'b1;
       last_closed_q <= closed_index;
     end
