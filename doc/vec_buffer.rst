@@ -64,8 +64,13 @@ Only these three reasons count as a stall for the closure of the head's set,
 never a full write queue or a flush.
 
 ``s_tready`` depends on ``s_tid`` and ``s_tuser`` of the first tone, through
-the set lookup. The path is a 16-bit subtraction of ``SET_OFFSET``, 20
-16-bit compares and the stall terms.
+the set lookup and the stall terms. To keep the subtraction of ``SET_OFFSET``
+off that path, the lookup tests whether an entry's index plus the line's
+offset equals ``s_tuser[15:0]``. Each bit is checked against the carry that a
+match of the bits below implies, so the 20 tests need no adder. The compare
+with the last closed index works the same way. Each line's offset plus the
+last closed index is summed ahead of the ``s_tid`` select, and the sign of
+``s_tuser[15:0]`` minus that sum comes from a compare of the low 15 bits.
 
 Classification at the first tone
 --------------------------------
@@ -125,6 +130,12 @@ by this very symbol) and the count equals N/2 of the set's captured
 
 A late symbol that is also cut counts in LATE and in SIZE. A candidate that is
 cut counts SIZE once. The set of a candidate with the wrong count stays open.
+
+A symbol that ends at its first tone cannot be a member, but it can still
+raise SIZE. Its set is open (it found it or opened it), so its check takes a
+one-tone flag of the set's captured ``log2n``, or of ``ctl_buf_cfg`` for the
+set it opens, and needs no size mux behind the lookup. A longer symbol takes
+its set's size from the registered entry.
 
 Sets
 ----
@@ -186,8 +197,24 @@ nothing is late until the next closure.
 
 Because ``LOG2N`` is 9 to 13, a member has at least 256 tones and never ends
 at its first tone. A set therefore never closes in the cycle it opens, and the
-closure logic works from the registered entries. Only the stall terms reach
-it from the input port.
+closure logic works from the registered entries.
+
+The input can add at most one closure in a cycle: a member's join at its last
+tone, a stall closure of the head's set, or the closure of the oldest
+memberless set on a full table. These never meet. A join needs a tone that is
+taken and is not a first tone, a stall closure needs a refused tone, and the
+last two differ in whether a set holds the head. We therefore work out four
+cases side by side (no closure from the input, and one for each kind), each
+with its closing sets, its newest closed index and its MISSING counts, all
+from registers. The input only picks a case, so the set lookup of a first
+tone reaches ``last_closed_q``, the open flags and the MISSING counters
+through a four-way select. The order between every two entries (which index
+is newer) is kept in flops too, and is read only for valid entries. In the
+cycle after an entry opens, its row and column come from compares of the
+registered indexes and are then stored, so the arriving index feeds only the
+lookup. For example, when entry 3 opens at index 0x0102, the next cycle
+compares 0x0102 with the index of every other entry, uses the results as row
+3 (0x0102 is newer) and column 3 (the other index is newer), and stores them.
 
 A member decided in the cycle of a time-out still joins, so a set whose last
 member arrives in that cycle is complete. At each closure every line of the
@@ -264,6 +291,12 @@ that very cycle is safe.
 
 Members of one set can be separated by other symbols in the order, and each
 keeps its place.
+
+The head reads its set's open flag, members and configuration from the
+registered entries, never from the view that includes a set opening in the
+same cycle. A member's set keeps its entry until the member has been read, so
+it is never the entry that opens, and the input's lookup stays off the path
+into the offered symbol.
 
 Reads
 -----
@@ -399,12 +432,21 @@ well within the 90,112 cycles of a symbol period, and each line needs at most
 two symbols of area, the one being read and the next.
 
 In the whole-block synthesis at the slow corner (``make synth-vec``) the
-upstream instance has 41,218 cells, 6,906 of them flops, besides the 32 bank
-macros, and the downstream one 38,993 cells with 6,309 flops and 16 macros.
-Their layouts meet the 2,573 ps period with 102 ps (upstream) and 124 ps
-(downstream) of setup slack at the slow corner, and hold with 6 ps and 7 ps
-at the fast corner. The equivalence checker proves both routed buffers equal to
-their RTL (``make eq-vec-us_buffer`` and ``make eq-vec-ds_buffer``).
+upstream instance has 37,801 cells, 7,306 of them flops, besides the 32 bank
+macros, and the downstream one 35,658 cells with 6,709 flops and 16 macros.
+In the synthesis estimate no path from the input ports reaches the set table
+late any more. Before the closure cases, the path from ``s_tid`` through the
+lookup and the stall closure into ``last_closed_q`` missed by 10 ps inside
+the buffer and by 82 ps in the whole block. Now the worst buffer paths are
+``s_tready`` and the line area counters from ``s_tid`` (21 ps) and the order
+flops into ``last_closed_q`` (23 ps), all in the downstream instance. The
+upstream instance is worst at 50 ps, apart from the offered symbol's flops
+to the matrix, whose share of that border path is set by the matrix. The
+layouts below were made before these changes and were not repeated. They met
+the 2,573 ps period with 102 ps (upstream) and 124 ps (downstream) of setup
+slack at the slow corner, and hold with 6 ps and 7 ps at the fast corner, and
+the equivalence checker proved both routed buffers equal to their RTL
+(``make eq-vec-us_buffer`` and ``make eq-vec-ds_buffer``).
 
 Checker
 -------
@@ -422,7 +464,10 @@ that may leave is offered within 40 cycles, and that a flush drops only when
 nothing is being sent and within 2 cycles of that. ``mat_buf_flush_drop`` may
 be nonzero only in the cycle after a command and may not exceed the symbols
 handed since the command before, and the pending ``flush_drop`` count must
-never wrap. Every set id that reads the table must name one of its 20
+never wrap. The set table may take at most one closure from the input in a cycle
+(a join, a stall closure or a stale closure), and the head's set must never
+be the one that opens in that cycle, because the closure cases and the head
+read rely on both. Every set id that reads the table must name one of its 20
 entries. This is checked for the arriving symbol's id, the head's id while the
 order holds a symbol, and the id read at a hand-off. The write queue and the
 slot FIFOs carry the FIFO checker.
