@@ -181,7 +181,6 @@ whole vectoring block, per unit in `syn/README.rst`.
 | Mutant table | two rows stay waived with their reasons (m013, m014) |
 | Vectoring residual crosstalk | after 40 sync sets the residual is -81.3 dB upstream and -78.1 dB downstream, where the target is within 3 dB of the double-precision first-order solution (-98.0 and -99.6 dB). Each update is rounded to the Q2.14 coefficient, so a coefficient stops moving within about 2^(STEP-1) of its last bit (2^-14, -84 dB) from its target. Reaching the target needs guard bits below the stored coefficient, which the 96-bit row does not have. The convergence tests check 20 dB below the raw crosstalk and agreement with the model's own coefficients within 1 dB |
 | Vectoring clock, whole-block estimate | `make synth-vec` misses 2,573 ps by 157 ps on the upstream matrix's 49-bit complex sum, and by 838 ps before buffering on the upstream store's pending-list decode, through its answer to the APB window, into the control's `prdata`. Registering the answer in the control moved every window access one cycle later, which the model times from the answer, and it was taken out. Each unit's own layout meets its port budgets |
-| Vectoring buffer equivalence | the equivalence checker gives no answer for the routed upstream and downstream buffers: no relation between the registers after 1,233 s and 1,201 s as committed on the current layouts (1,167 s on the earlier ones), and after about 1,500 s and 2,000 s in two more runs on the earlier layouts with the proof started from reset. The synthesis warns that nine reads of the 20-entry set table take a 5-bit index that can pass its end, where the reference has no defined value. Guarding those reads is the likely cure and was not done. The other six units are proved |
 | Vectoring descriptor budget | a line card line retraining at N = 512 and CE = 0 beside three vectored lines at 8,192 fills all 8 of the FEQ's descriptors, because its short symbols wait in the canceller behind each set of 24,576 cycles, so the framer finds no free slot (`vec_int_retrain_512_ce0`, a known failure; nothing is dropped or skipped). At CE = 64 the peak is 7. The vectoring plan makes the line card's descriptor FIFO deeper in that case, which was not done |
 | Vectoring proofs | the matrix's flush handling (symbols pending and killed, the abort read, closing dones, the empty output) is checked by bound assertions and its unit testbench, whose flush phases use members of 32 to 48 tones, and not by a proof. The buffer has no size parameter, so its arrival order and head offer are bounded at 12 cycles from reset with symbols of up to 8 tones, and its head bound of 36 cycles is checked in simulation only. The update unit's proof covers the downstream reports only, and a sample's eventual exit, which waits on the store, is not proved |
 | Vectoring model | the model keeps every outcome the specification allows when changes meet on a row, and adopts the one a read or an output shows, but it does not combine the direct-path outcomes of two lines in the updates that follow, so a test that lets a D write or a clear meet an update reads D back first. The model does not close an open set without members when four sets fill the table and none holds the head, which the buffer does to avoid a hang; no test reaches it. Three meetings are judged at the model's own instant rather than with both outcomes kept: a symbol of an older index arriving while a complete set is taken, a `SYNC_COUNT` commit in the cycles a set may be leaving, and a report sample taken while its sync set may be leaving; no test makes them. The storage windows and the window in which a flushed first member may have been taken are wider than the design's, so they cannot fail a good design but can miss a narrow fault |
