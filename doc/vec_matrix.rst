@@ -158,18 +158,34 @@ All reads return two cycles after the request and are held for the tone's two
 cycles. Two complex multiply lanes share the work. In the first cycle of a
 tone lane 0 takes term 0 and lane 1 takes term 1. In the second cycle lane 0
 takes term 2 and lane 1 multiplies the tone's own value ``y_i`` by one
-(0x4000 in Q2.14). The sum of the four lane results is then
-``acc + y_i 2^14``, and because the own term has 14 zero bits at the bottom we
-place the rounding half (bit 13) there for free. One arithmetic shift by 14
-then gives ``y_i + ((acc + 2^13) >>> 14)`` exactly, and the result is
-saturated to the part width.
+(0x4000 in Q2.14). The sum of all lane products is then ``acc + y_i 2^14``.
+We add the rounding half (``2^13``) to it, so one arithmetic shift by 14
+gives ``y_i + ((acc + 2^13) >>> 14)`` exactly, and the result is saturated to
+the part width.
 
 Each lane splits a 32-bit tone part into a signed upper half and an unsigned
 lower half (17 bits with a zero sign bit), so every multiply is 16x16 (17x16
 for the lower half) in a stage of its own. The next stage joins the halves,
-and the stage after that forms the complex parts. Downstream the parts are 16
-bits wide, the multiply is whole, and the join stage is kept as a plain
-register so both directions have one latency.
+and the lane hands its four real products to the sums. Downstream the parts
+are 16 bits wide, the multiply is whole, and the join stage is kept as a
+plain register so both directions have one latency.
+
+The sums never propagate a carry across the whole word until the end. Each
+part of a tone is the sum of eight lane products, four from each cycle, and
+the real part subtracts half of them. A subtracted product enters inverted,
+and the four ones that the inversions leave out are added back together with
+the rounding half as one constant (``2^13 + 4`` for the real part, ``2^13``
+for the imaginary part). Rows of full adders reduce the first cycle's four
+products and the constant to a sum and a carry word, and the second cycle's
+four products join those two words in the next stage. The one carry-propagate
+add is then split over two stages: the low half (25 bits upstream, 17
+downstream) first, its carry registered, and the high half next. Every word
+is 51 bits upstream and 35 downstream, which holds the whole sum, so the
+wrap of the inverted products cancels and the result is exact.
+
+For example, with a real part of ``P0 - P1`` on each lane in each cycle, the
+real sum is ``P0 + ~P1 + P0' + ~P1' + ... + (2^13 + 4)``, because ``~P``
+equals ``-P - 1`` in two's complement.
 
 .. list-table:: Pipeline, in cycles after the buffer read (c0)
    :header-rows: 1
@@ -182,14 +198,16 @@ register so both directions have one latency.
      - read data arrives and is held
    * - c3, c4
      - lane operands for the first and the second half
-   * - c4 to c6
-     - partial products, joined products, complex parts (lane 0 and 1, first half)
+   * - c4, c5
+     - partial products, joined products (lane 0 and 1, first half)
+   * - c6
+     - products of terms 0 and 1 and the constant reduced to a sum and a carry word
    * - c7
-     - terms 0 and 1 added
+     - products of term 2 and the own term added to both words
    * - c8
-     - term 2 added to the own term with the rounding half
+     - low half of the carry-propagate add
    * - c9
-     - both sums added (up to PART_WIDTH + 19 bits)
+     - high half (the whole sum, up to PART_WIDTH + 19 bits)
    * - c10
      - shift by 14, saturate, clamp flag
    * - c11
@@ -205,8 +223,9 @@ register so both directions have one latency.
    * - c14
      - done pulse after the last tone of a finished upstream sync set
 
-Every adder stage holds one add of at most 51 bits, and every multiply stage
-one 17x16 multiply, for the 2,573 ps clock.
+For the 2,573 ps clock a multiply stage holds one 17x16 multiply, the join
+stage one add of 32 bits, the carry-save stages three rows of full adders, and
+the last two stages of the sum one add of 26 bits at most.
 
 Upstream sync errors
 ~~~~~~~~~~~~~~~~~~~~

@@ -3,9 +3,11 @@
 // A tone's reads return two cycles after its issue and are held for its two
 // cycles. Lane 0 forms the terms 0 and 2 and lane 1 forms term 1 and then
 // y_i times one (0x4000), so the sum carries y_i scaled by 2^14 and one shift
-// gives the rounded result. Upstream tones that form a sync error read their
-// direct-path estimate and pattern byte six cycles after the issue, so the
-// error is formed the cycle the output tone is ready.
+// gives the rounded result. The real products of both cycles are added in
+// carry-save form and the one carry-propagate add is split over two stages.
+// Upstream tones that form a sync error read their direct-path estimate and
+// pattern byte six cycles after the issue, so the error is formed the cycle
+// the output tone is ready.
 
 module gmb_vec_matrix_path
   import gmb_vec_pkg::*;
@@ -55,14 +57,22 @@ module gmb_vec_matrix_path
 );
 
   localparam int unsigned Stages = 13;
-  localparam int unsigned ResultWidth = PART_WIDTH + VecCoefWidth + 1;
-  localparam int unsigned SumWidth = ResultWidth + 1;
-  localparam int unsigned AccWidth = ResultWidth + 2;
+  localparam int unsigned ProductWidth = PART_WIDTH + VecCoefWidth;
+  localparam int unsigned Products = 4;
+  localparam int unsigned AccWidth = ProductWidth + 3;
+  localparam int unsigned LowWidth = AccWidth / 2;
+  localparam int unsigned HighWidth = AccWidth - LowWidth;
   localparam int unsigned WideWidth = AccWidth - VecCoefFracBits;
   localparam int unsigned ErrPartWidth = VecUsPartWidth;
   localparam int unsigned TermWidth = VecDiagPartWidth + 1;
   localparam int unsigned ErrWideWidth = VecDiagPartWidth + 3;
   localparam logic signed [VecCoefWidth-1:0] CoefOne = VecCoefWidth'(1 << VecCoefFracBits);
+
+  // Each tone inverts four products of its real part, and every inversion
+  // needs a one added back. The rounding half goes in with them.
+  localparam logic [AccWidth-1:0] RoundHalf = AccWidth'(1) << (VecCoefFracBits - 1);
+  localparam logic [AccWidth-1:0] OffsetRe = RoundHalf + AccWidth'(4);
+  localparam logic [AccWidth-1:0] OffsetIm = RoundHalf;
   localparam logic signed [PART_WIDTH-1:0] PartMax = {1'b0, {(PART_WIDTH - 1) {1'b1}}};
   localparam logic signed [PART_WIDTH-1:0] PartMin = {1'b1, {(PART_WIDTH - 1) {1'b0}}};
   localparam logic signed [ErrPartWidth-1:0] ErrMax = {1'b0, {(ErrPartWidth - 1) {1'b1}}};
@@ -86,40 +96,107 @@ module gmb_vec_matrix_path
     logic                    pilot;
   } tone_meta_t;
 
-  logic                           valid_q       [1:Stages];
-  tone_meta_t                     meta_q        [1:Stages];
-  tone_meta_t                     meta_in;
+  typedef struct packed {
+    logic [AccWidth-1:0] sums;
+    logic [AccWidth-1:0] carries;
+  } carry_save_t;
+
+  typedef struct packed {
+    logic                 low_carry;
+    logic [LowWidth-1:0]  low;
+    logic [HighWidth-1:0] high_sum;
+    logic [HighWidth-1:0] high_carry;
+  } split_sum_t;
+
+  // Three rows to two
+  function automatic carry_save_t compress(input logic [AccWidth-1:0] first,
+                                           input logic [AccWidth-1:0] second,
+                                           input logic [AccWidth-1:0] third);
+    logic [AccWidth-1:0] majority;
+    majority = (first & second) | (first & third) | (second & third);
+    compress.sums = first ^ second ^ third;
+    compress.carries = majority << 1;
+  endfunction
+
+  // Five rows to two
+  function automatic carry_save_t compress_five(
+      input logic [AccWidth-1:0] row0, input logic [AccWidth-1:0] row1,
+      input logic [AccWidth-1:0] row2, input logic [AccWidth-1:0] row3,
+      input logic [AccWidth-1:0] row4);
+    carry_save_t first;
+    carry_save_t second;
+    first = compress(row0, row1, row2);
+    second = compress(first.sums, first.carries, row3);
+    compress_five = compress(second.sums, second.carries, row4);
+  endfunction
+
+  // Six rows to two
+  function automatic carry_save_t compress_six(
+      input logic [AccWidth-1:0] row0, input logic [AccWidth-1:0] row1,
+      input logic [AccWidth-1:0] row2, input logic [AccWidth-1:0] row3,
+      input logic [AccWidth-1:0] row4, input logic [AccWidth-1:0] row5);
+    carry_save_t first;
+    carry_save_t second;
+    carry_save_t third;
+    first = compress(row0, row1, row2);
+    second = compress(row3, row4, row5);
+    third = compress(first.sums, first.carries, second.sums);
+    compress_six = compress(third.sums, third.carries, second.carries);
+  endfunction
+
+  // Low half of the carry-propagate add, high halves held
+  function automatic split_sum_t add_low(input carry_save_t operand);
+    logic [LowWidth:0] low;
+    low = {1'b0, operand.sums[LowWidth-1:0]} + {1'b0, operand.carries[LowWidth-1:0]};
+    add_low.low_carry = low[LowWidth];
+    add_low.low = low[LowWidth-1:0];
+    add_low.high_sum = operand.sums[AccWidth-1:LowWidth];
+    add_low.high_carry = operand.carries[AccWidth-1:LowWidth];
+  endfunction
+
+  function automatic logic [AccWidth-1:0] add_high(input split_sum_t operand);
+    logic [HighWidth-1:0] high;
+    high = operand.high_sum + operand.high_carry + HighWidth'(operand.low_carry);
+    add_high = {high, operand.low};
+  endfunction
+
+  logic                                             valid_q       [1:Stages];
+  tone_meta_t                                       meta_q        [1:Stages];
+  tone_meta_t                                       meta_in;
 
   // Held reads of the tone
-  logic signed [  PART_WIDTH-1:0] tone_re_s3    [VecLines];
-  logic signed [  PART_WIDTH-1:0] tone_im_s3    [VecLines];
-  logic signed [VecCoefWidth-1:0] coef_re_s3    [VecTerms];
-  logic signed [VecCoefWidth-1:0] coef_im_s3    [VecTerms];
+  logic signed [  PART_WIDTH-1:0]                   tone_re_s3    [VecLines];
+  logic signed [  PART_WIDTH-1:0]                   tone_im_s3    [VecLines];
+  logic signed [VecCoefWidth-1:0]                   coef_re_s3    [VecTerms];
+  logic signed [VecCoefWidth-1:0]                   coef_im_s3    [VecTerms];
 
   // Lane operands
-  logic signed [  PART_WIDTH-1:0] lane_tone_re_q[       2];
-  logic signed [  PART_WIDTH-1:0] lane_tone_im_q[       2];
-  logic signed [VecCoefWidth-1:0] lane_coef_re_q[       2];
-  logic signed [VecCoefWidth-1:0] lane_coef_im_q[       2];
-  logic signed [ ResultWidth-1:0] lane_re       [       2];
-  logic signed [ ResultWidth-1:0] lane_im       [       2];
-  logic        [VecLineWidth-1:0] term_line_s3  [VecTerms];
+  logic signed [  PART_WIDTH-1:0]                   lane_tone_re_q[       2];
+  logic signed [  PART_WIDTH-1:0]                   lane_tone_im_q[       2];
+  logic signed [VecCoefWidth-1:0]                   lane_coef_re_q[       2];
+  logic signed [VecCoefWidth-1:0]                   lane_coef_im_q[       2];
+  logic        [    Products-1:0][ProductWidth-1:0] lane_product  [       2];
+  logic        [VecLineWidth-1:0]                   term_line_s3  [VecTerms];
 
   // Sums
-  logic signed [    SumWidth-1:0] pair_re_s8;
-  logic signed [    SumWidth-1:0] pair_im_s8;
-  logic signed [    SumWidth-1:0] own_re_s9;
-  logic signed [    SumWidth-1:0] own_im_s9;
-  logic signed [    AccWidth-1:0] acc_re_s10;
-  logic signed [    AccWidth-1:0] acc_im_s10;
-  logic signed [   WideWidth-1:0] wide_re;
-  logic signed [   WideWidth-1:0] wide_im;
-  logic signed [  PART_WIDTH-1:0] z_re_s11;
-  logic signed [  PART_WIDTH-1:0] z_im_s11;
-  logic                           clamp_re;
-  logic                           clamp_im;
-  logic                           sat_s11;
-  logic                           unused_low;
+  logic        [    AccWidth-1:0]                   row_re        [       4];
+  logic        [    AccWidth-1:0]                   row_im        [       4];
+  carry_save_t                                      pair_re_s7;
+  carry_save_t                                      pair_im_s7;
+  carry_save_t                                      tone_re_s8;
+  carry_save_t                                      tone_im_s8;
+  split_sum_t                                       split_re_s9;
+  split_sum_t                                       split_im_s9;
+  logic signed [    AccWidth-1:0]                   acc_re_s10;
+  logic signed [    AccWidth-1:0]                   acc_im_s10;
+  logic signed [   WideWidth-1:0]                   wide_re;
+  logic signed [   WideWidth-1:0]                   wide_im;
+  logic signed [  PART_WIDTH-1:0]                   z_re_s11;
+  logic signed [  PART_WIDTH-1:0]                   z_im_s11;
+  logic                                             clamp_re;
+  logic                                             clamp_im;
+  logic                                             sat_s11;
+  logic                                             unused_low;
 
   assign meta_in = '{
           line: issue_line,
@@ -214,42 +291,55 @@ module gmb_vec_matrix_path
         .PART_WIDTH(PART_WIDTH),
         .COEF_WIDTH(VecCoefWidth)
     ) u_cmul (
-        .clk       (clk),
-        .tone_re   (lane_tone_re_q[lane]),
-        .tone_im   (lane_tone_im_q[lane]),
-        .coef_re   (lane_coef_re_q[lane]),
-        .coef_im   (lane_coef_im_q[lane]),
-        .product_re(lane_re[lane]),
-        .product_im(lane_im[lane])
+        .clk    (clk),
+        .tone_re(lane_tone_re_q[lane]),
+        .tone_im(lane_tone_im_q[lane]),
+        .coef_re(lane_coef_re_q[lane]),
+        .coef_im(lane_coef_im_q[lane]),
+        .product(lane_product[lane])
     );
+  end
+
+  // Rows of the sums, the products subtracted in the real part inverted
+  for (genvar lane = 0; lane < 2; lane++) begin : g_rows
+    assign row_re[2*lane]   = AccWidth'($signed(lane_product[lane][0]));
+    assign row_re[2*lane+1] = ~AccWidth'($signed(lane_product[lane][1]));
+    assign row_im[2*lane]   = AccWidth'($signed(lane_product[lane][2]));
+    assign row_im[2*lane+1] = AccWidth'($signed(lane_product[lane][3]));
   end
 
   // Terms 0 and 1
   always_ff @(posedge clk) begin
-    if (valid_q[7]) begin
-      pair_re_s8 <= SumWidth'(lane_re[0]) + SumWidth'(lane_re[1]);
-      pair_im_s8 <= SumWidth'(lane_im[0]) + SumWidth'(lane_im[1]);
+    if (valid_q[6]) begin
+      pair_re_s7 <= compress_five(row_re[0], row_re[1], row_re[2], row_re[3], OffsetRe);
+      pair_im_s7 <= compress_five(row_im[0], row_im[1], row_im[2], row_im[3], OffsetIm);
     end
   end
 
-  // Term 2 and the own part, with the rounding half in the own part's zero bits
+  // Term 2 and the own part
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      tone_re_s8 <= compress_six(
+          pair_re_s7.sums, pair_re_s7.carries, row_re[0], row_re[1], row_re[2], row_re[3]
+      );
+      tone_im_s8 <= compress_six(
+          pair_im_s7.sums, pair_im_s7.carries, row_im[0], row_im[1], row_im[2], row_im[3]
+      );
+    end
+  end
+
+  // Carry-propagate add, low half first
   always_ff @(posedge clk) begin
     if (valid_q[8]) begin
-      own_re_s9 <= SumWidth'(lane_re[0]) + SumWidth'($signed(
-          {lane_re[1][ResultWidth-1:VecCoefFracBits], 1'b1, {(VecCoefFracBits - 1) {1'b0}}}
-      ));
-      own_im_s9 <= SumWidth'(lane_im[0]) + SumWidth'($signed(
-          {lane_im[1][ResultWidth-1:VecCoefFracBits], 1'b1, {(VecCoefFracBits - 1) {1'b0}}}
-      ));
+      split_re_s9 <= add_low(tone_re_s8);
+      split_im_s9 <= add_low(tone_im_s8);
     end
   end
 
-  // The pair sum of this tone is still held here, because the next tone's
-  // pair lands one cycle later.
   always_ff @(posedge clk) begin
     if (valid_q[9]) begin
-      acc_re_s10 <= AccWidth'(pair_re_s8) + AccWidth'(own_re_s9);
-      acc_im_s10 <= AccWidth'(pair_im_s8) + AccWidth'(own_im_s9);
+      acc_re_s10 <= add_high(split_re_s9);
+      acc_im_s10 <= add_high(split_im_s9);
     end
   end
 
