@@ -141,8 +141,14 @@ Coefficient pipeline
      - RAM write of the new row, slot retired, window answer with the row as
        written (WRITE) or as read (READ, which has no write)
 
-The answer leaves in the cycle the slot retires. Retirement depends on flops
-alone, so the answer needs no register of its own.
+The answer leaves in the cycle the slot retires. We keep a copy of the head
+slot's operation, source and row in flops, and the pending list keeps the
+head's valid flag in a flop too. All four are loaded one cycle ahead, from
+the head slot or, when the head retires, from the next one, and a row written
+in that cycle is taken as written. Retirement and the answer then depend on
+these flops and the RAM schedule alone, and no decode of the head pointer
+lies in front of the control unit's register read mux. The same copies give
+the RAM its write data.
 
 The change is one 18-bit subtraction with a 16-bit clamp per part (SUB), the
 low 16 bits of each part (WRITE) or zero (CLEAR), for each term in
@@ -361,6 +367,8 @@ these rules in both stores:
 * no two pending entries share a row;
 * entries retire in acceptance order, and every window and update request is
   answered once, as it retires;
+* the head's valid flag and the copies of its operation, source and row match
+  the head slot;
 * the reciprocal answers exactly 14 cycles after its operand;
 * clear busy shows the command's lines until done, and done comes only after
   both stores hold none of the clear's changes.

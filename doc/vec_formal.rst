@@ -215,7 +215,8 @@ step one index at a time. The checker twin computes the same reference from
 the division that the interface specification gives, for any step.
 
 The induction of ``vec_coef`` needs helper invariants on the pending list,
-the read-modify-write pipeline and the row values before each change. The
+the read-modify-write pipeline, the head copies that are loaded a cycle ahead
+and the row values before each change. The
 helper invariants of ``vec_sync`` describe the restoring division round by
 round. They are assertions of the harness too, so the proofs also show that
 they hold.

@@ -136,6 +136,18 @@ module gmb_vec_coef_chk
   a_coef_retire_valid_slot :
   assert property (coef_retire |-> coef_slot_valid[coef_head_slot]);
 
+  // The head's valid flag, operation, source and row are flops loaded a
+  // cycle ahead, and must match the slot they stand for
+  a_coef_head_valid :
+  assert property (u_store.head_valid == (coef_slot_valid[coef_head_slot]
+                                          && u_store.u_pend.ready_q[coef_head_slot]));
+
+  a_coef_head_copy :
+  assert property (u_store.head_valid
+                   |-> u_store.head_op_q == u_store.slot_req_q[coef_head_slot].op
+                   && u_store.head_source_q == u_store.slot_source_q[coef_head_slot]
+                   && u_store.head_data_q == u_store.slot_row_q[coef_head_slot]);
+
   logic [StampWidth-1:0] coef_accept_count_q;
   logic [StampWidth-1:0] coef_retire_count_q;
   logic [StampWidth-1:0] coef_stamp_q        [CoefDepth];
@@ -272,6 +284,18 @@ module gmb_vec_coef_chk
 
     a_diag_rows_distinct :
     assert property (!diag_row_clash);
+
+    // The head's valid flag, operation, source and row are flops loaded a
+    // cycle ahead, and must match the slot they stand for
+    a_diag_head_valid :
+    assert property (g_diag.u_diag.head_valid == (diag_slot_valid[diag_head_slot]
+                                                  && g_diag.u_diag.u_pend.ready_q[diag_head_slot]));
+
+    a_diag_head_copy :
+    assert property (g_diag.u_diag.head_valid
+                     |-> g_diag.u_diag.head_op_q == g_diag.u_diag.slot_req_q[diag_head_slot].op
+                     && g_diag.u_diag.head_source_q == g_diag.u_diag.slot_source_q[diag_head_slot]
+                     && g_diag.u_diag.head_data_q == g_diag.u_diag.slot_row_q[diag_head_slot]);
 
     a_diag_accept_free_slot :
     assert property (diag_accept |-> !diag_slot_valid[diag_accept_slot]);

@@ -145,7 +145,7 @@ bind gmb_vec_coef_store gmb_vec_coef_formal_chk #(
     .head_write        (head_write),
     .head_slot         (head_slot),
     .head_row          (head_row),
-    .head_row_data     (slot_row_q[head_slot]),
+    .head_row_data     (head_data_q),
     .coef_ctl_rsp_valid(coef_ctl_rsp_valid),
     .coef_ctl_rsp_row  (coef_ctl_rsp_row)
 );

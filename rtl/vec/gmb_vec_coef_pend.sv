@@ -5,6 +5,7 @@
 // pointers in turn: the read pointer issues the row read, the ready pointer
 // marks the modified row as ready, and the head retires it. Any slot row that
 // matches a query row is reported as a hit, so the owner refuses that request.
+// The head's valid flag is worked out a cycle ahead and comes from a flop.
 
 module gmb_vec_coef_pend
   import gmb_vec_pkg::*;
@@ -55,6 +56,9 @@ module gmb_vec_coef_pend
   logic [SlotWidth-1:0]                      read_ptr_q;
   logic [SlotWidth-1:0]                      ready_ptr_q;
   logic [SlotWidth-1:0]                      head_q;
+  logic                                      head_valid_q;
+  logic                                      stay_valid;
+  logic                                      move_valid;
 
   function automatic logic [SlotWidth-1:0] next_slot(input logic [SlotWidth-1:0] slot);
     return (slot == LastSlot) ? '0 : slot + 1'b1;
@@ -79,7 +83,6 @@ module gmb_vec_coef_pend
     pend_full  = 1'b0;
     read_valid = 1'b0;
     read_row   = '0;
-    head_valid = 1'b0;
     head_row   = '0;
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin
       if (tail_q == SlotWidth'(slot)) begin
@@ -90,11 +93,24 @@ module gmb_vec_coef_pend
         read_row   = row_q[slot];
       end
       if (head_q == SlotWidth'(slot)) begin
-        head_valid = valid_q[slot] && ready_q[slot];
-        head_row   = row_q[slot];
+        head_row = row_q[slot];
       end
     end
   end
+
+  // Head valid in the next cycle, for the head kept and for the next slot
+  always_comb begin
+    stay_valid = head_valid_q || (ready_mark && ready_ptr_q == head_q);
+    move_valid = 1'b0;
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      if (next_slot(head_q) == SlotWidth'(slot) && DEPTH > 1) begin
+        move_valid = (valid_q[slot] && ready_q[slot])
+            || (ready_mark && ready_ptr_q == SlotWidth'(slot));
+      end
+    end
+  end
+
+  assign head_valid  = head_valid_q;
 
   assign accept_slot = tail_q;
   assign read_slot   = read_ptr_q;
@@ -121,6 +137,14 @@ module gmb_vec_coef_pend
       if (retire) begin
         head_q <= next_slot(head_q);
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q <= retire ? move_valid : stay_valid;
     end
   end
 

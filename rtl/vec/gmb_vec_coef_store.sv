@@ -4,7 +4,9 @@
 // row whenever it asks, and every change is a read-modify-write of the whole
 // row in the free cycles. A pending list keeps any request on a row that is
 // between its read and its write waiting, so changes on one row land in
-// acceptance order while changes on other rows overlap.
+// acceptance order while changes on other rows overlap. The head slot's
+// operation, source and row are copied into flops a cycle ahead, so the
+// window's answer comes straight from flops.
 
 module gmb_vec_coef_store
   import gmb_vec_pkg::*;
@@ -73,9 +75,15 @@ module gmb_vec_coef_store
   logic                                                         retire;
   logic              [     PEND_DEPTH-1:0]                      slot_valid;
 
-  gmb_vec_coef_req_t                                            slot_req_q    [PEND_DEPTH];
-  source_e                                                      slot_source_q [PEND_DEPTH];
-  logic              [    VecRowWidth-1:0]                      slot_row_q    [PEND_DEPTH];
+  gmb_vec_coef_req_t                                            slot_req_q     [PEND_DEPTH];
+  source_e                                                      slot_source_q  [PEND_DEPTH];
+  logic              [    VecRowWidth-1:0]                      slot_row_q     [PEND_DEPTH];
+
+  logic              [      SlotWidth-1:0]                      move_slot;
+  logic              [      SlotWidth-1:0]                      next_head_slot;
+  gmb_vec_coef_op_e                                             head_op_q;
+  source_e                                                      head_source_q;
+  logic              [    VecRowWidth-1:0]                      head_data_q;
 
   logic                                                         ctl_grant;
   logic                                                         upd_grant;
@@ -171,11 +179,25 @@ module gmb_vec_coef_store
     end
   end
 
+  // Head slot of the next cycle
+  // The copies reload in every cycle, from the head slot or, when it retires,
+  // from the next one. A slot row is written only in the cycle it becomes
+  // ready, so that write is merged here.
+  assign move_slot = (head_slot == SlotWidth'(PEND_DEPTH - 1)) ? '0 : head_slot + 1'b1;
+  assign next_head_slot = retire ? move_slot : head_slot;
+
+  always_ff @(posedge clk) begin
+    head_op_q <= slot_req_q[next_head_slot].op;
+    head_source_q <= slot_source_q[next_head_slot];
+    head_data_q   <= (ready_mark && ready_slot == next_head_slot) ? rmw_new_row
+        : slot_row_q[next_head_slot];
+  end
+
   // RAM port, matrix first, then the head write, then the next read. The
   // matrix read is registered first to keep the port off the macro pins, and
   // its data leaves straight from the RAM in the cycle after.
   assign ram_free = !mat_rd_q;
-  assign head_answer = head_valid && slot_req_q[head_slot].op == COEF_OP_READ;
+  assign head_answer = head_valid && head_op_q == COEF_OP_READ;
   assign head_write = ram_free && head_valid && !head_answer;
   assign read_issue = ram_free && !head_write && read_valid;
   assign retire = head_write || head_answer;
@@ -202,7 +224,7 @@ module gmb_vec_coef_store
       .ram_en   (ram_en),
       .ram_we   (ram_we),
       .ram_addr (ram_addr),
-      .ram_wdata(slot_row_q[head_slot]),
+      .ram_wdata(head_data_q),
       .ram_rdata(ram_rdata)
   );
 
@@ -300,7 +322,7 @@ module gmb_vec_coef_store
   // APB answers, in the cycle the row is written or, for a read, retires.
   // Retirement depends on flops alone, so the answer needs no register.
   assign coef_mat_rd_data   = ram_rdata;
-  assign coef_ctl_rsp_valid = retire && slot_source_q[head_slot] == FROM_CTL;
-  assign coef_ctl_rsp_row   = slot_row_q[head_slot];
+  assign coef_ctl_rsp_valid = retire && head_source_q == FROM_CTL;
+  assign coef_ctl_rsp_row   = head_data_q;
 
 endmodule

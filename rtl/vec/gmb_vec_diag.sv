@@ -4,7 +4,9 @@
 // SRAM that the matrix reads whenever it asks. A change reads the row, forms
 // the new D, runs it through the reciprocal pipeline and writes D and R back
 // together, so R always stands beside its own D. The pending list spans the
-// whole trip, so a second request on a row waits for the first write.
+// whole trip, so a second request on a row waits for the first write. The
+// head slot's operation, source and row are copied into flops a cycle ahead,
+// so the answers to the window and the update unit come straight from flops.
 
 module gmb_vec_diag
   import gmb_vec_pkg::*;
@@ -76,9 +78,18 @@ module gmb_vec_diag
   logic                                                           retire;
   logic              [       PEND_DEPTH-1:0]                      slot_valid;
 
-  gmb_vec_diag_req_t                                              slot_req_q    [PEND_DEPTH];
-  source_e                                                        slot_source_q [PEND_DEPTH];
-  gmb_vec_diag_row_t                                              slot_row_q    [PEND_DEPTH];
+  gmb_vec_diag_req_t                                              slot_req_q       [PEND_DEPTH];
+  source_e                                                        slot_source_q    [PEND_DEPTH];
+  gmb_vec_diag_row_t                                              slot_row_q       [PEND_DEPTH];
+
+  logic              [        SlotWidth-1:0]                      move_slot;
+  logic              [        SlotWidth-1:0]                      next_head_slot;
+  gmb_vec_diag_op_e                                               next_head_op;
+  source_e                                                        next_head_source;
+  gmb_vec_diag_row_t                                              next_head_data;
+  gmb_vec_diag_op_e                                               head_op_q;
+  source_e                                                        head_source_q;
+  gmb_vec_diag_row_t                                              head_data_q;
 
   logic                                                           ctl_grant;
   logic                                                           upd_grant;
@@ -96,9 +107,6 @@ module gmb_vec_diag
   logic                                                           rmw_valid_s1;
   logic              [        SlotWidth-1:0]                      rmw_slot_s1;
   gmb_vec_diag_req_t                                              rmw_req_s1;
-  gmb_vec_diag_op_e                                               head_op;
-  source_e                                                        head_source;
-  gmb_vec_diag_row_t                                              head_data;
   gmb_vec_diag_row_t                                              rmw_row_s1;
   part_t                                                          rmw_d_re;
   part_t                                                          rmw_d_im;
@@ -183,20 +191,45 @@ module gmb_vec_diag
 
   // Slot reads by compare, since the depth is not a power of two
   always_comb begin
-    head_op     = DIAG_OP_READ;
-    head_source = FROM_CTL;
-    head_data   = '0;
-    rmw_req_s1  = '0;
+    rmw_req_s1 = '0;
     for (int unsigned slot = 0; slot < PEND_DEPTH; slot++) begin
-      if (head_slot == SlotWidth'(slot)) begin
-        head_op     = slot_req_q[slot].op;
-        head_source = slot_source_q[slot];
-        head_data   = slot_row_q[slot];
-      end
       if (rmw_slot_s1 == SlotWidth'(slot)) begin
         rmw_req_s1 = slot_req_q[slot];
       end
     end
+  end
+
+  // Head slot of the next cycle
+  // The copies reload in every cycle, from the head slot or, when it retires,
+  // from the next one. A slot is written while it is the head only when its
+  // reciprocal lands, which is also the cycle it becomes ready, so that write
+  // is merged here.
+  assign move_slot = (head_slot == SlotWidth'(PEND_DEPTH - 1)) ? '0 : head_slot + 1'b1;
+  assign next_head_slot = retire ? move_slot : head_slot;
+
+  always_comb begin
+    next_head_op     = DIAG_OP_READ;
+    next_head_source = FROM_CTL;
+    next_head_data   = '0;
+    for (int unsigned slot = 0; slot < PEND_DEPTH; slot++) begin
+      if (next_head_slot == SlotWidth'(slot)) begin
+        next_head_op     = slot_req_q[slot].op;
+        next_head_source = slot_source_q[slot];
+        next_head_data   = slot_row_q[slot];
+      end
+    end
+    if (recip_valid && recip_change && ready_slot == next_head_slot) begin
+      next_head_data.r_valid = recip_r_valid;
+      next_head_data.r_exp   = recip_r_exp;
+      next_head_data.r_re    = recip_r_re;
+      next_head_data.r_im    = recip_r_im;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_op_q     <= next_head_op;
+    head_source_q <= next_head_source;
+    head_data_q   <= next_head_data;
   end
 
   always_comb begin
@@ -212,7 +245,7 @@ module gmb_vec_diag
   // matrix read is registered first to keep the port off the macro pins, and
   // its data leaves straight from the RAM in the cycle after.
   assign ram_free = !mat_rd_q;
-  assign head_answer = head_valid && head_op == DIAG_OP_READ;
+  assign head_answer = head_valid && head_op_q == DIAG_OP_READ;
   assign head_write = ram_free && head_valid && !head_answer;
   assign read_issue = ram_free && !head_write && read_valid;
   assign retire = head_write || head_answer;
@@ -239,7 +272,7 @@ module gmb_vec_diag
       .ram_en   (ram_en),
       .ram_we   (ram_we),
       .ram_addr (ram_addr),
-      .ram_wdata(head_data),
+      .ram_wdata(head_data_q),
       .ram_rdata(ram_rdata)
   );
 
@@ -357,9 +390,9 @@ module gmb_vec_diag
   // Answers, in the cycle the row is written or, for a read, retires.
   // Retirement depends on flops alone, so the answers need no register.
   assign diag_mat_rd_data = ram_rdata;
-  assign diag_ctl_rsp_valid = retire && head_source == FROM_CTL;
-  assign diag_upd_rsp_valid = retire && head_source == FROM_UPD;
-  assign diag_ctl_rsp_row = head_data;
-  assign diag_upd_rsp_row = head_data;
+  assign diag_ctl_rsp_valid = retire && head_source_q == FROM_CTL;
+  assign diag_upd_rsp_valid = retire && head_source_q == FROM_UPD;
+  assign diag_ctl_rsp_row = head_data_q;
+  assign diag_upd_rsp_row = head_data_q;
 
 endmodule

@@ -89,7 +89,7 @@ module gmb_vec_coef_formal
 
   always_ff @(posedge clk) begin
     if (u_store.ram_en && u_store.ram_we) begin
-      ram_row_q[u_store.ram_addr[0]] <= u_store.slot_row_q[u_store.head_slot];
+      ram_row_q[u_store.ram_addr[0]] <= u_store.head_data_q;
     end
     if (u_store.ram_en && !u_store.ram_we) begin
       ram_rdata_q <= ram_row_q[u_store.ram_addr[0]];
@@ -330,6 +330,14 @@ module gmb_vec_coef_formal
       assert (u_store.u_pend.read_ptr_q == (head ^ read_count[0]));
       assert (u_store.u_pend.ready_ptr_q == (head ^ ready_count[0]));
       assert (in_flight == read_count - ready_count);
+
+      // Head copies, loaded a cycle ahead
+      assert (u_store.u_pend.head_valid_q == ready[head]);
+      if (ready[head]) begin
+        assert (u_store.head_op_q == u_store.slot_req_q[head].op);
+        assert (u_store.head_source_q == u_store.slot_source_q[head]);
+        assert (u_store.head_data_q == u_store.slot_row_q[head]);
+      end
       if (u_store.rmw_valid_s2) begin
         assert (!ready[u_store.u_pend.ready_ptr_q] && read_done[u_store.u_pend.ready_ptr_q]);
         assert (u_store.rmw_row_s2 == prior_q[u_store.u_pend.ready_ptr_q]);
