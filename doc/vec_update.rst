@@ -108,6 +108,9 @@ by s, or shifts it left by -s, and clamps the result to the 18 bits of
 ``gmb_vec_delta_t``. The clamp never changes the stored coefficient, because
 a coefficient lies in -2^15 to 2^15 - 1, so any delta past 2^17 - 1 in either
 direction saturates ``sat16(P - delta)`` just as the unclamped value would.
+The gain stage also decodes s into a direction, an amount and the rounding
+half ``2^(s-1)``, so the delta stage holds only the add, the shift and the
+clamp.
 
 The request register then issues one SUB per row (i, k') for every k' from k
 to the block's last tone, with ``term_en`` set on the terms of vectored

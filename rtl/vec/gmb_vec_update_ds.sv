@@ -283,19 +283,21 @@ module gmb_vec_update_ds
   );
 
   // Gain stage
-  logic                           gain_valid_q;
-  logic                           gain_free;
-  logic        [VecLineWidth-1:0] gain_line_q;
-  logic        [VecToneWidth-1:0] gain_tone_q;
-  logic        [ToneEndWidth-1:0] gain_tone_end_q;
-  logic signed [  ShiftWidth-1:0] gain_shift_q;
-  logic        [    VecTerms-1:0] gain_term_en_q;
-  gain_t       [    VecTerms-1:0] gain_re_q;
-  gain_t       [    VecTerms-1:0] gain_im_q;
-  logic        [    VecTerms-1:0] gain_term_en;
-  gain_t       [    VecTerms-1:0] gain_re;
-  gain_t       [    VecTerms-1:0] gain_im;
-  logic                           delta_free;
+  logic                     gain_valid_q;
+  logic                     gain_free;
+  logic  [VecLineWidth-1:0] gain_line_q;
+  logic  [VecToneWidth-1:0] gain_tone_q;
+  logic  [ToneEndWidth-1:0] gain_tone_end_q;
+  logic                     gain_left_q;
+  logic  [  ShiftWidth-1:0] gain_amount_q;
+  logic  [   WideWidth-1:0] gain_rounding_q;
+  logic  [    VecTerms-1:0] gain_term_en_q;
+  gain_t [    VecTerms-1:0] gain_re_q;
+  gain_t [    VecTerms-1:0] gain_im_q;
+  logic  [    VecTerms-1:0] gain_term_en;
+  gain_t [    VecTerms-1:0] gain_re;
+  gain_t [    VecTerms-1:0] gain_im;
+  logic                     delta_free;
 
   assign job_pop   = job_head_valid && pattern_head_valid && gain_free;
   assign gain_free = !gain_valid_q || delta_free;
@@ -332,7 +334,9 @@ module gmb_vec_update_ds
       gain_line_q     <= job_head.line;
       gain_tone_q     <= job_head.tone;
       gain_tone_end_q <= job_head.tone_end;
-      gain_shift_q    <= job_head.shift;
+      gain_left_q     <= (job_head.shift <= 0);
+      gain_amount_q   <= (job_head.shift <= 0) ? ShiftWidth'(-job_head.shift) : job_head.shift;
+      gain_rounding_q <= (job_head.shift > 0) ? (WideWidth'(1) << (job_head.shift - 1'b1)) : '0;
       gain_term_en_q  <= gain_term_en;
       gain_re_q       <= gain_re;
       gain_im_q       <= gain_im;
@@ -340,21 +344,22 @@ module gmb_vec_update_ds
   end
 
   // Delta stage
-  function automatic gmb_vec_delta_t report_delta(input gain_t part_re, input gain_t part_im,
-                                                  input logic signed [ShiftWidth-1:0] shift);
+  // The direction, amount and rounding half of the shift come decoded from
+  // the gain stage, which keeps the decode off the add and the shift.
+  function automatic gmb_vec_delta_t report_delta(
+      input gain_t part_re, input gain_t part_im, input logic left,
+      input logic [ShiftWidth-1:0] amount, input logic signed [WideWidth-1:0] rounding);
     logic signed [WideWidth-1:0] wide[2];
     gain_t part[2];
-    logic signed [WideWidth-1:0] rounding;
     gmb_vec_delta_t delta;
 
-    part[0]  = part_re;
-    part[1]  = part_im;
-    rounding = (shift > 0) ? (WideWidth'(1) <<< (shift - 1'b1)) : '0;
+    part[0] = part_re;
+    part[1] = part_im;
     for (int unsigned index = 0; index < 2; index++) begin
-      if (shift <= 0) begin
-        wide[index] = WideWidth'(part[index]) <<< (-shift);
+      if (left) begin
+        wide[index] = WideWidth'(part[index]) <<< amount;
       end else begin
-        wide[index] = (WideWidth'(part[index]) + rounding) >>> shift;
+        wide[index] = (WideWidth'(part[index]) + rounding) >>> amount;
       end
     end
     delta.re = saturate_delta(wide[0]);
@@ -390,7 +395,8 @@ module gmb_vec_update_ds
 
   always_comb begin
     for (int unsigned term = 0; term < VecTerms; term++) begin
-      delta_data[term] = report_delta(gain_re_q[term], gain_im_q[term], gain_shift_q);
+      delta_data[term] = report_delta(gain_re_q[term], gain_im_q[term], gain_left_q, gain_amount_q,
+                                      gain_rounding_q);
     end
   end
 
