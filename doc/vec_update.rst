@@ -108,9 +108,12 @@ by s, or shifts it left by -s, and clamps the result to the 18 bits of
 ``gmb_vec_delta_t``. The clamp never changes the stored coefficient, because
 a coefficient lies in -2^15 to 2^15 - 1, so any delta past 2^17 - 1 in either
 direction saturates ``sat16(P - delta)`` just as the unclamped value would.
-The gain stage also decodes s into a direction, an amount and the rounding
-half ``2^(s-1)``, so the delta stage holds only the add, the shift and the
-clamp.
+The delta stage rounds a right shift as ``((g >>> (s-1)) + 1) >>> 1``, which
+equals ``(g + 2^(s-1)) >>> s``, so the shift comes ahead of a short increment
+on 19 bits. The gain stage hands it the direction and the amount (-s to the
+left, s - 1 to the right), so no decode of s is left in the delta stage. For
+example, with g = 5 and s = 1 we get ``((5 >>> 0) + 1) >>> 1 = 3``, which is
+``(5 + 1) >>> 1``.
 
 The request register then issues one SUB per row (i, k') for every k' from k
 to the block's last tone, with ``term_en`` set on the terms of vectored
@@ -179,7 +182,7 @@ The arithmetic is a fixed pipeline behind one operand register:
    * - 3
      - complex sums of each half, and the diagonal shift by DSTEP + 1
    * - 4
-     - high and low halves joined into v
+     - high and low halves joined into v, and the rounding half 2^(s-1) decoded
    * - 5
      - v + 2^(s-1)
    * - 6

@@ -290,7 +290,7 @@ module gmb_vec_update_ds
   logic  [ToneEndWidth-1:0] gain_tone_end_q;
   logic                     gain_left_q;
   logic  [  ShiftWidth-1:0] gain_amount_q;
-  logic  [   WideWidth-1:0] gain_rounding_q;
+  logic  [  ShiftWidth-1:0] gain_amount;
   logic  [    VecTerms-1:0] gain_term_en_q;
   gain_t [    VecTerms-1:0] gain_re_q;
   gain_t [    VecTerms-1:0] gain_im_q;
@@ -321,6 +321,9 @@ module gmb_vec_update_ds
     end
   end
 
+  assign gain_amount = (job_head.shift <= 0) ? ShiftWidth'(-job_head.shift)
+      : ShiftWidth'(job_head.shift - 1'b1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_valid_q <= 1'b0;
@@ -335,8 +338,7 @@ module gmb_vec_update_ds
       gain_tone_q     <= job_head.tone;
       gain_tone_end_q <= job_head.tone_end;
       gain_left_q     <= (job_head.shift <= 0);
-      gain_amount_q   <= (job_head.shift <= 0) ? ShiftWidth'(-job_head.shift) : job_head.shift;
-      gain_rounding_q <= (job_head.shift > 0) ? (WideWidth'(1) << (job_head.shift - 1'b1)) : '0;
+      gain_amount_q   <= gain_amount;
       gain_term_en_q  <= gain_term_en;
       gain_re_q       <= gain_re;
       gain_im_q       <= gain_im;
@@ -344,22 +346,28 @@ module gmb_vec_update_ds
   end
 
   // Delta stage
-  // The direction, amount and rounding half of the shift come decoded from
-  // the gain stage, which keeps the decode off the add and the shift.
-  function automatic gmb_vec_delta_t report_delta(
-      input gain_t part_re, input gain_t part_im, input logic left,
-      input logic [ShiftWidth-1:0] amount, input logic signed [WideWidth-1:0] rounding);
+  // A right shift by s rounds as ((g >>> (s - 1)) + 1) >>> 1, which equals
+  // (g + 2^(s-1)) >>> s and puts the shift ahead of a short increment. The
+  // gain stage gives the direction and the amount (-s to the left, s - 1 to
+  // the right), so no decode of s is left here.
+  function automatic gmb_vec_delta_t report_delta(input gain_t part_re, input gain_t part_im,
+                                                  input logic left,
+                                                  input logic [ShiftWidth-1:0] amount);
     logic signed [WideWidth-1:0] wide[2];
+    logic signed [GainWidth:0] half;
+    logic signed [GainWidth:0] rounded;
     gain_t part[2];
     gmb_vec_delta_t delta;
 
     part[0] = part_re;
     part[1] = part_im;
     for (int unsigned index = 0; index < 2; index++) begin
+      half = (GainWidth + 1)'(part[index]) >>> amount;
+      rounded = (half + (GainWidth + 1)'(1)) >>> 1;
       if (left) begin
         wide[index] = WideWidth'(part[index]) <<< amount;
       end else begin
-        wide[index] = (WideWidth'(part[index]) + rounding) >>> amount;
+        wide[index] = WideWidth'(rounded);
       end
     end
     delta.re = saturate_delta(wide[0]);
@@ -395,8 +403,7 @@ module gmb_vec_update_ds
 
   always_comb begin
     for (int unsigned term = 0; term < VecTerms; term++) begin
-      delta_data[term] = report_delta(gain_re_q[term], gain_im_q[term], gain_left_q, gain_amount_q,
-                                      gain_rounding_q);
+      delta_data[term] = report_delta(gain_re_q[term], gain_im_q[term], gain_left_q, gain_amount_q);
     end
   end
 

@@ -173,6 +173,7 @@ module gmb_vec_update_us_arith
 
   wide_t                               v_re_s4;
   wide_t                               v_im_s4;
+  wide_t                               rounding_s4;
   logic        [ VecRecipExpWidth-1:0] shift_s4;
   logic signed [VecDiagDeltaWidth-1:0] diag_re_s4;
   logic signed [VecDiagDeltaWidth-1:0] diag_im_s4;
@@ -188,28 +189,27 @@ module gmb_vec_update_us_arith
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      v_re_s4    <= {v_re_upper, v_re_low_s3[HalfWidth-1:0]};
-      v_im_s4    <= {v_im_upper, v_im_low_s3[HalfWidth-1:0]};
-      shift_s4   <= shift_s3;
-      diag_re_s4 <= diag_re_s3;
-      diag_im_s4 <= diag_im_s3;
+      v_re_s4     <= {v_re_upper, v_re_low_s3[HalfWidth-1:0]};
+      v_im_s4     <= {v_im_upper, v_im_low_s3[HalfWidth-1:0]};
+      rounding_s4 <= (shift_s3 != '0) ? (ProductWidth'(1) <<< (shift_s3 - 1'b1)) : '0;
+      shift_s4    <= shift_s3;
+      diag_re_s4  <= diag_re_s3;
+      diag_im_s4  <= diag_im_s3;
     end
   end
 
   // Stage 5: rounding
+  // The rounding half comes decoded from stage 4.
   wide_t                               v_re_s5;
   wide_t                               v_im_s5;
   logic        [ VecRecipExpWidth-1:0] shift_s5;
   logic signed [VecDiagDeltaWidth-1:0] diag_re_s5;
   logic signed [VecDiagDeltaWidth-1:0] diag_im_s5;
-  wide_t                               v_rounding;
-
-  assign v_rounding = (shift_s4 != '0) ? (ProductWidth'(1) <<< (shift_s4 - 1'b1)) : '0;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      v_re_s5    <= v_re_s4 + v_rounding;
-      v_im_s5    <= v_im_s4 + v_rounding;
+      v_re_s5    <= v_re_s4 + rounding_s4;
+      v_im_s5    <= v_im_s4 + rounding_s4;
       shift_s5   <= shift_s4;
       diag_re_s5 <= diag_re_s4;
       diag_im_s5 <= diag_im_s4;
