@@ -297,6 +297,11 @@ module gmb_vec_coef_chk
                      && g_diag.u_diag.head_source_q == g_diag.u_diag.slot_source_q[diag_head_slot]
                      && g_diag.u_diag.head_data_q == g_diag.u_diag.slot_row_q[diag_head_slot]);
 
+    a_diag_read_request :
+    assert property (g_diag.u_diag.rmw_valid_s1
+                     |-> g_diag.u_diag.rmw_req_s1
+                     == g_diag.u_diag.slot_req_q[g_diag.u_diag.rmw_slot_s1]);
+
     a_diag_accept_free_slot :
     assert property (diag_accept |-> !diag_slot_valid[diag_accept_slot]);
 

@@ -106,6 +106,7 @@ module gmb_vec_diag
   logic              [  VecRowAddrWidth-1:0]                      mat_row_q;
   logic                                                           rmw_valid_s1;
   logic              [        SlotWidth-1:0]                      rmw_slot_s1;
+  gmb_vec_diag_req_t                                              read_req;
   gmb_vec_diag_req_t                                              rmw_req_s1;
   gmb_vec_diag_row_t                                              rmw_row_s1;
   part_t                                                          rmw_d_re;
@@ -189,12 +190,14 @@ module gmb_vec_diag
     end
   end
 
-  // Slot reads by compare, since the depth is not a power of two
+  // Request of the slot being read, picked by compare since the depth is not
+  // a power of two. It is registered beside the read, so the new D starts
+  // from flops and not from a slot decode.
   always_comb begin
-    rmw_req_s1 = '0;
+    read_req = '0;
     for (int unsigned slot = 0; slot < PEND_DEPTH; slot++) begin
-      if (rmw_slot_s1 == SlotWidth'(slot)) begin
-        rmw_req_s1 = slot_req_q[slot];
+      if (read_slot == SlotWidth'(slot)) begin
+        read_req = slot_req_q[slot];
       end
     end
   end
@@ -292,6 +295,7 @@ module gmb_vec_diag
   always_ff @(posedge clk) begin
     if (read_issue) begin
       rmw_slot_s1 <= read_slot;
+      rmw_req_s1  <= read_req;
     end
     if (mat_diag_rd_valid) begin
       mat_row_q <= mat_diag_rd_row;
