@@ -405,10 +405,13 @@ Ports and timing
      - 12 tones
 
 The whole-block synthesis at the slow corner (``make synth-vec``) gives these
-figures for the two instances, with the flush handling in. Their layouts meet
-the 2,573 ps clock with 206 ps (upstream) and 530 ps (downstream) of setup
-slack at the slow corner, and the upstream critical path is a lane's complex
-sum.
+figures for the two instances, with the flush handling in. Neither instance
+holds the worst path of the block's estimate. The latest paths inside the
+upstream matrix are now its 17x16 partial products, and the carry-save sums
+are not among them. The layouts of the earlier netlist, with the complex sum
+in the lanes, met the 2,573 ps clock with 206 ps (upstream) and 530 ps
+(downstream) of setup slack at the slow corner. The matrices have not been
+laid out again since the sums changed.
 
 .. list-table::
    :header-rows: 1
@@ -417,11 +420,11 @@ sum.
      - Cells
      - Flops
    * - upstream (32-bit parts)
-     - 22,268
-     - 4,721
+     - 23,379
+     - 4,847
    * - downstream (16-bit parts)
-     - 15,730
-     - 3,844
+     - 16,646
+     - 3,922
 
 Downstream keeps no set state, because only the first member of a sync set
 needs its sync state there, for the table entry.
