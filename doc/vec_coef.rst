@@ -280,10 +280,13 @@ coefficient store takes one change every two cycles (1,000 in 2,000 cycles)
 and the direct-path store 693, where its nine slots and the reciprocal's
 latency set the pace.
 
-Synthesis of the upstream instance alone at the slow corner meets the
-2,573 ps clock with 111 ps to spare by the layout estimate, with about 21,600
-cells, 4,600 of them flops, beside the two RAMs. The latest path is a stage
-of the reciprocal's divider.
+Synthesis of the upstream instance alone at the slow corner, before the head
+copies, met the 2,573 ps clock with 111 ps to spare by the layout estimate,
+with about 21,600 cells, 4,600 of them flops, beside the two RAMs. The latest
+path was a stage of the reciprocal's divider. In the whole-block synthesis
+(``make synth-vec``) the upstream instance now has 22,095 cells, 4,841 of
+them flops. Its latest paths run from the RAM's read mux through the new D
+into the slots, and the window answer leaves from flops.
 
 In the worst case a window request waits for the entries already in the
 direct-path list to drain, because it holds every other source back, and
