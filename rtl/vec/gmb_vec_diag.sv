@@ -307,13 +307,27 @@ module gmb_vec_diag
   assign rmw_row_s1 = ram_rdata;
 
   // New D
+  // The add follows the RAM's read mux in the same cycle, so it is a carry
+  // select. The high half is formed for either carry out of the low half.
   function automatic part_t sat_add(input part_t value,
                                     input logic signed [VecDiagDeltaWidth-1:0] delta);
+    localparam int unsigned LowWidth = SumWidth / 2;
+    localparam int unsigned HighWidth = SumWidth - LowWidth;
     localparam logic signed [SumWidth-1:0] PartMax = SumWidth'(2 ** (VecDiagPartWidth - 1) - 1);
     localparam logic signed [SumWidth-1:0] PartMin = -(SumWidth'(2 ** (VecDiagPartWidth - 1)));
-    logic signed [SumWidth-1:0] sum;
+    logic        [ SumWidth-1:0] first;
+    logic        [ SumWidth-1:0] second;
+    logic        [   LowWidth:0] low;
+    logic        [HighWidth-1:0] high;
+    logic        [HighWidth-1:0] high_carry;
+    logic signed [ SumWidth-1:0] sum;
 
-    sum = SumWidth'(value) + SumWidth'(delta);
+    first = SumWidth'(value);
+    second = SumWidth'(delta);
+    low = {1'b0, first[LowWidth-1:0]} + {1'b0, second[LowWidth-1:0]};
+    high = first[SumWidth-1:LowWidth] + second[SumWidth-1:LowWidth];
+    high_carry = first[SumWidth-1:LowWidth] + second[SumWidth-1:LowWidth] + 1'b1;
+    sum = {low[LowWidth] ? high_carry : high, low[LowWidth-1:0]};
     if (sum > PartMax) begin
       return part_t'(PartMax);
     end
