@@ -143,12 +143,15 @@ Coefficient pipeline
 
 The answer leaves in the cycle the slot retires. We keep a copy of the head
 slot's operation, source and row in flops, and the pending list keeps the
-head's valid flag in a flop too. All four are loaded one cycle ahead, from
-the head slot or, when the head retires, from the next one, and a row written
-in that cycle is taken as written. Retirement and the answer then depend on
-these flops and the RAM schedule alone, and no decode of the head pointer
-lies in front of the control unit's register read mux. The same copies give
-the RAM its write data.
+head's valid flag in a flop too. They are loaded one cycle ahead, from the
+head slot or, when the head retires, from the next one, and a row written in
+that cycle is taken as written. One more flop says that the head is valid
+and owes the window an answer. The window's answer valid is that flop and
+the RAM schedule (a READ, or a free RAM cycle for the write), so it does not
+pass through the RAM's write select, whose fan-out is large before the
+layout buffers it. No decode of the head pointer lies in front of the
+control unit's register read mux. The same copies give the RAM its write
+data. The coefficient store needs no copy of the source beside that flop.
 
 The change is one 18-bit subtraction with a 16-bit clamp per part (SUB), the
 low 16 bits of each part (WRITE) or zero (CLEAR), for each term in
@@ -370,8 +373,8 @@ these rules in both stores:
 * no two pending entries share a row;
 * entries retire in acceptance order, and every window and update request is
   answered once, as it retires;
-* the head's valid flag and the copies of its operation, source and row match
-  the head slot;
+* the head's valid flag, the copies of its operation, source and row, and the
+  flag of a window answer match the head slot;
 * the reciprocal answers exactly 14 cycles after its operand;
 * clear busy shows the command's lines until done, and done comes only after
   both stores hold none of the clear's changes.

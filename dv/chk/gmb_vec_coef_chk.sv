@@ -142,10 +142,13 @@ module gmb_vec_coef_chk
   assert property (u_store.head_valid == (coef_slot_valid[coef_head_slot]
                                           && u_store.u_pend.ready_q[coef_head_slot]));
 
+  a_coef_answer_flag :
+  assert property (u_store.ctl_answer_q == (u_store.head_valid
+                                            && u_store.slot_source_q[coef_head_slot] == 2'd0));
+
   a_coef_head_copy :
   assert property (u_store.head_valid
                    |-> u_store.head_op_q == u_store.slot_req_q[coef_head_slot].op
-                   && u_store.head_source_q == u_store.slot_source_q[coef_head_slot]
                    && u_store.head_data_q == u_store.slot_row_q[coef_head_slot]);
 
   logic [StampWidth-1:0] coef_accept_count_q;
@@ -290,6 +293,10 @@ module gmb_vec_coef_chk
     a_diag_head_valid :
     assert property (g_diag.u_diag.head_valid == (diag_slot_valid[diag_head_slot]
                                                   && g_diag.u_diag.u_pend.ready_q[diag_head_slot]));
+
+    a_diag_answer_flag :
+    assert property (g_diag.u_diag.ctl_answer_q
+                     == (g_diag.u_diag.head_valid && g_diag.u_diag.head_source_q == 2'd0));
 
     a_diag_head_copy :
     assert property (g_diag.u_diag.head_valid

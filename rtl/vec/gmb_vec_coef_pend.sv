@@ -39,6 +39,7 @@ module gmb_vec_coef_pend
 
     // Retirement
     output logic                       head_valid,
+    output logic                       head_valid_next,
     output logic [      SlotWidth-1:0] head_slot,
     output logic [VecRowAddrWidth-1:0] head_row,
     input  logic                       retire,
@@ -110,13 +111,14 @@ module gmb_vec_coef_pend
     end
   end
 
-  assign head_valid  = head_valid_q;
+  assign head_valid      = head_valid_q;
+  assign head_valid_next = retire ? move_valid : stay_valid;
 
-  assign accept_slot = tail_q;
-  assign read_slot   = read_ptr_q;
-  assign ready_slot  = ready_ptr_q;
-  assign head_slot   = head_q;
-  assign slot_valid  = valid_q;
+  assign accept_slot     = tail_q;
+  assign read_slot       = read_ptr_q;
+  assign ready_slot      = ready_ptr_q;
+  assign head_slot       = head_q;
+  assign slot_valid      = valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,7 +146,7 @@ module gmb_vec_coef_pend
     if (!rst_n) begin
       head_valid_q <= 1'b0;
     end else begin
-      head_valid_q <= retire ? move_valid : stay_valid;
+      head_valid_q <= head_valid_next;
     end
   end
 

@@ -5,8 +5,8 @@
 // row in the free cycles. A pending list keeps any request on a row that is
 // between its read and its write waiting, so changes on one row land in
 // acceptance order while changes on other rows overlap. The head slot's
-// operation, source and row are copied into flops a cycle ahead, so the
-// window's answer comes straight from flops.
+// operation and row, and whether it owes the window an answer, are copied
+// into flops a cycle ahead, so the window's answer comes straight from flops.
 
 module gmb_vec_coef_store
   import gmb_vec_pkg::*;
@@ -70,19 +70,20 @@ module gmb_vec_coef_store
   logic                                                         ready_mark;
   logic              [      SlotWidth-1:0]                      ready_slot;
   logic                                                         head_valid;
+  logic                                                         head_valid_next;
   logic              [      SlotWidth-1:0]                      head_slot;
   logic              [VecRowAddrWidth-1:0]                      head_row;
   logic                                                         retire;
   logic              [     PEND_DEPTH-1:0]                      slot_valid;
 
-  gmb_vec_coef_req_t                                            slot_req_q     [PEND_DEPTH];
-  source_e                                                      slot_source_q  [PEND_DEPTH];
-  logic              [    VecRowWidth-1:0]                      slot_row_q     [PEND_DEPTH];
+  gmb_vec_coef_req_t                                            slot_req_q      [PEND_DEPTH];
+  source_e                                                      slot_source_q   [PEND_DEPTH];
+  logic              [    VecRowWidth-1:0]                      slot_row_q      [PEND_DEPTH];
 
   logic              [      SlotWidth-1:0]                      move_slot;
   logic              [      SlotWidth-1:0]                      next_head_slot;
   gmb_vec_coef_op_e                                             head_op_q;
-  source_e                                                      head_source_q;
+  logic                                                         ctl_answer_q;
   logic              [    VecRowWidth-1:0]                      head_data_q;
 
   logic                                                         ctl_grant;
@@ -142,25 +143,26 @@ module gmb_vec_coef_store
       .DEPTH  (PEND_DEPTH),
       .QUERIES(Sources)
   ) u_pend (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .query_row   (query_row),
-      .query_hit   (query_hit),
-      .pend_full   (pend_full),
-      .accept_valid(accept_valid),
-      .accept_row  (accept_req.row),
-      .accept_slot (accept_slot),
-      .read_valid  (read_valid),
-      .read_slot   (read_slot),
-      .read_row    (read_row),
-      .read_issue  (read_issue),
-      .ready_mark  (ready_mark),
-      .ready_slot  (ready_slot),
-      .head_valid  (head_valid),
-      .head_slot   (head_slot),
-      .head_row    (head_row),
-      .retire      (retire),
-      .slot_valid  (slot_valid)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .query_row      (query_row),
+      .query_hit      (query_hit),
+      .pend_full      (pend_full),
+      .accept_valid   (accept_valid),
+      .accept_row     (accept_req.row),
+      .accept_slot    (accept_slot),
+      .read_valid     (read_valid),
+      .read_slot      (read_slot),
+      .read_row       (read_row),
+      .read_issue     (read_issue),
+      .ready_mark     (ready_mark),
+      .ready_slot     (ready_slot),
+      .head_valid     (head_valid),
+      .head_valid_next(head_valid_next),
+      .head_slot      (head_slot),
+      .head_row       (head_row),
+      .retire         (retire),
+      .slot_valid     (slot_valid)
   );
 
   always_ff @(posedge clk) begin
@@ -186,10 +188,19 @@ module gmb_vec_coef_store
   assign move_slot = (head_slot == SlotWidth'(PEND_DEPTH - 1)) ? '0 : head_slot + 1'b1;
   assign next_head_slot = retire ? move_slot : head_slot;
 
+  // A window answer due at the head, kept apart from the RAM schedule so
+  // that prdata does not wait behind the write select's fan-out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_answer_q <= 1'b0;
+    end else begin
+      ctl_answer_q <= head_valid_next && slot_source_q[next_head_slot] == FROM_CTL;
+    end
+  end
+
   always_ff @(posedge clk) begin
     head_op_q <= slot_req_q[next_head_slot].op;
-    head_source_q <= slot_source_q[next_head_slot];
-    head_data_q   <= (ready_mark && ready_slot == next_head_slot) ? rmw_new_row
+    head_data_q <= (ready_mark && ready_slot == next_head_slot) ? rmw_new_row
         : slot_row_q[next_head_slot];
   end
 
@@ -322,7 +333,7 @@ module gmb_vec_coef_store
   // APB answers, in the cycle the row is written or, for a read, retires.
   // Retirement depends on flops alone, so the answer needs no register.
   assign coef_mat_rd_data   = ram_rdata;
-  assign coef_ctl_rsp_valid = retire && head_source_q == FROM_CTL;
+  assign coef_ctl_rsp_valid = ctl_answer_q && (head_op_q == COEF_OP_READ || ram_free);
   assign coef_ctl_rsp_row   = head_data_q;
 
 endmodule

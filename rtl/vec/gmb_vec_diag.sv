@@ -73,6 +73,7 @@ module gmb_vec_diag
   logic                                                           ready_mark;
   logic              [        SlotWidth-1:0]                      ready_slot;
   logic                                                           head_valid;
+  logic                                                           head_valid_next;
   logic              [        SlotWidth-1:0]                      head_slot;
   logic              [  VecRowAddrWidth-1:0]                      head_row;
   logic                                                           retire;
@@ -88,6 +89,7 @@ module gmb_vec_diag
   source_e                                                        next_head_source;
   gmb_vec_diag_row_t                                              next_head_data;
   gmb_vec_diag_op_e                                               head_op_q;
+  logic                                                           ctl_answer_q;
   source_e                                                        head_source_q;
   gmb_vec_diag_row_t                                              head_data_q;
 
@@ -160,25 +162,26 @@ module gmb_vec_diag
       .DEPTH  (PEND_DEPTH),
       .QUERIES(Sources)
   ) u_pend (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .query_row   (query_row),
-      .query_hit   (query_hit),
-      .pend_full   (pend_full),
-      .accept_valid(accept_valid),
-      .accept_row  (accept_req.row),
-      .accept_slot (accept_slot),
-      .read_valid  (read_valid),
-      .read_slot   (read_slot),
-      .read_row    (read_row),
-      .read_issue  (read_issue),
-      .ready_mark  (ready_mark),
-      .ready_slot  (ready_slot),
-      .head_valid  (head_valid),
-      .head_slot   (head_slot),
-      .head_row    (head_row),
-      .retire      (retire),
-      .slot_valid  (slot_valid)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .query_row      (query_row),
+      .query_hit      (query_hit),
+      .pend_full      (pend_full),
+      .accept_valid   (accept_valid),
+      .accept_row     (accept_req.row),
+      .accept_slot    (accept_slot),
+      .read_valid     (read_valid),
+      .read_slot      (read_slot),
+      .read_row       (read_row),
+      .read_issue     (read_issue),
+      .ready_mark     (ready_mark),
+      .ready_slot     (ready_slot),
+      .head_valid     (head_valid),
+      .head_valid_next(head_valid_next),
+      .head_slot      (head_slot),
+      .head_row       (head_row),
+      .retire         (retire),
+      .slot_valid     (slot_valid)
   );
 
   always_ff @(posedge clk) begin
@@ -226,6 +229,16 @@ module gmb_vec_diag
       next_head_data.r_exp   = recip_r_exp;
       next_head_data.r_re    = recip_r_re;
       next_head_data.r_im    = recip_r_im;
+    end
+  end
+
+  // A window answer due at the head, kept apart from the RAM schedule so
+  // that prdata does not wait behind the write select's fan-out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_answer_q <= 1'b0;
+    end else begin
+      ctl_answer_q <= head_valid_next && next_head_source == FROM_CTL;
     end
   end
 
@@ -408,7 +421,7 @@ module gmb_vec_diag
   // Answers, in the cycle the row is written or, for a read, retires.
   // Retirement depends on flops alone, so the answers need no register.
   assign diag_mat_rd_data = ram_rdata;
-  assign diag_ctl_rsp_valid = retire && head_source_q == FROM_CTL;
+  assign diag_ctl_rsp_valid = ctl_answer_q && (head_op_q == DIAG_OP_READ || ram_free);
   assign diag_upd_rsp_valid = retire && head_source_q == FROM_UPD;
   assign diag_ctl_rsp_row = head_data_q;
   assign diag_upd_rsp_row = head_data_q;

@@ -333,9 +333,9 @@ module gmb_vec_coef_formal
 
       // Head copies, loaded a cycle ahead
       assert (u_store.u_pend.head_valid_q == ready[head]);
+      assert (u_store.ctl_answer_q == (ready[head] && u_store.slot_source_q[head] == 2'd0));
       if (ready[head]) begin
         assert (u_store.head_op_q == u_store.slot_req_q[head].op);
-        assert (u_store.head_source_q == u_store.slot_source_q[head]);
         assert (u_store.head_data_q == u_store.slot_row_q[head]);
       end
       if (u_store.rmw_valid_s2) begin
