@@ -141,8 +141,17 @@ Coefficient pipeline
      - RAM write of the new row, slot retired, window answer with the row as
        written (WRITE) or as read (READ, which has no write)
 
-The answer leaves in the cycle the slot retires. Retirement depends on flops
-alone, so the answer needs no register of its own.
+The answer leaves in the cycle the slot retires. We keep a copy of the head
+slot's operation, source and row in flops, and the pending list keeps the
+head's valid flag in a flop too. They are loaded one cycle ahead, from the
+head slot or, when the head retires, from the next one, and a row written in
+that cycle is taken as written. One more flop says that the head is valid
+and owes the window an answer. The window's answer valid is that flop and
+the RAM schedule (a READ, or a free RAM cycle for the write), so it does not
+pass through the RAM's write select, whose fan-out is large before the
+layout buffers it. No decode of the head pointer lies in front of the
+control unit's register read mux. The same copies give the RAM its write
+data. The coefficient store needs no copy of the source beside that flop.
 
 The change is one 18-bit subtraction with a 16-bit clamp per part (SUB), the
 low 16 bits of each part (WRITE) or zero (CLEAR), for each term in
@@ -274,10 +283,13 @@ coefficient store takes one change every two cycles (1,000 in 2,000 cycles)
 and the direct-path store 693, where its nine slots and the reciprocal's
 latency set the pace.
 
-Synthesis of the upstream instance alone at the slow corner meets the
-2,573 ps clock with 111 ps to spare by the layout estimate, with about 21,600
-cells, 4,600 of them flops, beside the two RAMs. The latest path is a stage
-of the reciprocal's divider.
+Synthesis of the upstream instance alone at the slow corner, before the head
+copies, met the 2,573 ps clock with 111 ps to spare by the layout estimate,
+with about 21,600 cells, 4,600 of them flops, beside the two RAMs. The latest
+path was a stage of the reciprocal's divider. In the whole-block synthesis
+(``make synth-vec``) the upstream instance now has 22,095 cells, 4,841 of
+them flops. Its latest paths run from the RAM's read mux through the new D
+into the slots, and the window answer leaves from flops.
 
 In the worst case a window request waits for the entries already in the
 direct-path list to drain, because it holds every other source back, and
@@ -361,6 +373,8 @@ these rules in both stores:
 * no two pending entries share a row;
 * entries retire in acceptance order, and every window and update request is
   answered once, as it retires;
+* the head's valid flag, the copies of its operation, source and row, and the
+  flag of a window answer match the head slot;
 * the reciprocal answers exactly 14 cycles after its operand;
 * clear busy shows the command's lines until done, and done comes only after
   both stores hold none of the clear's changes.
