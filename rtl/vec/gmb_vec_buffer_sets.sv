@@ -153,7 +153,7 @@ module gmb_vec_buffer_sets
   logic          [       SETS-1:0][           SETS-1:0]                       newer_than;
   logic          [       SETS-1:0]                                            opened_q;
   logic          [   VecLines-1:0][    VecSeqWidth-1:0]                       last_offset;
-  logic          [VecSeqWidth-1:0]                                            opened_index;
+  logic          [VecSeqWidth-1:0]                                            opened_index_q;
   logic          [       SETS-1:0]                                            opened_newer;
   logic          [       SETS-1:0]                                            opened_older;
   logic          [       SETS-1:0]                                            newer_last;
@@ -419,16 +419,18 @@ module gmb_vec_buffer_sets
     end
   end
 
-  always_comb begin
-    opened_index = '0;
-    for (int unsigned entry = 0; entry < SETS; entry++) begin
-      if (opened_q[entry]) begin
-        opened_index = index_q[entry];
-      end
+  // The opened entry's index, kept beside its entry so that no select over
+  // the entries leads the compares below
+  always_ff @(posedge clk) begin
+    if (in_set_open) begin
+      opened_index_q <= in_set_index;
     end
+  end
+
+  always_comb begin
     for (int unsigned entry = 0; entry < SETS; entry++) begin
-      opened_newer[entry] = is_newer(opened_index, index_q[entry]);
-      opened_older[entry] = is_newer(index_q[entry], opened_index);
+      opened_newer[entry] = is_newer(opened_index_q, index_q[entry]);
+      opened_older[entry] = is_newer(index_q[entry], opened_index_q);
     end
     for (int unsigned entry = 0; entry < SETS; entry++) begin
       for (int unsigned other = 0; other < SETS; other++) begin
