@@ -157,7 +157,7 @@ are far past 40,000 cells, so `make pnr` lays them out unit by unit from one
 | Line and branch coverage of every vectoring unit | 90% of lines and branches, every cover point | per unit 98.1% to 100% of lines and 96.3% to 99.3% of branches, 99.0% and 97.8% over the block, 20 of 20 vectoring cover points, over all 29 runs | `make coverage` |
 | Formal proofs of the vectoring block | every set proved, bounded depths stated | sync tracker (k-induction), every report sample's fate (PDR), coefficient row order (k-induction) and the bank write queue (PDR) proved; buffer arrival order and head offer bounded at 12 cycles from reset | `make formal` |
 | Mutant rows of the vectoring block (deliberate test bugs) | every row killed or proved equivalent, half in control logic, no new waiver | 12 rows m042 to m053, 9 in control logic: 11 killed by their tests, m046 proved equivalent by eqy, none waived | `make mutants` |
-| Clock, whole block, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | missed by 157 ps on the upstream matrix's 49-bit complex sum; -838 ps before buffering, from the upstream store's pending-list decode through its answer into the control's `prdata` (see known issues) | `make synth-vec` |
+| Clock, whole block, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | met with 1 ps to spare, on a stage of the upstream direct-path store's reciprocal divider; the synthesis gives the same figure on the same RTL (see known issues for the margin) | `make synth` (`synth-vec`) |
 | Layout of each vectoring unit (8 parameter sets), every net routed, no router DRC violation, setup (WC) and hold (BC and WC) | no negative slack | 8 of 8 met on the current RTL, all from one synthesis, worst setup 92 ps (upstream buffer, WC), worst hold 2 ps (control, BC); the coefficient stores with layout settings of their own (see `syn/README.rst`) | `make pnr-vec` |
 | Equivalence of each routed vectoring unit with its RTL | proved | 6 of 8 proved on the layouts above; the two buffers ended without an answer after about 1,200 s each (missed, see known issues) | `make pnr-vec` (`eq-vec-UNIT`) |
 | Gate level of the vectoring block | passes a top-level test and leaves reset from X with every control output known | `vec_smoke` passes on the netlist, every control output known from the second cycle of reset | `make gate-vec` |
@@ -180,7 +180,7 @@ whole vectoring block, per unit in `syn/README.rst`.
 | Drop test | `track_drops` accepts one more dropped beat than the unmeasured symbols account for, because the symbol open at the read may hold the burst's last dropped beat. The checker's assertions judge every record |
 | Mutant table | two rows stay waived with their reasons (m013, m014) |
 | Vectoring residual crosstalk | after 40 sync sets the residual is -81.3 dB upstream and -78.1 dB downstream, where the target is within 3 dB of the double-precision first-order solution (-98.0 and -99.6 dB). Each update is rounded to the Q2.14 coefficient, so a coefficient stops moving within about 2^(STEP-1) of its last bit (2^-14, -84 dB) from its target. Reaching the target needs guard bits below the stored coefficient, which the 96-bit row does not have. The convergence tests check 20 dB below the raw crosstalk and agreement with the model's own coefficients within 1 dB |
-| Vectoring clock, whole-block estimate | `make synth-vec` misses 2,573 ps by 157 ps on the upstream matrix's 49-bit complex sum, and by 838 ps before buffering on the upstream store's pending-list decode, through its answer to the APB window, into the control's `prdata`. Registering the answer in the control moved every window access one cycle later, which the model times from the answer, and it was taken out. Each unit's own layout meets its port budgets |
+| Vectoring clock margin | `make synth-vec` meets 2,573 ps with 1 ps to spare (from -157 ps): the matrix adds each tone's products in carry-save form, the coefficient stores answer the window from flops, and the buffer's set closures and order no longer start from its input ports. The next paths, a stage of the upstream reciprocal's divider and the downstream buffer's order flops into its last closed index (21 to 23 ps in the unit), were not shortened, so a small change of the RTL can tip the estimate. The netlist before buffering is worst at -860 ps, inside the upstream store from its pending list to the RAM address, which the store's own layout meets |
 | Vectoring descriptor budget | a line card line retraining at N = 512 and CE = 0 beside three vectored lines at 8,192 fills all 8 of the FEQ's descriptors, because its short symbols wait in the canceller behind each set of 24,576 cycles, so the framer finds no free slot (`vec_int_retrain_512_ce0`, a known failure; nothing is dropped or skipped). At CE = 64 the peak is 7. The vectoring plan makes the line card's descriptor FIFO deeper in that case, which was not done |
 | Vectoring proofs | the matrix's flush handling (symbols pending and killed, the abort read, closing dones, the empty output) is checked by bound assertions and its unit testbench, whose flush phases use members of 32 to 48 tones, and not by a proof. The buffer has no size parameter, so its arrival order and head offer are bounded at 12 cycles from reset with symbols of up to 8 tones, and its head bound of 36 cycles is checked in simulation only. The update unit's proof covers the downstream reports only, and a sample's eventual exit, which waits on the store, is not proved |
 | Vectoring model | the model keeps every outcome the specification allows when changes meet on a row, and adopts the one a read or an output shows, but it does not combine the direct-path outcomes of two lines in the updates that follow, so a test that lets a D write or a clear meet an update reads D back first. The model does not close an open set without members when four sets fill the table and none holds the head, which the buffer does to avoid a hang; no test reaches it. Three meetings are judged at the model's own instant rather than with both outcomes kept: a symbol of an older index arriving while a complete set is taken, a `SYNC_COUNT` commit in the cycles a set may be leaving, and a report sample taken while its sync set may be leaving; no test makes them. The storage windows and the window in which a flushed first member may have been taken are wider than the design's, so they cannot fail a good design but can miss a narrow fault |
