@@ -441,12 +441,16 @@ the buffer and by 82 ps in the whole block. Now the worst buffer paths are
 ``s_tready`` and the line area counters from ``s_tid`` (21 ps) and the order
 flops into ``last_closed_q`` (23 ps), all in the downstream instance. The
 upstream instance is worst at 50 ps, apart from the offered symbol's flops
-to the matrix, whose share of that border path is set by the matrix. The
-layouts below were made before these changes and were not repeated. They met
-the 2,573 ps period with 102 ps (upstream) and 124 ps (downstream) of setup
-slack at the slow corner, and hold with 6 ps and 7 ps at the fast corner, and
-the equivalence checker proved both routed buffers equal to their RTL
-(``make eq-vec-us_buffer`` and ``make eq-vec-ds_buffer``).
+to the matrix, whose share of that border path is set by the matrix. A register for the
+index of the set opened in the cycle before then took the select over the
+entries off the order compares, and the whole block meets the clock in the
+estimate. In the layouts of the current RTL (``make pnr``) the downstream buffer meets setup at the slow corner with 71 ps and hold at the
+fast corner with 9 ps. The upstream buffer meets hold (9 ps) but misses setup
+by 147 ps on the path from ``s_tid`` through the set lookup and the first
+tone's stall into ``s_tready``, which has no register between the ports (see
+the synthesis notes and the README's known issues). The equivalence checker
+proves both routed buffers equal to their RTL (``make eq-vec-us_buffer`` and
+``make eq-vec-ds_buffer``).
 
 Checker
 -------

@@ -129,17 +129,17 @@ each step, and their versions, are listed in `tools/README.rst`.
 | TRACK set in the first cycle after the pilot writes, N = 512, both builds; full-scale pilot on the highest tone, N = 512, both builds | bit for bit with the model, lock target | every word, request and beat as the model, lock at 88, 0.0018 to 0.0037 sample | `make test` (`track_arm`, `track_top_tone`) |
 | Bring-up of the four line-card lines from reset, N = 8,192, 32 taps, window 128, 32 delays | | last bank switch after 275.4 ms, last line in data mode after 276.9 ms | `make bringup` |
 | Clock, whole build, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | met with 26 ps to spare (CPE, FEQ accumulator read into the adaptation's slot buffer) and 40 ps (line card, correlator lane products); the synthesis gives the same figures on the same RTL | `make synth` |
-| Layout of each unit, every net routed, no router DRC violation, setup (WC) and hold (BC and WC) | no negative slack | 18 of 18 units met at their last layout; the line-card framer buffer, laid out again with a 5 ps hold margin, at 173 ps setup and 7 ps hold (BC). The AFE FIFO, framer timing stage and FEQ have changed since their layouts (see known issues) | `make pnr`, `make pnr-lc-frm_buffer` |
-| Equivalence of each routed unit with its RTL | proved | 18 of 18 units proved at their last layout, the line-card framer buffer again after its new layout | `make pnr` (`eq-BUILD-UNIT`) |
-| Gate level: each build's synthesized netlist | passes a top-level test and leaves reset from X with every control output known | smoke test passes on both netlists, every control output known from the second cycle of reset | `make gate` |
+| Layout of each unit, every net routed, no router DRC violation, setup (WC) and hold (BC and WC) | no negative slack | 18 of 18 units met on the current RTL in one clean-clone run, worst setup 90 ps (line-card FEQ, WC), worst hold 6 ps (BC) | `make pnr` |
+| Equivalence of each routed unit with its RTL | proved | 18 of 18 units proved on those layouts, the longest in 675 s (CPE tracker) | `make pnr` (`eq-BUILD-UNIT`) |
+| Gate level: each build's synthesized netlist | passes a top-level test and leaves reset from X with every control output known | smoke test passes on both netlists, every control output known from the second cycle of reset, in the same run | `make pnr`, `make gate` |
 | Line and branch coverage of the RTL over the top-level tests | 90% of lines and branches, every cover point | 98.9% of lines and 98.0% of branches over both equalizer builds and the vectoring block, every equalizer unit above 95% of branches (tracker 98.2% and 96.1%), 77 of 77 cover points, over every run | `make coverage` |
 | Formal proofs | every set proved, bounded depths stated | 9 sets proved, unbounded except the line-card TEQ bank-done latency (32 cycles) | `make formal` |
 | Mutant table (deliberate test bugs), both blocks | every row killed or proved equivalent, at most two waived, half in control logic | 49 rows (m006 left with its line), 29 in control logic: 44 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Whole CI run, 8 cores, both blocks | within half an hour | 32.1 min in a clean clone with an empty HOME, closing with 474 passed, 0 failed; missed by 2 min 8 s | `.ci/run` |
 
 Cells, area and macros per unit of each build are in `syn/README.rst`
-(`make synth`): 343,286 cells and 203,705 um2 with 50 macros in the CPE,
-481,888 cells and 361,481 um2 with 87 macros in the line card. Both builds
+(`make synth`): 344,872 cells and 204,093 um2 with 50 macros in the CPE,
+484,970 cells and 361,898 um2 with 87 macros in the line card. Both builds
 are far past 40,000 cells, so `make pnr` lays them out unit by unit from one
 `syn/config.mk` and one SDC.
 
@@ -158,11 +158,11 @@ are far past 40,000 cells, so `make pnr` lays them out unit by unit from one
 | Formal proofs of the vectoring block | every set proved, bounded depths stated | sync tracker (k-induction), every report sample's fate (PDR), coefficient row order (k-induction) and the bank write queue (PDR) proved; buffer arrival order and head offer bounded at 12 cycles from reset | `make formal` |
 | Mutant rows of the vectoring block (deliberate test bugs) | every row killed or proved equivalent, half in control logic, no new waiver | 12 rows m042 to m053, 9 in control logic: 11 killed by their tests, m046 proved equivalent by eqy, none waived | `make mutants` |
 | Clock, whole block, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | met with 1 ps to spare, on a stage of the upstream direct-path store's reciprocal divider; the synthesis gives the same figure on the same RTL (see known issues for the margin) | `make synth` (`synth-vec`) |
-| Layout of each vectoring unit (8 parameter sets), every net routed, no router DRC violation, setup (WC) and hold (BC and WC) | no negative slack | 8 of 8 met on the current RTL, all from one synthesis, worst setup 92 ps (upstream buffer, WC), worst hold 2 ps (control, BC); the coefficient stores with layout settings of their own (see `syn/README.rst`) | `make pnr-vec` |
-| Equivalence of each routed vectoring unit with its RTL | proved | 6 of 8 proved on the layouts above; the two buffers ended without an answer after about 1,200 s each (missed, see known issues) | `make pnr-vec` (`eq-vec-UNIT`) |
-| Gate level of the vectoring block | passes a top-level test and leaves reset from X with every control output known | `vec_smoke` passes on the netlist, every control output known from the second cycle of reset | `make gate-vec` |
+| Layout of each vectoring unit (8 parameter sets), every net routed, no router DRC violation, setup (WC) and hold (BC and WC) | no negative slack | 7 of 8 met in the same run, worst hold 6 ps (BC); the upstream buffer misses setup at WC by 147 ps from `s_tid` to `s_tready` (missed, see known issues) | `make pnr` |
+| Equivalence of each routed vectoring unit with its RTL | proved | 8 of 8 proved on those layouts, each in under a minute | `make pnr` (`eq-vec-UNIT`) |
+| Gate level of the vectoring block | passes a top-level test and leaves reset from X with every control output known | `vec_smoke` passes on the netlist, every control output known from the second cycle of reset, in the same run | `make pnr`, `make gate-vec` |
 
-`make synth-vec` gives 207,852 cells and 499,933 um2 with 140 macros for the
+`make synth-vec` gives 201,900 cells and 499,040 um2 with 140 macros for the
 whole vectoring block, per unit in `syn/README.rst`.
 
 ## Known issues
@@ -181,6 +181,7 @@ whole vectoring block, per unit in `syn/README.rst`.
 | Mutant table | two rows stay waived with their reasons (m013, m014) |
 | Vectoring residual crosstalk | after 40 sync sets the residual is -81.3 dB upstream and -78.1 dB downstream, where the target is within 3 dB of the double-precision first-order solution (-98.0 and -99.6 dB). Each update is rounded to the Q2.14 coefficient, so a coefficient stops moving within about 2^(STEP-1) of its last bit (2^-14, -84 dB) from its target. Reaching the target needs guard bits below the stored coefficient, which the 96-bit row does not have. The convergence tests check 20 dB below the raw crosstalk and agreement with the model's own coefficients within 1 dB |
 | Vectoring clock margin | `make synth-vec` meets 2,573 ps with 1 ps to spare (from -157 ps): the matrix adds each tone's products in carry-save form, the coefficient stores answer the window from flops, and the buffer's set closures and order no longer start from its input ports. The next paths, a stage of the upstream reciprocal's divider and the downstream buffer's order flops into its last closed index (21 to 23 ps in the unit), were not shortened, so a small change of the RTL can tip the estimate. The netlist before buffering is worst at -860 ps, inside the upstream store from its pending list to the RAM address, which the store's own layout meets |
+| Vectoring upstream buffer layout | `make pnr` fails on one unit: the upstream buffer misses setup at the slow corner by 147 ps on the path from `s_tid` through the set lookup and the first tone's stall to `s_tready`, the only check that fails in the run. `s_tready` depends on the tone at the port with no register between, because the specification stalls a first tone that would open a set when the set table is full, and that needs the set lookup. The port clock has one latency for both corners, so the path launches at the slow corner's latest clock arrival and is captured at the fast corner's earliest, 186 ps apart, where the real spread at one corner is about 25 ps; a mode per corner would remove that and was not set up. Two layouts with other clock-tree settings ended at -153 and -438 ps, and a netlist before this session's last buffer and matrix changes met with 79 ps. Taking the stall decision from registers needs a change of the specified stall and its closures and was not done |
 | Vectoring descriptor budget | a line card line retraining at N = 512 and CE = 0 beside three vectored lines at 8,192 fills all 8 of the FEQ's descriptors, because its short symbols wait in the canceller behind each set of 24,576 cycles, so the framer finds no free slot (`vec_int_retrain_512_ce0`, a known failure; nothing is dropped or skipped). At CE = 64 the peak is 7. The vectoring plan makes the line card's descriptor FIFO deeper in that case, which was not done |
 | Vectoring proofs | the matrix's flush handling (symbols pending and killed, the abort read, closing dones, the empty output) is checked by bound assertions and its unit testbench, whose flush phases use members of 32 to 48 tones, and not by a proof. The buffer has no size parameter, so its arrival order and head offer are bounded at 12 cycles from reset with symbols of up to 8 tones, and its head bound of 36 cycles is checked in simulation only. The update unit's proof covers the downstream reports only, and a sample's eventual exit, which waits on the store, is not proved |
 | Vectoring model | the model keeps every outcome the specification allows when changes meet on a row, and adopts the one a read or an output shows, but it does not combine the direct-path outcomes of two lines in the updates that follow, so a test that lets a D write or a clear meet an update reads D back first. The model does not close an open set without members when four sets fill the table and none holds the head, which the buffer does to avoid a hang; no test reaches it. Three meetings are judged at the model's own instant rather than with both outcomes kept: a symbol of an older index arriving while a complete set is taken, a `SYNC_COUNT` commit in the cycles a set may be leaving, and a report sample taken while its sync set may be leaving; no test makes them. The storage windows and the window in which a flushed first member may have been taken are wider than the design's, so they cannot fail a good design but can miss a narrow fault |
