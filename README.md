@@ -135,7 +135,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 | Line and branch coverage of the RTL over the top-level tests | 90% of lines and branches, every cover point | 98.9% of lines and 98.0% of branches over both equalizer builds and the vectoring block, every equalizer unit above 95% of branches (tracker 98.2% and 96.1%), 77 of 77 cover points, over every run | `make coverage` |
 | Formal proofs | every set proved, bounded depths stated | 9 sets proved, unbounded except the line-card TEQ bank-done latency (32 cycles) | `make formal` |
 | Mutant table (deliberate test bugs), both blocks | every row killed or proved equivalent, at most two waived, half in control logic | 49 rows (m006 left with its line), 29 in control logic: 44 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Whole CI run, 8 cores, both blocks | within half an hour | 32.1 min in a clean clone with an empty HOME, closing with 474 passed, 0 failed; missed by 2 min 8 s | `.ci/run` |
+| Whole CI run, 8 cores, both blocks | within half an hour | 31.3 min in a clean clone with an empty HOME, closing with 482 passed, 0 failed; missed by 1 min 16 s | `.ci/run` |
 
 Cells, area and macros per unit of each build are in `syn/README.rst`
 (`make synth`): 344,872 cells and 204,093 um2 with 50 macros in the CPE,
@@ -154,7 +154,7 @@ are far past 40,000 cells, so `make pnr` lays them out unit by unit from one
 | Sync sets to converge from cleared tables | measured | 28 upstream and 7 downstream to 20 dB below the raw crosstalk, 39 and 10 to within 1 dB of the final residual | `make test` (`vec_converge_us`, `vec_converge_ds`) |
 | SNR gain per line, line card with the canceller, four lines with FEXT at N = 8,192 (two seeds) | measured | 10.0 to 17.3 dB, each within 0.1 dB of the gain that the double-precision zero-forcing tables predict | `make vec-int` |
 | Integration: every data symbol reaches the demapper, no descriptor skipped, framer never waits for a descriptor slot in steady state | as stated | met at N = 8,192 with four lines (4 of 8 descriptors in flight at peak), and with a line retraining at N = 512 and CE = 64 (7 of 8); a retraining line at CE = 0 fills all 8 (see known issues) | `make vec-int` |
-| Line and branch coverage of every vectoring unit | 90% of lines and branches, every cover point | per unit 98.1% to 100% of lines and 96.3% to 99.3% of branches, 99.0% and 97.8% over the block, 20 of 20 vectoring cover points, over all 29 runs | `make coverage` |
+| Line and branch coverage of every vectoring unit | 90% of lines and branches, every cover point | per unit 98.2% to 100% of lines and 96.3% to 99.4% of branches, 99.0% and 97.9% over the block, every vectoring cover point, over all 33 runs | `make coverage` |
 | Formal proofs of the vectoring block | every set proved, bounded depths stated | sync tracker (k-induction), every report sample's fate (PDR), coefficient row order (k-induction) and the bank write queue (PDR) proved; buffer arrival order and head offer bounded at 12 cycles from reset | `make formal` |
 | Mutant rows of the vectoring block (deliberate test bugs) | every row killed or proved equivalent, half in control logic, no new waiver | 12 rows m042 to m053, 9 in control logic: 11 killed by their tests, m046 proved equivalent by eqy, none waived | `make mutants` |
 | Clock, whole block, slow corner, synthesis estimate with layout loads | 388.608 MHz (2,573 ps) | met with 1 ps to spare, on a stage of the upstream direct-path store's reciprocal divider; the synthesis gives the same figure on the same RTL (see known issues for the margin) | `make synth` (`synth-vec`) |
@@ -186,5 +186,5 @@ whole vectoring block, per unit in `syn/README.rst`.
 | Vectoring proofs | the matrix's flush handling (symbols pending and killed, the abort read, closing dones, the empty output) is checked by bound assertions and its unit testbench, whose flush phases use members of 32 to 48 tones, and not by a proof. The buffer has no size parameter, so its arrival order and head offer are bounded at 12 cycles from reset with symbols of up to 8 tones, and its head bound of 36 cycles is checked in simulation only. The update unit's proof covers the downstream reports only, and a sample's eventual exit, which waits on the store, is not proved |
 | Vectoring model | the model keeps every outcome the specification allows when changes meet on a row, and adopts the one a read or an output shows, but it does not combine the direct-path outcomes of two lines in the updates that follow, so a test that lets a D write or a clear meet an update reads D back first. The model does not close an open set without members when four sets fill the table and none holds the head, which the buffer does to avoid a hang; no test reaches it. Three meetings are judged at the model's own instant rather than with both outcomes kept: a symbol of an older index arriving while a complete set is taken, a `SYNC_COUNT` commit in the cycles a set may be leaving, and a report sample taken while its sync set may be leaving; no test makes them. The storage windows and the window in which a flushed first member may have been taken are wider than the design's, so they cannot fail a good design but can miss a narrow fault |
 | Vectoring sync sets behind an incomplete one | the matrix checker's error, direct-path and busy rules take the skip of a first member from the design, so they cannot catch a fault in the skip decision itself; the top-level tests `vec_skip_behind` and `vec_busy_window` judge it at the ports. The model counts a set as gone only when its first tone is shown, and the specification lets `STATUS.UPDATE_BUSY` rise up to 14 cycles before that, so those two tests judge their `STATUS` polls against their own window from the specification and not against the model |
-| CI time | the whole CI run with both blocks takes about 32 minutes on 8 cores, past the half hour it aims at; the coverage chain (models, then the longest Verilator runs) sets it |
+| CI time | the whole CI run with both blocks takes about 31 minutes on 8 cores, past the half hour it aims at; the coverage chain (models, then the longest Verilator runs) sets it |
 | Vectoring header | `sw/gmb_vec_regs.h` and the model's DPI header both define `GMB_VEC_LINES` and the names of the report counters, so one C file cannot include both |
