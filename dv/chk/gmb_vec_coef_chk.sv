@@ -112,8 +112,8 @@ module gmb_vec_coef_chk
   assign coef_accept      = u_store.accept_valid;
   assign coef_accept_slot = u_store.accept_slot;
   assign coef_retire      = u_store.retire;
-  assign coef_head_slot   = u_store.head_slot;
-  assign coef_retire_ctl  = u_store.retire && u_store.slot_source_q[u_store.head_slot] == 2'd0;
+  assign coef_head_slot   = u_store.u_pend.head_q;
+  assign coef_retire_ctl  = u_store.retire && u_store.slot_source_q[u_store.u_pend.head_q] == 2'd0;
 
   always_comb begin
     coef_row_clash = 1'b0;
@@ -239,12 +239,12 @@ module gmb_vec_coef_chk
     assign diag_accept = g_diag.u_diag.accept_valid;
     assign diag_accept_slot = g_diag.u_diag.accept_slot;
     assign diag_retire = g_diag.u_diag.retire;
-    assign diag_head_slot = g_diag.u_diag.head_slot;
+    assign diag_head_slot = g_diag.u_diag.u_pend.head_q;
     assign diag_clear_grant = g_diag.u_diag.clr_grant;
     assign diag_retire_ctl  = diag_retire
-        && g_diag.u_diag.slot_source_q[g_diag.u_diag.head_slot] == 2'd0;
+        && g_diag.u_diag.slot_source_q[g_diag.u_diag.u_pend.head_q] == 2'd0;
     assign diag_retire_upd  = diag_retire
-        && g_diag.u_diag.slot_source_q[g_diag.u_diag.head_slot] == 2'd1;
+        && g_diag.u_diag.slot_source_q[g_diag.u_diag.u_pend.head_q] == 2'd1;
 
     a_ctl_diag_req_held :
     assert property (rst_n && ctl_diag_req_valid && !diag_ctl_req_ready

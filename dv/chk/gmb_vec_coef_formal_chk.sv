@@ -143,7 +143,7 @@ bind gmb_vec_coef_store gmb_vec_coef_formal_chk #(
     .accept_req        (accept_req),
     .retire            (retire),
     .head_write        (head_write),
-    .head_slot         (head_slot),
+    .head_slot         (u_pend.head_q),
     .head_row          (head_row),
     .head_row_data     (head_data_q),
     .coef_ctl_rsp_valid(coef_ctl_rsp_valid),

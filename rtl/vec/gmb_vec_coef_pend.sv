@@ -5,7 +5,8 @@
 // pointers in turn: the read pointer issues the row read, the ready pointer
 // marks the modified row as ready, and the head retires it. Any slot row that
 // matches a query row is reported as a hit, so the owner refuses that request.
-// The head's valid flag is worked out a cycle ahead and comes from a flop.
+// The head's valid flag is worked out a cycle ahead and comes from a flop,
+// and the head slot of the next cycle is given for copies of its contents.
 
 module gmb_vec_coef_pend
   import gmb_vec_pkg::*;
@@ -40,7 +41,7 @@ module gmb_vec_coef_pend
     // Retirement
     output logic                       head_valid,
     output logic                       head_valid_next,
-    output logic [      SlotWidth-1:0] head_slot,
+    output logic [      SlotWidth-1:0] head_slot_next,
     output logic [VecRowAddrWidth-1:0] head_row,
     input  logic                       retire,
 
@@ -113,11 +114,11 @@ module gmb_vec_coef_pend
 
   assign head_valid      = head_valid_q;
   assign head_valid_next = retire ? move_valid : stay_valid;
+  assign head_slot_next  = retire ? next_slot(head_q) : head_q;
 
   assign accept_slot     = tail_q;
   assign read_slot       = read_ptr_q;
   assign ready_slot      = ready_ptr_q;
-  assign head_slot       = head_q;
   assign slot_valid      = valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

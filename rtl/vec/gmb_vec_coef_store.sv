@@ -71,7 +71,6 @@ module gmb_vec_coef_store
   logic              [      SlotWidth-1:0]                      ready_slot;
   logic                                                         head_valid;
   logic                                                         head_valid_next;
-  logic              [      SlotWidth-1:0]                      head_slot;
   logic              [VecRowAddrWidth-1:0]                      head_row;
   logic                                                         retire;
   logic              [     PEND_DEPTH-1:0]                      slot_valid;
@@ -80,7 +79,6 @@ module gmb_vec_coef_store
   source_e                                                      slot_source_q   [PEND_DEPTH];
   logic              [    VecRowWidth-1:0]                      slot_row_q      [PEND_DEPTH];
 
-  logic              [      SlotWidth-1:0]                      move_slot;
   logic              [      SlotWidth-1:0]                      next_head_slot;
   gmb_vec_coef_op_e                                             head_op_q;
   logic                                                         ctl_answer_q;
@@ -159,7 +157,7 @@ module gmb_vec_coef_store
       .ready_slot     (ready_slot),
       .head_valid     (head_valid),
       .head_valid_next(head_valid_next),
-      .head_slot      (head_slot),
+      .head_slot_next (next_head_slot),
       .head_row       (head_row),
       .retire         (retire),
       .slot_valid     (slot_valid)
@@ -181,15 +179,12 @@ module gmb_vec_coef_store
     end
   end
 
-  // Head slot of the next cycle
-  // The copies reload in every cycle, from the head slot or, when it retires,
-  // from the next one. A slot row is written only in the cycle it becomes
-  // ready, so that write is merged here.
-  assign move_slot = (head_slot == SlotWidth'(PEND_DEPTH - 1)) ? '0 : head_slot + 1'b1;
-  assign next_head_slot = retire ? move_slot : head_slot;
-
-  // A window answer due at the head, kept apart from the RAM schedule so
-  // that prdata does not wait behind the write select's fan-out
+  // Copies of the head slot of the next cycle
+  // The pending list names that slot: the head, or the next one when the
+  // head retires. A slot row is written only in the cycle it becomes ready,
+  // so that write is merged here. A window answer due at the head is kept
+  // apart from the RAM schedule so that prdata does not wait behind the write
+  // select's fan-out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_answer_q <= 1'b0;
@@ -330,8 +325,8 @@ module gmb_vec_coef_store
     end
   end
 
-  // APB answers, in the cycle the row is written or, for a read, retires.
-  // Retirement depends on flops alone, so the answer needs no register.
+  // APB answers, in the cycle the row is written or, for a read, retires,
+  // from the head copies
   assign coef_mat_rd_data   = ram_rdata;
   assign coef_ctl_rsp_valid = ctl_answer_q && (head_op_q == COEF_OP_READ || ram_free);
   assign coef_ctl_rsp_row   = head_data_q;

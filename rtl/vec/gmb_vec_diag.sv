@@ -74,7 +74,6 @@ module gmb_vec_diag
   logic              [        SlotWidth-1:0]                      ready_slot;
   logic                                                           head_valid;
   logic                                                           head_valid_next;
-  logic              [        SlotWidth-1:0]                      head_slot;
   logic              [  VecRowAddrWidth-1:0]                      head_row;
   logic                                                           retire;
   logic              [       PEND_DEPTH-1:0]                      slot_valid;
@@ -83,7 +82,6 @@ module gmb_vec_diag
   source_e                                                        slot_source_q    [PEND_DEPTH];
   gmb_vec_diag_row_t                                              slot_row_q       [PEND_DEPTH];
 
-  logic              [        SlotWidth-1:0]                      move_slot;
   logic              [        SlotWidth-1:0]                      next_head_slot;
   gmb_vec_diag_op_e                                               next_head_op;
   source_e                                                        next_head_source;
@@ -178,7 +176,7 @@ module gmb_vec_diag
       .ready_slot     (ready_slot),
       .head_valid     (head_valid),
       .head_valid_next(head_valid_next),
-      .head_slot      (head_slot),
+      .head_slot_next (next_head_slot),
       .head_row       (head_row),
       .retire         (retire),
       .slot_valid     (slot_valid)
@@ -205,14 +203,11 @@ module gmb_vec_diag
     end
   end
 
-  // Head slot of the next cycle
-  // The copies reload in every cycle, from the head slot or, when it retires,
-  // from the next one. A slot is written while it is the head only when its
+  // Copies of the head slot of the next cycle
+  // The pending list names that slot: the head, or the next one when the
+  // head retires. A slot is written while it is the head only when its
   // reciprocal lands, which is also the cycle it becomes ready, so that write
   // is merged here.
-  assign move_slot = (head_slot == SlotWidth'(PEND_DEPTH - 1)) ? '0 : head_slot + 1'b1;
-  assign next_head_slot = retire ? move_slot : head_slot;
-
   always_comb begin
     next_head_op     = DIAG_OP_READ;
     next_head_source = FROM_CTL;
@@ -418,8 +413,8 @@ module gmb_vec_diag
 
   assign ready_mark = recip_valid;
 
-  // Answers, in the cycle the row is written or, for a read, retires.
-  // Retirement depends on flops alone, so the answers need no register.
+  // Answers, in the cycle the row is written or, for a read, retires, from
+  // the head copies
   assign diag_mat_rd_data = ram_rdata;
   assign diag_ctl_rsp_valid = ctl_answer_q && (head_op_q == DIAG_OP_READ || ram_free);
   assign diag_upd_rsp_valid = retire && head_source_q == FROM_UPD;
